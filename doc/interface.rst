@@ -1,0 +1,353 @@
+=================================
+Bermejo-CDE interface specification
+=================================
+
+.. sectnum::
+
+Design
+======
+
+Bermejo-CDE is a coherent receiver DSP block for several wavelength channels. Each channel takes
+four ADC lanes of 128 samples per clock and delivers 64 soft symbols per clock for each
+polarization, after a latency that is fixed by the build. One 333.33 MHz clock (``clk``) runs the
+whole block, including the APB4 register slave. The two builds are two parameter sets of one top
+level, ``bmj_cde_top``.
+
+The following table gives the build parameters.
+
+============================  ===============  ===============
+Parameter                     Large build      Small build
+============================  ===============  ===============
+``NUM_CHANNELS``              4                2
+``FFT_POINTS``                1024             256
+``DISP_MAX`` (ps/nm)          50000            12000
+Clocks per FFT block          4                1
+Latency target (clocks)       200 or fewer     150 or fewer
+============================  ===============  ===============
+
+The achieved latency ``L`` is exported by the top level as the localparam ``LATENCY`` and by the
+function ``bmj_build_pkg::latency(FFT_POINTS)``, and it is readable in the ``LATENCY`` register.
+The Bermejo-CDE datapath specification gives the algorithms,
+formats and accuracy of every unit in its unit sections.
+
+Ports
+=====
+
+All ports are synchronous to the rising edge of ``clk`` except the two resets. The following table
+lists the ports of ``bmj_cde_top``. Types are those of ``bmj_pkg``.
+
+=====================  =====  ====================================================  ==============================================
+Port                   Dir    Type                                                  Meaning
+=====================  =====  ====================================================  ==============================================
+``clk``                in     ``logic``                                             Clock, 333.33 MHz
+``rst_n``              in     ``logic``                                             Global reset, active low, asynchronous assert
+``ch_rst_n``           in     ``logic [NUM_CHANNELS-1:0]``                          Channel resets, active low
+``adc_data``           in     ``logic [NUM_CHANNELS-1:0][3:0][127:0][7:0]``         ADC samples, per channel, lane, sample
+``adc_valid``          in     ``logic [NUM_CHANNELS-1:0][3:0]``                     Lane-valid flags, per channel and lane
+``fec_x``              out    ``soft_t [NUM_CHANNELS-1:0][63:0]``                   Soft symbols, X polarization
+``fec_y``              out    ``soft_t [NUM_CHANNELS-1:0][63:0]``                   Soft symbols, Y polarization
+``fec_frame_valid``    out    ``logic [NUM_CHANNELS-1:0]``                          Soft symbols valid
+``synth_word``         out    ``logic [NUM_CHANNELS-1:0][15:0]``                    Clock synthesizer word, unsigned
+``psel``               in     ``logic``                                             APB4 select
+``penable``            in     ``logic``                                             APB4 enable
+``pwrite``             in     ``logic``                                             APB4 write
+``paddr``              in     ``logic [11:0]``                                      APB4 byte address
+``pwdata``             in     ``logic [31:0]``                                      APB4 write data
+``pstrb``              in     ``logic [3:0]``                                       APB4 byte strobes
+``pprot``              in     ``logic [2:0]``                                       APB4 protection, ignored
+``prdata``             out    ``logic [31:0]``                                      APB4 read data
+``pready``             out    ``logic``                                             APB4 ready
+``pslverr``            out    ``logic``                                             APB4 error
+``irq``                out    ``logic``                                             Interrupt, active high, level
+=====================  =====  ====================================================  ==============================================
+
+ADC lanes
+---------
+
+Lane 0 is XI, lane 1 XQ, lane 2 YI and lane 3 YQ. Sample 0 of a lane is the earliest in time.
+Codes are signed two's complement. A clock word is accepted when all four ``adc_valid`` bits of the
+channel are high and the channel is out of reset. A word that is not accepted enters the datapath
+as zeros and is marked invalid. The datapath has no backpressure, so the ADC side never waits.
+
+Lane deskew delays lane ``l`` by ``DESKEW`` samples (0 to 127). Latency is quoted for a lane with
+zero deskew.
+
+Soft symbols
+------------
+
+``fec_x[c][i]`` and ``fec_y[c][i]`` are symbol ``i`` (0 earliest) of the word, each an 8-bit signed
+I and Q (``soft_t``, I in the upper byte). ``fec_frame_valid[c]`` is high for exactly the clock
+words that come from accepted input words.
+
+Synthesizer word
+----------------
+
+``synth_word[c]`` is unsigned with mid-scale ``0x8000``. The ADC sample clock of the channel is
+meant to run at the nominal rate times ``1 + (synth_word - 0x8000) * 2^-30``. Taking sample ``n``
+at analog time ``(n + phi) * Ts``, the phase ``phi`` in samples changes by
+``-128 * (synth_word - 0x8000) * 2^-30`` per clock word, so a word above mid-scale makes the
+samples come earlier. The word is mid-scale while the channel is in reset.
+
+APB4
+----
+
+The slave follows AMBA APB4 with a zero-wait-state response, except for a COMMIT that must wait
+(section 5.3). ``pprot`` is ignored. ``pstrb`` selects the bytes written, and a write with
+``pstrb`` zero writes nothing but still completes (and a command register write with zero strobes
+issues no command). Reads ignore ``pstrb``. ``pslverr`` is driven only in the access phase when
+``pready`` is high.
+
+Datapath behaviour
+==================
+
+Conservation and latency
+------------------------
+
+The live datapath is a free-running pipeline. Every accepted input word leaves as exactly one
+output word with ``fec_frame_valid`` high, ``L`` clocks after it entered, with the 128 samples per
+polarization giving 64 symbols per polarization. A word that was not accepted leaves as a word with
+``fec_frame_valid`` low, also after ``L`` clocks. ``L`` does not depend on the dispersion setting,
+the modulation, estimator activity, coefficient swaps or a reset of another channel.
+
+Block boundaries and settings
+-----------------------------
+
+Each channel counts FFT blocks from the release of its reset. A block is ``FFT_POINTS/2`` input
+samples, which is four clock words in the large build and one in the small build. The first word
+accepted or not after release is the first word of block 0. Committed settings take effect on the
+first word of a block and travel with that block, so no block is processed with mixed settings.
+
+Dispersion coefficients change only at a block boundary of the dispersion multiplier. An APPLY
+never takes effect in mid-block, so every output block is processed with exactly one dispersion
+value. After a channel reset the coefficient bank is invalid and the multiplier passes data
+unchanged until the first bank, generated from the last applied value, has been swapped in.
+
+Unity filter
+------------
+
+With the dispersion set to zero and the default scaling schedules, the path from the ADC interface
+output through the framer, FFT, dispersion multiplier, IFFT and discard returns its input within
+the bound that the FFT section of the datapath specification states, and ``|x|^2+|y|^2`` of each
+sample is preserved within the same bound.
+
+Probe points
+------------
+
+Each channel exposes named signals for bound probes of the testbench. They are part of the
+interface, and their names and timing are kept. The following table lists them, all inside
+``bmj_channel``.
+
+================================  =====================================  ==========================================
+Signal                            Type                                   Meaning
+================================  =====================================  ==========================================
+``adcif_framer_x_s0``             ``cpx_t [127:0]``                      ADC interface output, X
+``adcif_framer_y_s0``             ``cpx_t [127:0]``                      ADC interface output, Y
+``adcif_framer_side_s0``          ``side_t``                             Its sideband
+``framer_fft_x_s0``               ``cpx_t [255:0]``                      Forward FFT input, X, natural order
+``framer_fft_y_s0``               ``cpx_t [255:0]``                      Forward FFT input, Y
+``framer_fft_side_s0``            ``side_t``                             Its sideband
+``fft_mult_x_s0``                 ``cpx_t [255:0]``                      Forward FFT output, X, digit order
+``fft_mult_y_s0``                 ``cpx_t [255:0]``                      Forward FFT output, Y
+``fft_mult_side_s0``              ``side_t``                             Its sideband
+``mult_ifft_x_s0``                ``cpx_t [255:0]``                      Inverse FFT input, X, digit order
+``mult_ifft_y_s0``                ``cpx_t [255:0]``                      Inverse FFT input, Y
+``mult_ifft_side_s0``             ``side_t``                             Its sideband
+``ifft_discard_x_s0``             ``cpx_t [255:0]``                      Inverse FFT output, X, natural order
+``ifft_discard_y_s0``             ``cpx_t [255:0]``                      Inverse FFT output, Y
+``ifft_discard_side_s0``          ``side_t``                             Its sideband
+``farrow_mimo_x_s0``              ``cpx_t [127:0]``                      Farrow output, X
+``farrow_mimo_y_s0``              ``cpx_t [127:0]``                      Farrow output, Y
+``farrow_mimo_side_s0``           ``side_t``                             Its sideband
+================================  =====================================  ==========================================
+
+The sideband ``side_t`` holds the word's valid mark, a first-word-of-block flag, the block's
+forward and inverse scaling schedules, the modulation and the Farrow delay. In digit order, clock
+``c`` of a block, lane ``l`` holds bin ``bmj_pkg::perm_bin(c*256 + l, log2(FFT_POINTS))``. The FFT
+input of block ``b`` holds input samples ``(N/2)b - N/4`` to ``(N/2)b + 3N/4 - 1``.
+
+Resets
+======
+
+Reset domains
+-------------
+
+There is one clock and two kinds of reset, both active low.
+
+``rst_n`` resets the whole block, configuration included. Its assertion is asynchronous and its
+release passes through a two-flop synchronizer, so the logic leaves reset at the second rising
+edge of ``clk`` after ``rst_n`` rises. While the block is in reset, ``pready`` is low, no APB
+transfer completes, no ADC word is accepted, every ``fec_frame_valid`` is low and every
+``synth_word`` is mid-scale.
+
+A channel is in reset while its pin ``ch_rst_n[c]`` is low or its ``CTRL.SOFT_RESET`` bit is set.
+The pin passes through a two-flop synchronizer in both directions, and the result is combined with
+the soft-reset bit in one more flop. That flop's output is the channel's reset, seen by the
+channel's datapath and by every decision that the register block and shared logic take about the
+channel. So the channel enters and leaves reset at the third rising edge after the pin changes,
+and at the second after the write to ``CTRL`` completes. Because the channel's reset always comes
+from a flop, shared logic never sees an edge that its timing was not checked for.
+
+A channel reset clears the channel's datapath control state, its valid marks in flight, its
+statistics counters and their snapshot, its coefficient bank valid flag and its adaptive loop
+states. It keeps the channel's configuration registers. Words in flight when the reset asserts are
+discarded and never reach the output. While the channel is in reset its ADC words are not
+accepted, ``fec_frame_valid[c]`` is low and ``synth_word[c]`` is mid-scale. No other channel sees
+any change. After release, the first accepted word leaves exactly ``L`` clocks later.
+
+Register access during a channel reset
+--------------------------------------
+
+While a channel is in reset, a read of its status or counter registers and a write to its ``CMD``
+register complete with ``pslverr``, and the write has no effect. Its configuration registers,
+including ``CTRL``, stay readable and writable. An access in the first clock after the channel's
+reset ends is accepted and acted on.
+
+A COMMIT whose set is still pending when the channel enters reset is not lost. The pending set is
+moved into the active settings as the reset asserts, so the first block after release uses it.
+The pending set and its flag are cleared only by ``rst_n``.
+
+Registers
+=========
+
+Register map
+------------
+
+The address is ``paddr[11:0]``. Page 0 (``0x000`` to ``0x0FF``) is global. Channel ``c`` has the
+page at ``0x100 * (c + 1)``. Registers are 32 bits at word addresses. Bits not listed read zero
+and ignore writes. A read or write of an address that is not listed, including a page of a channel
+that the build does not have, completes with ``pslverr``, as does a write to a read-only register.
+A read of a write-only register returns zero without error.
+
+Access types: RW read and write, RO read only, WO write only, W1C read, and write one to clear.
+
+The following table lists the global page.
+
+==========  ===============  ======  ===========  =============================================================
+Offset      Name             Type    Reset        Fields
+==========  ===============  ======  ===========  =============================================================
+``0x000``   ``ID``           RO      0x424D4A43   Block identifier
+``0x004``   ``VERSION``      RO      0x00010000   Register map version
+``0x008``   ``BUILD``        RO      build        [3:0] ``NUM_CHANNELS``, [11:8] log2(``FFT_POINTS``)
+``0x00C``   ``DISP_MAX``     RO      build        Dispersion range in ps/nm
+``0x010``   ``LATENCY``      RO      build        ``L`` in clocks
+``0x014``   ``IRQ_STATUS``   W1C     0            Bit ``8c + e``: event ``e`` of channel ``c`` (table below)
+``0x018``   ``IRQ_ENABLE``   RW      0            Same layout, 1 enables the bit onto ``irq``
+``0x01C``   ``SCRATCH``      RW      0            Free for software
+==========  ===============  ======  ===========  =============================================================
+
+The following table lists the interrupt events of a channel. An event sets its status bit in the
+clock it happens, whether enabled or not. ``irq`` is high while any enabled status bit is set.
+
+=====  =============================================================
+``e``  Event
+=====  =============================================================
+0      Coefficient bank swapped
+1      Forward FFT saturated in a block
+2      Inverse FFT saturated in a block
+3      Farrow delay clamped in a block
+4      Cycle slip counted
+5      Soft symbol saturated
+6      Input word not accepted while the channel was out of reset
+7      Reserved, reads zero
+=====  =============================================================
+
+The following table lists a channel page. Reset values are those after ``rst_n``. A channel reset
+keeps every configuration register (types RW) and clears the status and counters. Configuration
+fields other than ``CTRL`` and ``DISP`` are shadows: they reach the datapath only through COMMIT.
+
+==========  =================  ======  ============  ============================================================
+Offset      Name               Type    Reset         Fields
+==========  =================  ======  ============  ============================================================
+``0x00``    ``CTRL``           RW      0             [0] ``SOFT_RESET``, applied at once
+``0x04``    ``CMD``            WO      0             [0] ``APPLY``, [1] ``COMMIT``, [2] ``SNAPSHOT``, [3] ``CLEAR``,
+                                                     [4] ``MIMO_REINIT``
+``0x08``    ``DISP``           RW      0             [17:0] dispersion in ps/nm, signed, reads sign-extended
+``0x0C``    ``MODE``           RW      0             [0] ``MODULATION`` (0 QPSK, 1 16QAM)
+``0x10``    ``DESKEW``         RW      0             [6:0] XI, [14:8] XQ, [22:16] YI, [30:24] YQ, samples
+``0x14``    ``ADC_LOOP``       RW      0x00070AAA    [3:0] ``DC_SHIFT``, [7:4] ``GAIN_SHIFT``, [11:8] ``IQ_SHIFT``,
+                                                     [16] ``DC_EN``, [17] ``GAIN_EN``, [18] ``IQ_EN``
+``0x18``    ``GAIN_TARGET``    RW      0x00000800    [15:0] mean ``|s|^2`` target in units of 2^10
+``0x1C``    ``FFT_SCALE``      RW      build         [9:0] ``FFT_SHIFT``, [25:16] ``IFFT_SHIFT``, bit ``s`` for stage ``s``
+``0x20``    ``TED_CTRL``       RW      0x030A4410    [7:0] ``WINDOW``, [11:8] ``AVG_LOG2``, [15:12] ``KP_SHIFT``,
+                                                     [19:16] ``KI_SHIFT``, [24] ``FF_EN``, [25] ``LOOP_EN``
+``0x24``    ``FARROW_CTRL``    RW      0             [11:0] ``FORCE_MU`` signed, [16] ``FORCE_EN``
+``0x28``    ``MIMO_CTRL``      RW      0x000AAA00    [1:0] ``FORCE_MODE``, [4] ``FORCE_EN``, [5] ``FREEZE``,
+                                                     [11:8] ``MU_CMA``, [15:12] ``MU_RDE``, [19:16] ``MU_DD``
+``0x2C``    ``MIMO_UPDATES``   RW      0x01000100    [15:0] ``CMA_UPDATES``, [31:16] ``RDE_UPDATES``
+``0x30``    ``FOE_CTRL``       RW      0x00000106    [3:0] ``AVG_LOG2``, [8] ``EN``
+``0x34``    ``BPS_CTRL``       RW      0x00001C07    [3:0] ``HALF_WINDOW``, [15:8] ``SLIP_THRESHOLD``
+``0x38``    ``FEC_SCALE``      RW      0x00000060    [15:0] soft-symbol scale
+``0x40``    ``STATUS``         RO      0             [0] ``BANK_VALID``, [1] ``APPLY_BUSY``, [2] ``COMMIT_PENDING``,
+                                                     [5:4] ``MIMO_MODE``
+``0x44``    ``DISP_ACTIVE``    RO      0             Dispersion of the active bank, signed, sign-extended
+``0x48``    ``TED_TAU``        RO      0             Timing phase, signed 16 bits, sign-extended
+``0x4C``    ``SYNTH``          RO      0x00008000    Synthesizer word
+``0x50``    ``FOE_STEP``       RO      0             Phase step per symbol, signed 16 bits, sign-extended
+``0x54``    ``MIMO_COUNT``     RO      0             [15:0] tap updates since reset or re-initialization
+``0x60``    ``BANK_SWAPS``     RO      0             Snapshot of the swap counter
+``0x64``    ``FFT_OVF``        RO      0             Snapshot of forward saturated blocks
+``0x68``    ``IFFT_OVF``       RO      0             Snapshot of inverse saturated blocks
+``0x6C``    ``FARROW_CLAMPS``  RO      0             Snapshot of clamped blocks
+``0x70``    ``WORDS_INVALID``  RO      0             Snapshot of words not accepted out of reset
+``0x74``    ``CYCLE_SLIPS``    RO      0             Snapshot of cycle slips
+``0x78``    ``FEC_SATS``       RO      0             Snapshot of saturated soft components
+==========  =================  ======  ============  ============================================================
+
+The reset value of ``FFT_SCALE`` puts a shift on the even stages of the forward transform and the
+odd stages of the inverse: ``0x02AA0155`` in the large build and ``0x00AA0055`` in the small build.
+The phase units of ``TED_TAU``, ``FOE_STEP`` and ``SLIP_THRESHOLD`` are turns scaled by 2^16
+(``SLIP_THRESHOLD`` is the upper byte of such a phase).
+
+Commands
+--------
+
+A write to ``CMD`` issues each command whose bit is one, in the clock the write completes.
+
+``APPLY`` copies ``DISP``, clamped to plus or minus ``DISP_MAX``, to the coefficient generator,
+which follows the rules of section 5.3. ``COMMIT`` copies every shadow configuration register into
+a pending set at once. The pending set is applied whole to the channel at the next block boundary.
+``SNAPSHOT`` copies every statistics counter of the channel into its snapshot register in one
+clock, and with ``CLEAR`` also clears the counters. ``MIMO_REINIT`` returns the equalizer taps to
+their initial state and its mode to CMA.
+
+Statistics counters are 32 bits wide and saturate at ``0xFFFFFFFF``. Only their snapshots are
+readable.
+
+Requests that meet
+------------------
+
+The APB carries one transfer at a time, so requests meet only with the datapath and with the
+channel's reset. Their outcomes are fixed as follows.
+
+1. Shadow writes and COMMIT. COMMIT takes the shadows as they are when it completes. A shadow
+   write after it does not enter that set, even before the boundary.
+2. COMMIT while a set is pending. The transfer is held with ``pready`` low until the boundary
+   that applies the pending set, and then completes, taking the shadows into a new pending set.
+   The wait is at most one block period (four clocks large, one small).
+3. APPLY while the generator runs. Generation restarts with the newest value.
+4. APPLY while a complete bank waits for its boundary. The command is held inside the generator,
+   which starts it right after that swap. Every swap installs a complete bank, and the value
+   written last is the one that ends up active. APPLY itself completes without wait.
+5. SNAPSHOT in the clock of a counted event. The snapshot holds the count before that clock. The
+   event is then counted in the counter, also when ``CLEAR`` is set, so no event is lost.
+6. ``IRQ_STATUS`` write-one-to-clear in the clock of a new event for the same bit. The bit stays
+   set.
+7. Channel reset with a COMMIT pending. The pending set becomes the active set (section 4.2).
+8. ``CTRL.SOFT_RESET`` and the pin together. The channel is in reset while either asks for it.
+
+Block sideband
+==============
+
+Every unit delays the sideband ``side_t`` beside its data by its own latency. The fields are as
+follows.
+
+================  ============================================================================
+Field             Meaning
+================  ============================================================================
+``valid``         The word holds accepted samples
+``first``         First clock word of an FFT block
+``fft_shift``     Forward scaling schedule of the block, bit ``s`` shifts stage ``s`` right by one
+``ifft_shift``    Inverse scaling schedule of the block
+``modulation``    Modulation of the block (QPSK or 16QAM)
+``mu``            Farrow delay applied to the block, signed, 2^11 per sample
+================  ============================================================================
