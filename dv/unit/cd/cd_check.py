@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+# ============================================================================
+# cd_check.py
+# Coefficient phase error and SQNR against the model
+# ============================================================================
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+import cd_model
+
+# ----------------------------------------------------------------------------
+# Limits of the specification
+# ----------------------------------------------------------------------------
+PHASE_LIMIT = 1.45e-4        # turns, every coefficient
+VECTOR_LIMIT = 9.0e-4        # |c - exact|, one is 1.0
+BANK_SQNR_LIMIT = 65.0       # dB, every bank
+MULT_SQNR_LIMIT = 60.0       # dB, multiplier output at the test level
+
+
+def load_banks(path, points):
+    size = points // 2 + 1
+    banks = []
+    for line_number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if len(fields) != 1 + 2 * size:
+            raise ValueError(f"{path.name} line {line_number}: {len(fields)} fields")
+        values = np.array([int(v) for v in fields[1:]], dtype=np.float64)
+        coef = (values[0::2] + 1j * values[1::2]) / cd_model.COEF_SCALE
+        banks.append((int(fields[0]), coef))
+    return banks
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--points", type=int, required=True)
+    parser.add_argument("--disp-max", type=int, required=True)
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args()
+    folder = pathlib.Path(args.dir)
+    points = args.points
+    failures = []
+
+    # Banks read through the multiplier with a unit input
+    banks = load_banks(folder / "banks.txt", points)
+    if not banks:
+        failures.append("no bank was dumped")
+    worst_phase = 0.0
+    worst_vector = 0.0
+    worst_sqnr = np.inf
+    seen = set()
+    exact_mismatch = 0
+    for disp, coef in banks:
+        fixed_re, fixed_im = cd_model.bank_fixed(disp, points)
+        hardware = np.round(coef * cd_model.COEF_SCALE)
+        if np.any(hardware.real != fixed_re) or np.any(hardware.imag != fixed_im):
+            exact_mismatch += 1
+            failures.append(f"D {disp}: bank differs from the fixed-point model")
+        exact = cd_model.bank_coefficient(disp, points)
+        phase = np.angle(coef * np.conj(exact)) / (2 * np.pi)
+        vector = np.abs(coef - exact)
+        sqnr = 10 * np.log10(np.sum(np.abs(exact) ** 2) / max(np.sum(vector**2), 1e-30))
+        seen.add(disp)
+        worst_phase = max(worst_phase, np.max(np.abs(phase)))
+        worst_vector = max(worst_vector, np.max(vector))
+        worst_sqnr = min(worst_sqnr, sqnr)
+        if np.max(np.abs(phase)) > PHASE_LIMIT:
+            failures.append(f"D {disp}: phase error {np.max(np.abs(phase)):.3e} turns")
+        if np.max(vector) > VECTOR_LIMIT:
+            failures.append(f"D {disp}: coefficient error {np.max(vector):.3e}")
+        if sqnr < BANK_SQNR_LIMIT:
+            failures.append(f"D {disp}: bank SQNR {sqnr:.2f} dB")
+
+    required = set(cd_model.test_dispersions(args.disp_max, 0)[:3])
+    listed = set(int(v) for v in (folder / "disp_list.txt").read_text().split()[1:])
+    for disp in sorted(listed | required):
+        if disp not in seen:
+            failures.append(f"D {disp}: no bank of this value was observed")
+
+    # Multiplier output against the exact product
+    rows = np.loadtxt(folder / "mult.txt", dtype=np.int64, ndmin=2)
+    if rows.shape[0] == 0:
+        failures.append("no multiplier words were dumped")
+        mult_sqnr = float("nan")
+    else:
+        exact = np.array([cd_model.bank_coefficient(d, points)[m] for d, m in rows[:, :2]])
+        y = rows[:, 2] + 1j * rows[:, 3]
+        out = rows[:, 4] + 1j * rows[:, 5]
+        ideal = y * exact
+        mult_sqnr = 10 * np.log10(np.sum(np.abs(ideal) ** 2) / np.sum(np.abs(out - ideal) ** 2))
+        fixed = {d: cd_model.bank_fixed(d, points) for d in set(rows[:, 0].tolist())}
+        c_re = np.array([fixed[d][0][m] for d, m in rows[:, :2]])
+        c_im = np.array([fixed[d][1][m] for d, m in rows[:, :2]])
+        want_re, want_im = cd_model.multiply_fixed(rows[:, 2], rows[:, 3], c_re, c_im)
+        wrong = np.count_nonzero((want_re != rows[:, 4]) | (want_im != rows[:, 5]))
+        if wrong:
+            failures.append(f"{wrong} multiplier samples differ from the fixed-point model")
+        if mult_sqnr < MULT_SQNR_LIMIT:
+            failures.append(f"multiplier SQNR {mult_sqnr:.2f} dB")
+
+    print(f"cd_check N={points}: {len(banks)} banks, {len(seen)} values, "
+          f"{rows.shape[0]} multiplier samples")
+    print(f"cd_check N={points}: {len(banks) - exact_mismatch} of {len(banks)} banks equal "
+          f"the fixed-point model")
+    print(f"cd_check N={points}: worst phase error {worst_phase:.3e} turns "
+          f"({worst_phase * 360:.4f} deg), limit {PHASE_LIMIT:.2e}")
+    print(f"cd_check N={points}: worst coefficient error {worst_vector:.3e}, "
+          f"limit {VECTOR_LIMIT:.1e}")
+    print(f"cd_check N={points}: worst bank SQNR {worst_sqnr:.2f} dB, "
+          f"limit {BANK_SQNR_LIMIT:.1f}")
+    print(f"cd_check N={points}: multiplier SQNR {mult_sqnr:.2f} dB, "
+          f"limit {MULT_SQNR_LIMIT:.1f}")
+    for failure in failures[:20]:
+        print(f"FAIL: {failure}")
+    if failures:
+        print(f"cd_check N={points}: FAIL, {len(failures)} failures")
+        sys.exit(1)
+    print(f"cd_check N={points}: PASS")
+
+
+if __name__ == "__main__":
+    main()
