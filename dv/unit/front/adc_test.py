@@ -1,0 +1,304 @@
+#!/usr/bin/env python3
+# ============================================================================
+# adc_test.py
+# ADC interface stimulus, expected results and checks
+# ============================================================================
+"""gen DIR writes the stimulus, check DIR checks the testbench output.
+
+Phase A runs with every loop off and random lane deskews: each output sample
+must be exactly 16 times the deskewed code, with rejected words entering as
+zeros. Phase B applies DC offsets, gain imbalance between and within the
+polarizations, quadrature skew and lane skew to a shaped signal, lets the
+loops converge, sends a burst of rejected words carrying random codes, and
+checks that the corrections hold across it."""
+
+import sys
+
+import numpy as np
+
+import front_common as fc
+
+SEED = 17
+LATENCY = 10
+LEAD_WORDS = 12
+
+# Phase A
+A_WORDS = 400
+A_INVALID = 0.1
+
+# Phase B
+B_CONVERGE = 3000
+B_BURST = 300
+B_AFTER = 600
+B_MEASURE = 200
+B_HOLD = 200
+B_DESKEW = (5, 93, 127, 40)
+B_AMPL = (30.0, 35.0)                 # rms code per component, X and Y
+B_Q_GAIN = (0.85, 1.15)               # Q lane gain relative to I
+B_Q_SKEW_DEG = (8.0, -5.0)            # quadrature phase error
+B_DC = (6.0, -4.0, -9.0, 3.0)         # codes, XI XQ YI YQ
+B_TARGET = 2048
+B_SHIFT = {"dc": 9, "gain": 7, "iq": 8}
+
+# Checks on phase B
+DC_MAX = 0.01            # |mean| relative to the component rms
+POWER_TOL = 0.03         # mean |s|^2 relative to gain_target * 2^10
+SKEW_MAX = 0.01          # Q leakage of I and I leakage of Q, radians
+BALANCE_TOL = 0.01       # Q gain over I gain, minus one
+SNR_MIN_DB = 32.0        # residual of the fit, 8-bit codes near 30 rms
+HOLD_TOL = 0.01          # scale and DC change across the rejected burst
+
+
+def cfg_line(deskew, dc_en, gain_en, iq_en, shifts, target):
+    packed = 0
+    for lane in range(4):
+        packed |= (deskew[lane] & 0x7F) << (7 * lane)
+    return "C %07x %d %d %d %x %x %x %04x" % (packed, dc_en, gain_en, iq_en, shifts["dc"],
+                                            shifts["gain"], shifts["iq"], target)
+
+
+def data_line(rng, lanes_codes, valid, first):
+    side = fc.random_side(rng, valid, first, rng.integers(-2048, 2048))
+    text = "".join(fc.pack_codes(lanes_codes[lane]) for lane in reversed(range(4)))
+    return "D %09x %s" % (side, text), side
+
+
+def phase_a(rng):
+    deskew = [int(v) for v in rng.integers(0, 128, 4)]
+    deskew[0] = 0
+    deskew[int(rng.integers(1, 4))] = 127
+    lines = ["R", cfg_line(deskew, 0, 0, 0, {"dc": 3, "gain": 3, "iq": 3}, B_TARGET)]
+    codes = rng.integers(-128, 128, (A_WORDS + LEAD_WORDS, 4, fc.LANES))
+    valid = (rng.random(A_WORDS + LEAD_WORDS) > A_INVALID).astype(int)
+    valid[:LEAD_WORDS] = 0
+    for w in range(A_WORDS + LEAD_WORDS):
+        line, _ = data_line(rng, codes[w], valid[w], int(w % 4 == 0))
+        lines.append(line)
+    return lines, {"deskew": deskew, "codes": codes, "valid": valid}
+
+
+def phase_b_signal(rng):
+    words = LEAD_WORDS + B_CONVERGE + B_BURST + B_AFTER
+    samples = words * fc.LANES + 256
+    truth = []
+    lanes = np.zeros((4, samples))
+    for pol in range(2):
+        sig, _, _ = fc.shaped_signal(rng, samples, order=16 if pol else 4)
+        truth.append(sig)
+        amp = B_AMPL[pol] * np.sqrt(2)
+        skew = np.deg2rad(B_Q_SKEW_DEG[pol])
+        lanes[2 * pol] = amp * sig.real + B_DC[2 * pol]
+        lanes[2 * pol + 1] = amp * B_Q_GAIN[pol] * (np.cos(skew) * sig.imag + np.sin(skew) * sig.real) \
+            + B_DC[2 * pol + 1]
+    codes_stream = np.clip(np.round(lanes), -128, 127).astype(int)
+    return words, truth, codes_stream
+
+
+def phase_b(rng):
+    words, truth, stream = phase_b_signal(rng)
+    lines = ["R", cfg_line(B_DESKEW, 1, 1, 1, B_SHIFT, B_TARGET)]
+    valid = np.ones(words, int)
+    valid[:LEAD_WORDS] = 0
+    valid[LEAD_WORDS + B_CONVERGE:LEAD_WORDS + B_CONVERGE + B_BURST] = 0
+    for w in range(words):
+        codes = np.zeros((4, fc.LANES), int)
+        for lane in range(4):
+            # Lane l arrives early by its deskew, so the delay lines it up
+            start = w * fc.LANES + B_DESKEW[lane]
+            codes[lane] = stream[lane, start:start + fc.LANES]
+        if not valid[w]:
+            codes = rng.integers(-128, 128, (4, fc.LANES))
+        line, _ = data_line(rng, codes, valid[w], int(w % 4 == 0))
+        lines.append(line)
+    return lines, {"valid": valid, "truth": truth}
+
+
+def gen(out_dir):
+    rng = np.random.default_rng(SEED)
+    lines_a, _ = phase_a(rng)
+    lines_b, _ = phase_b(rng)
+    with open(out_dir + "/adc_in.txt", "w") as handle:
+        handle.write("\n".join(lines_a + lines_b) + "\n")
+
+
+def read_phases(path):
+    """Split a file of R, C and D lines into phases of D lines."""
+    phases = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "R":
+                phases.append([])
+            elif fields[0] == "D":
+                phases[-1].append(fields[1:])
+    return phases
+
+
+def read_outputs(path):
+    phases = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "R":
+                phases.append([])
+            elif fields[0] == "O":
+                phases[-1].append(fields[1:])
+    return phases
+
+
+def unpack_codes(text):
+    raw = bytes.fromhex(text)
+    values = np.frombuffer(raw, dtype=np.int8).astype(int)
+    # Most significant byte first: lane 3 sample 127 down to lane 0 sample 0
+    return values[::-1].reshape(4, fc.LANES)
+
+
+def outputs_of(phase_out):
+    x = np.array([fc.unpack_cpx_word(f[1], fc.LANES) for f in phase_out])
+    y = np.array([fc.unpack_cpx_word(f[2], fc.LANES) for f in phase_out])
+    # lanes XI, XQ, YI, YQ, each words x samples
+    return np.stack([x[:, 0, :], x[:, 1, :], y[:, 0, :], y[:, 1, :]])
+
+
+def check_side(name, phase_in, phase_out, errors):
+    if len(phase_out) != len(phase_in):
+        errors.append("%s: %d output words for %d input words" % (name, len(phase_out), len(phase_in)))
+        return
+    for t in range(len(phase_out)):
+        want = int(phase_in[t - LATENCY][0], 16) if t >= LATENCY else 0
+        got = int(phase_out[t][0], 16)
+        if got != want:
+            errors.append("%s clock %d: side %09x, expected %09x" % (name, t, got, want))
+            return
+
+
+def check_a(phase_in, phase_out, deskew, errors):
+    check_side("phase A", phase_in, phase_out, errors)
+    codes = np.array([unpack_codes(f[1]) for f in phase_in])           # words x lanes x samples
+    valid = np.array([fc.unpack_side(int(f[0], 16))["valid"] for f in phase_in])
+    codes = codes * valid[:, None, None]
+    stream = codes.transpose(1, 0, 2).reshape(4, -1)
+    out = outputs_of(phase_out)
+    words = len(phase_in)
+    mismatches = 0
+    for lane in range(4):
+        delayed = np.concatenate([np.zeros(deskew[lane], int), stream[lane]])[:stream.shape[1]]
+        expect = 16 * delayed.reshape(words, fc.LANES)
+        got = out[lane][LATENCY:]
+        want = expect[:words - LATENCY]
+        first_word = 2
+        bad = np.argwhere(got[first_word:] != want[first_word:])
+        if len(bad):
+            w, j = bad[0]
+            errors.append("phase A lane %d deskew %d: %d samples differ, first word %d sample %d "
+                          "(%d, expected %d)" % (lane, deskew[lane], len(bad), w + first_word, j,
+                                                 got[w + first_word, j], want[w + first_word, j]))
+        mismatches += len(bad)
+    print("phase A: deskew %s, %d words, %d rejected, %d sample mismatches"
+          % (deskew, words, int(np.sum(valid[LEAD_WORDS:] == 0)), mismatches))
+
+
+def pol_metrics(i_out, q_out, truth):
+    """Affine fit of the output to the transmitted signal.
+
+    [i_out, q_out] = M [re, im] + offset. A perfect correction gives M = c I
+    and no offset, so the fit separates the residual DC, gain imbalance and
+    quadrature skew from the statistics of the data itself."""
+    basis = np.stack([truth.real, truth.imag, np.ones(len(truth))], axis=1)
+    fit_i = np.linalg.lstsq(basis, i_out, rcond=None)[0]
+    fit_q = np.linalg.lstsq(basis, q_out, rcond=None)[0]
+    scale = (fit_i[0] + fit_q[1]) / 2
+    resid = np.concatenate([i_out - basis @ fit_i, q_out - basis @ fit_q])
+    rms = scale / np.sqrt(2)
+    return {
+        "dc_i": fit_i[2] / rms, "dc_q": fit_q[2] / rms,
+        "power": np.mean(i_out ** 2 + q_out ** 2) / (B_TARGET * 1024.0),
+        "leak_i": fit_i[1] / fit_i[0],
+        "skew": fit_q[0] / fit_q[1],
+        "balance": fit_q[1] / fit_i[0],
+        "snr": 10 * np.log10(scale ** 2 / np.mean(resid ** 2) / 2),
+        "scale": scale,
+    }
+
+
+def check_b(phase_in, phase_out, truth, errors):
+    check_side("phase B", phase_in, phase_out, errors)
+    out = outputs_of(phase_out).astype(float)
+    windows = {
+        "converged": (LEAD_WORDS + B_CONVERGE - B_MEASURE, LEAD_WORDS + B_CONVERGE - 2),
+        "after burst": (LEAD_WORDS + B_CONVERGE + B_BURST + 1, LEAD_WORDS + B_CONVERGE + B_BURST + B_HOLD),
+    }
+    results = {}
+    print("phase B window      pol  dc_i     dc_q     power   Q skew   I leak   Q/I     SNR(dB)")
+    for name, (start, stop) in windows.items():
+        for pol in range(2):
+            # Output word t carries input word t - LATENCY
+            sl = slice(start + LATENCY, stop + LATENCY)
+            i_out = out[2 * pol][sl].ravel()
+            q_out = out[2 * pol + 1][sl].ravel()
+            ref = truth[pol][start * fc.LANES:stop * fc.LANES]
+            m = pol_metrics(i_out, q_out, ref)
+            results[(name, pol)] = m
+            print("%-18s  %s   %+.4f  %+.4f  %.4f  %+.4f  %+.4f  %.4f  %.1f"
+                  % (name, "XY"[pol], m["dc_i"], m["dc_q"], m["power"], m["skew"], m["leak_i"],
+                     m["balance"], m["snr"]))
+            label = "phase B %s pol %s" % (name, "XY"[pol])
+            if max(abs(m["dc_i"]), abs(m["dc_q"])) > DC_MAX:
+                errors.append("%s: DC %.4f / %.4f above %.3f" % (label, m["dc_i"], m["dc_q"], DC_MAX))
+            if abs(m["power"] - 1) > POWER_TOL:
+                errors.append("%s: power %.4f of target" % (label, m["power"]))
+            if max(abs(m["skew"]), abs(m["leak_i"])) > SKEW_MAX:
+                errors.append("%s: quadrature skew %.4f, I leak %.4f" % (label, m["skew"], m["leak_i"]))
+            if abs(m["balance"] - 1) > BALANCE_TOL:
+                errors.append("%s: Q/I gain %.4f" % (label, m["balance"]))
+            if m["snr"] < SNR_MIN_DB:
+                errors.append("%s: SNR %.1f dB below %.1f" % (label, m["snr"], SNR_MIN_DB))
+    for pol in range(2):
+        before = results[("converged", pol)]
+        after = results[("after burst", pol)]
+        ratio = after["scale"] / before["scale"]
+        shift = max(abs(after["dc_i"] - before["dc_i"]), abs(after["dc_q"] - before["dc_q"]))
+        print("pol %s across the rejected burst: scale ratio %.5f, DC change %.4f"
+              % ("XY"[pol], ratio, shift))
+        if abs(ratio - 1) > HOLD_TOL or shift > HOLD_TOL:
+            errors.append("pol %s: correction moved across the rejected burst (scale %.4f, DC %.4f)"
+                          % ("XY"[pol], ratio, shift))
+
+
+def check(out_dir):
+    rng = np.random.default_rng(SEED)
+    _, info_a = phase_a(rng)
+    _, info_b = phase_b(rng)
+    ins = read_phases(out_dir + "/adc_in.txt")
+    outs = read_outputs(out_dir + "/adc_out.txt")
+    errors = []
+    if len(ins) != 2 or len(outs) != 2:
+        errors.append("expected two phases in and out, got %d and %d" % (len(ins), len(outs)))
+        report(errors)
+    check_a(ins[0], outs[0], info_a["deskew"], errors)
+    check_b(ins[1], outs[1], info_b["truth"], errors)
+    report(errors)
+
+
+def report(errors):
+    for line in errors[:20]:
+        print("ERROR: " + line)
+    if errors:
+        print("adc_if: FAIL (%d errors)" % len(errors))
+        sys.exit(1)
+    print("adc_if: PASS")
+    sys.exit(0)
+
+
+if __name__ == "__main__":
+    if len(sys.argv) != 3 or sys.argv[1] not in ("gen", "check"):
+        print("usage: adc_test.py gen|check DIR")
+        sys.exit(2)
+    if sys.argv[1] == "gen":
+        gen(sys.argv[2])
+    else:
+        check(sys.argv[2])
