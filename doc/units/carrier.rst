@@ -1,0 +1,275 @@
+=====================================
+Carrier recovery and FEC output units
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+Three units follow the MIMO equalizer in every channel. The frequency-offset unit (``bmj_foe``)
+estimates the carrier frequency with a fourth-power estimator and removes a phase ramp from every
+symbol. The phase search (``bmj_bps``) removes the remaining carrier phase of each polarization by
+blind phase search and returns decisions and phases to the MIMO. The FEC output framer
+(``bmj_fec_framer``) scales the symbols to 8-bit soft values.
+
+Every unit takes 64 symbols per polarization per clock (``cpx_t``, index 0 earliest, at the scale
+``SYM_UNIT`` of 4096 for a unit-power constellation) and never stalls. The sideband ``side_t`` is
+delayed beside the data by exactly the unit latency. The following table gives the latencies,
+counted in clock edges from input port to output port.
+
+==================  =============  =======
+Unit                Constant       Clocks
+==================  =============  =======
+``bmj_foe``         ``LAT_FOE``    12
+``bmj_bps``         ``LAT_BPS``    32
+``bmj_fec_framer``  ``LAT_FEC``    3
+==================  =============  =======
+
+Phases are unsigned turns scaled by 2^16 (``theta_t``) unless stated. A phase ``theta`` is always
+the phase removed, so a recovered symbol is ``z = y * exp(-j * theta)``. Control state (valid
+pipelines, accumulators, phase and quadrant registers) is reset by ``rst_n``. Data registers are
+not reset and are flushed by a reset of at least ten clocks.
+
+Frequency-offset unit
+=====================
+
+Ports
+-----
+
+The ports of ``bmj_foe`` are listed below.
+
+==============  =====  ==================================  ===========================================
+Port            Dir    Type                                Meaning
+==============  =====  ==================================  ===========================================
+``clk``         in     ``logic``                           Clock
+``rst_n``       in     ``logic``                           Channel reset, active low
+``cfg``         in     ``ch_cfg_t``                        Reads ``foe_en`` and ``foe_avg_log2``
+``in_x``        in     ``cpx_t [63:0]``                    X symbols from the MIMO
+``in_y``        in     ``cpx_t [63:0]``                    Y symbols from the MIMO
+``in_side``     in     ``side_t``                          Sideband of the input word
+``out_x``       out    ``cpx_t [63:0]``                    Derotated X symbols
+``out_y``       out    ``cpx_t [63:0]``                    Derotated Y symbols
+``out_side``    out    ``side_t``                          ``in_side`` delayed by 12 clocks
+``out_phase``   out    ``theta_t [63:0]``                  Phase removed from symbol ``i`` of both
+                                                           polarizations
+``out_step``    out    ``logic signed [15:0]``             Status, phase step per symbol
+==============  =====  ==================================  ===========================================
+
+Estimator
+---------
+
+The estimator uses the 32 pairs of symbols ``(2k, 2k+1)`` of each polarization, 64 pairs per
+word. For every symbol ``z`` it forms the fourth power in two squarings, and for every pair the
+correlation ``c = z4[2k+1] * conj(z4[2k])``. In fixed point, with round half up at every shift and
+saturation to 16 bits after each squaring:
+
+* ``z2 = ((re^2 - im^2) / 2^12, 2 * re * im / 2^12)``,
+* ``z4 = ((re2^2 - im2^2) / 2^13, 2 * re2 * im2 / 2^13)``,
+* ``c = (z4 * conj(z4_prev)) / 2^12``.
+
+The 64 correlations of a word are summed. Words whose ``side.valid`` is low are skipped. The sums
+of ``2^foe_avg_log2`` valid words are added, divided by that count with an arithmetic shift, and a
+pipelined vectoring CORDIC (22 micro-rotations, two per stage) gives the angle ``A`` in turns
+scaled by 2^24. The step per symbol is ``step = floor(A / 4)`` in turns scaled by 2^24, so the
+step covers a quarter turn each way. At 21.33 GBd this is plus or minus 2.67 GHz, and 2 GHz is a
+step of 33.75 degrees.
+
+The step is loaded only when ``cfg.foe_en`` is high in the clock that the angle is ready, so a low
+``foe_en`` freezes it. The following table gives the timing, counted from the clock in which the
+last valid word of an averaging period is at ``in_x``.
+
+=========================================================  =======
+Event                                                      Clocks
+=========================================================  =======
+``cfg.foe_en`` sampled                                     24
+``out_step`` shows the new step                            26
+First input word derotated with the new step               27
+=========================================================  =======
+
+``out_step`` is ``round(step / 2^8)``, turns scaled by 2^16, signed. It is zero after reset.
+
+Derotator
+---------
+
+The word phase ``phi`` (turns scaled by 2^24) is zero after reset and advances by ``64 * step``
+every clock, whether the word is valid or not, because the word slots are contiguous in time.
+Symbol ``i`` of the word at the input gets ``theta_i = phi + i * step`` for both polarizations.
+The 64 offsets ``i * step`` are recomputed in two clocks whenever a new step is loaded, and they
+change in the same clock as the step used for ``phi``, so no word sees a mix and ``phi`` stays
+continuous.
+
+``theta_i`` is rounded to 10 bits (one turn is 1024) and ``out_phase[i]`` is that rounded phase
+in the 16-bit format, so ``out_phase`` is exactly the phase removed. Cosine and sine come from a
+quarter-wave table of 257 entries scaled by 2^14 (generated, see the table package). The rotation
+is ``out = round((in * (cos - j sin)) / 2^14)`` with round half up and saturation to 16 bits.
+
+Phase search
+============
+
+Ports
+-----
+
+The ports of ``bmj_bps`` are listed below.
+
+==============  =====  ==================================  ===========================================
+Port            Dir    Type                                Meaning
+==============  =====  ==================================  ===========================================
+``clk``         in     ``logic``                           Clock
+``rst_n``       in     ``logic``                           Channel reset, active low
+``cfg``         in     ``ch_cfg_t``                        Reads ``bps_half_window`` and
+                                                           ``bps_slip_threshold``
+``in_x``        in     ``cpx_t [63:0]``                    X symbols from the frequency-offset unit
+``in_y``        in     ``cpx_t [63:0]``                    Y symbols
+``in_side``     in     ``side_t``                          Sideband, ``modulation`` selects the
+                                                           constellation of the word
+``in_phase``    in     ``theta_t [63:0]``                  ``out_phase`` of the frequency-offset unit
+``out_x``       out    ``cpx_t [63:0]``                    Recovered X symbols
+``out_y``       out    ``cpx_t [63:0]``                    Recovered Y symbols
+``out_side``    out    ``side_t``                          ``in_side`` delayed by 32 clocks
+``out_grad``    out    ``grad_ret_t``                      Decisions and total phases of the
+                                                           gradient symbols of the output word
+``out_slips``   out    ``logic [7:0]``                     Cycle slips counted in the output word,
+                                                           both polarizations
+==============  =====  ==================================  ===========================================
+
+Test phases and distance
+------------------------
+
+Each polarization has its own search. Test phase ``t`` (0 to 31) is ``b * pi/64`` with
+``b = t - 16``, so the phases cover ``[-pi/4, pi/4)``. The rotated symbol is
+``r = y * exp(-j * b * pi/64)`` with coefficients ``cos`` and ``sin`` of the table above, and each
+product is truncated to ``/2^14``.
+
+The distance is the squared error of each component to its nearest constellation level. The
+levels at the symbol scale are 2896 for QPSK, and 1295 and 3886 for 16QAM with the border between
+them at 2591. The component error ``e = |r| - level`` is quantized to ``min(255, floor(|e| / 16))``
+and squared, and the distance of the symbol is the sum over both components. Every symbol of an
+invalid word has distance zero in every test phase, so invalid words are left out of every window.
+
+Window and estimate
+-------------------
+
+The window of symbol ``i`` holds the ``2W+1`` symbols ``i-W`` to ``i+W`` of the continuous symbol
+stream, crossing word boundaries, with ``W = cfg.bps_half_window`` (0 to 15). The window sums are
+exact. The estimate ``b_i`` is the test phase with the smallest sum, and ties go to the smaller
+``t``.
+
+Unwrap and cycle slips
+----------------------
+
+The estimates are unwrapped into a quadrant ``q_i`` (0 to 3, quarter turns). For a valid symbol
+the jump to the previous estimate, ``d = b_i - b_prev`` in steps of ``pi/64``, decides a quarter
+turn:
+
+* ``d < -16``: quadrant plus one, and the phase change is ``d + 32``,
+* ``d > 16``: quadrant minus one, and the phase change is ``d - 32``,
+* otherwise no quarter turn, and the phase change is ``d``.
+
+The quadrant of a word is the quadrant carried from the previous word plus a parallel prefix sum,
+modulo 4, of the quarter turns of its 64 symbols. A cycle slip is counted for every valid symbol
+whose phase change, in the top-byte phase unit (``2 * |change|``, a quarter turn is 64), is larger
+than ``cfg.bps_slip_threshold``. Ordinary drift across ``plus or minus pi/4`` leaves a small phase
+change after the quarter turn and is not a slip. The default threshold of 28 counts changes of 15
+or 16 steps (42 and 45 degrees), where the direction of the quarter turn is ambiguous.
+
+Invalid words
+-------------
+
+The symbols of an invalid word are near zero, so their best test phase is arbitrary. The estimate
+and the quadrant are therefore held through an invalid word: every symbol of it takes the last
+valid estimate, makes no quarter turn and counts no slip, and ``b_prev`` of the first valid
+symbol after the gap is the last valid estimate before it. A gap leaves the quadrant unchanged.
+After reset the held estimate and the quadrant are zero.
+
+Output and gradient returns
+---------------------------
+
+The symbol is rotated by the search phase and the quadrant,
+``out = round(y * exp(-j * (b_i * pi/64 + q_i * pi/2)))``, with round half up and saturation. For
+the gradient symbols ``g * GRAD_STRIDE`` (``g`` = 0 to 3) of each polarization, ``out_grad``
+carries the decision of the output symbol (per component the nearest level with its sign, at the
+symbol scale) and the total phase ``theta = in_phase + b * 2^9 + q * 2^14``, modulo 2^16. So
+``out = in * exp(-j * (theta - in_phase))``, and in the MIMO frame the error
+``d * exp(+j * theta) - y`` is small. ``out_grad.valid`` is ``out_side.valid``, and every field
+has the timing of the output word.
+
+FEC output framer
+=================
+
+The ports of ``bmj_fec_framer`` are listed below.
+
+====================  =====  =========================  =========================================
+Port                  Dir    Type                       Meaning
+====================  =====  =========================  =========================================
+``clk``               in     ``logic``                  Clock
+``rst_n``             in     ``logic``                  Channel reset, active low
+``cfg``               in     ``ch_cfg_t``               Reads ``fec_scale``
+``in_x``, ``in_y``    in     ``cpx_t [63:0]``           Recovered symbols
+``in_side``           in     ``side_t``                 Sideband, only ``valid`` is used
+``out_x``, ``out_y``  out    ``soft_t [63:0]``          Soft symbols, I in the upper byte
+``out_frame_valid``   out    ``logic``                  ``in_side.valid`` delayed by 3 clocks
+``out_sats``          out    ``logic [8:0]``            Saturated components in the output word
+====================  =====  =========================  =========================================
+
+Each component is ``soft = saturate8(floor(sym * fec_scale / 2^12 + 1/2))``, with ``fec_scale``
+unsigned and the result limited to -128 to 127. This is a gain of ``fec_scale / 2^8`` applied to
+``sym / 16``. ``out_sats`` counts the components of a valid word that were limited, and is zero for
+an invalid word. All outputs are registered.
+
+The default ``fec_scale`` is 96 (``0x60``). It puts the outer 16QAM level (3886) at 91 and the QPSK
+level (2896) at 68. A component saturates above 5419 at the symbol scale, which is 4.2 standard
+deviations of the noise beyond the outer level at Es/N0 = 18 dB.
+
+Verification
+============
+
+The unit tests drive vector files through Verilator testbenches and compare the outputs with
+NumPy models written from this section. They run with ``dv/unit/carrier/run.sh BUILD`` on fixed
+seeds and exit non-zero on any failure. The following table lists what they check.
+
+=====================  ====================================================================
+Test                   Checks
+=====================  ====================================================================
+Frequency capture      QPSK and 16QAM at 0, plus or minus 1 GHz and plus or minus 2 GHz,
+                       and 2.5 GHz. Step status against the model estimate (0.02 degrees per
+                       symbol) and against the applied offset (0.3 degrees per symbol).
+                       Symbol and word phases against the step rule and the update timing.
+                       Derotation of every symbol against ``out_phase`` (3 LSB). Slope and
+                       spread of the applied carrier minus the removed phase.
+Frequency control      Update every word (``foe_avg_log2`` 0), ``foe_en`` low from reset
+                       (data unchanged), ``foe_en`` dropped in mid-run (step frozen).
+Phase noise            QPSK at 12 dB and 16QAM at 20 dB with laser phase noise and drift
+                       across several quadrants, W of 7 and 15. Removed phase of every symbol
+                       against the model within 1.6 test steps for 99.5% of symbols and no
+                       symbol a quadrant away. Slip count equal to the model's, which is zero.
+Forced slip            16QAM carrier step of 50 degrees on X. Exactly one slip, and the
+                       removed phase ends a quarter turn from the carrier.
+Quarter-turn step      QPSK carrier step of 90 degrees on X. No slip in model or unit.
+Invalid words          Near-zero invalid words at 0 degrees. No phase jump and no slip across
+                       the gap, in the model and the unit.
+Gradient returns       Decisions equal the nearest level of the output symbol, ``theta``
+                       rotates the input into the output symbol of the same clock, ``theta``
+                       against the model, and the MIMO-frame error is small with ``+theta``.
+FEC framer             16QAM at 18 dB with the default scale, full-range symbols with random
+                       scales, ties at half an LSB. Every soft value and saturation count
+                       exactly, frame valid timing.
+Latency                Every sideband field of every word at exactly the unit latency.
+=====================  ====================================================================
+
+The bound checkers of the three units assert the sideband latency, the gradient-return timing,
+that slips and saturations are counted only in valid words and their bounds, and that a low
+``foe_en`` holds ``out_step``. They run in the unit tests.
+
+Known limitations
+=================
+
+A carrier step of exactly a quarter turn cannot be seen by a blind search over a four-fold
+symmetric constellation. The recovered phase ends a quarter turn from the data and no slip is
+counted. Slips are counted only when the estimate itself jumps by nearly ``pi/4``. With QPSK and
+a long window the estimate moves through a large step gradually, so such a step can also pass
+without a count.
+
+The fourth-power estimate of 16QAM carries strong pattern noise. With the pairs used here a
+period of 2^12 words is needed for an error of about 0.2 degrees per symbol at Es/N0 = 20 dB.
+QPSK reaches that with 2^8 words at 16 dB.

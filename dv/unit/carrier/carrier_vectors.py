@@ -1,0 +1,107 @@
+# ============================================================================
+# carrier_vectors.py
+# Vector files and simulator runs for the carrier testbenches
+# ============================================================================
+
+import os
+import pathlib
+import subprocess
+
+import numpy as np
+
+SYMS = 64
+GRAD_SYMS = 4
+GRAD_STRIDE = 16
+SIDE_W = 35
+SYM_UNIT = 4096
+
+
+class CheckFailure(Exception):
+    pass
+
+
+def check(condition, message):
+    if not condition:
+        raise CheckFailure(message)
+
+
+def to_int16(values):
+    values = np.asarray(np.rint(values), dtype=np.int64)
+    return np.clip(values, -32768, 32767)
+
+
+def cfg_word(foe_en=1, foe_avg_log2=4, half_window=7, slip_threshold=0x1C, fec_scale=0x60):
+    return ((foe_en & 1) << 32) | ((foe_avg_log2 & 15) << 28) | ((half_window & 15) << 24) \
+        | ((slip_threshold & 255) << 16) | (fec_scale & 0xFFFF)
+
+
+def side_word(valid, modulation=0, first=0, mu=0, fft_shift=0, ifft_shift=0):
+    return ((valid & 1) << 34) | ((first & 1) << 33) | ((fft_shift & 0x3FF) << 23) \
+        | ((ifft_shift & 0x3FF) << 13) | ((modulation & 1) << 12) | (mu & 0xFFF)
+
+
+def cpx_hex(re, im):
+    """Hex of a cpx_t [63:0] word, element 63 first."""
+    return "".join(f"{int(re[i]) & 0xFFFF:04x}{int(im[i]) & 0xFFFF:04x}"
+                   for i in reversed(range(len(re))))
+
+
+def phase_hex(phase):
+    return "".join(f"{int(phase[i]) & 0xFFFF:04x}" for i in reversed(range(len(phase))))
+
+
+def write_vectors(path, cfg, side, x_re, x_im, y_re, y_im, phase=None):
+    """One line per clock. cfg and side are integer arrays, the rest [clocks, 64]."""
+    clocks = len(side)
+    with open(path, "w") as handle:
+        for c in range(clocks):
+            ph = phase[c] if phase is not None else np.zeros(SYMS, dtype=np.int64)
+            handle.write(f"{int(cfg[c]):09x} {int(side[c]):09x} {cpx_hex(x_re[c], x_im[c])} "
+                         f"{cpx_hex(y_re[c], y_im[c])} {phase_hex(ph)}\n")
+
+
+def parse_hex(text):
+    """Integer of a hex field; unknown bits are reported as None."""
+    lowered = text.lower()
+    if any(ch in lowered for ch in "xz"):
+        return None
+    return int(lowered, 16)
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def split_cpx(value, count):
+    re = np.zeros(count, dtype=np.int64)
+    im = np.zeros(count, dtype=np.int64)
+    for i in range(count):
+        word = (value >> (32 * i)) & 0xFFFFFFFF
+        re[i] = signed(word >> 16, 16)
+        im[i] = signed(word, 16)
+    return re, im
+
+
+def split_unsigned(value, count, width):
+    return np.array([(value >> (width * i)) & ((1 << width) - 1) for i in range(count)], dtype=np.int64)
+
+
+def run_tb(binary, in_path, out_path, seed=1):
+    cmd = [str(binary), f"+in={in_path}", f"+out={out_path}", f"+verilator+seed+{seed}",
+           "+verilator+rand+reset+2"]
+    result = subprocess.run(cmd, capture_output=True, text=True, timeout=600)
+    if result.returncode != 0:
+        raise CheckFailure(f"simulation failed ({result.returncode}): {result.stdout[-2000:]} {result.stderr[-2000:]}")
+    lines = pathlib.Path(out_path).read_text().splitlines()
+    return [line.split() for line in lines]
+
+
+def work_path(build, name):
+    folder = pathlib.Path(build) / "vectors"
+    folder.mkdir(parents=True, exist_ok=True)
+    return folder / name
+
+
+def env_seed():
+    return int(os.environ.get("CARRIER_SEED", "1"))

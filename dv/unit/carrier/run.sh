@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh
+# Builds and runs the carrier unit tests
+# ============================================================================
+# Usage: dv/unit/carrier/run.sh BUILD_FOLDER
+set -euo pipefail
+
+if [ $# -ne 1 ]; then
+  echo "usage: $0 BUILD_FOLDER" >&2
+  exit 2
+fi
+
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
+mkdir -p "$1"
+build="$(cd "$1" && pwd)"
+here="$root/dv/unit/carrier"
+jobs="${CARRIER_JOBS:-2}"
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+# The search unit is large, so loops stay loops in the generated model and
+# the C++ is compiled without optimization. The run is short either way.
+build_tb() {
+  local unit="$1"
+  shift
+  (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal \
+    -I"$here" "$here/carrier.vlt" -f rtl/carrier.f rtl/chk/bmj_foe_chk.sv rtl/chk/bmj_bps_chk.sv \
+    rtl/chk/bmj_fec_framer_chk.sv "$here/tb_carrier_$unit.sv" \
+    --top-module "tb_carrier_$unit" -Mdir "$build/obj_$unit" -o "tb_$unit" \
+    --unroll-count 2 --unroll-stmts 30 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "$@") \
+    > "$build/build_$unit.log" 2>&1 || {
+      tail -40 "$build/build_$unit.log" >&2
+      echo "build of tb_carrier_$unit failed" >&2
+      return 1
+    }
+}
+
+status=0
+for unit in fec foe bps; do
+  build_tb "$unit" || status=1
+done
+if [ "$status" -ne 0 ]; then
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+cd "$here"
+for test in test_fec.py test_foe.py test_bps.py; do
+  if ! python3 "$test" "$build"; then
+    echo "$test failed" >&2
+    status=1
+  fi
+done
+
+if [ "$status" -eq 0 ]; then
+  echo "carrier unit tests passed"
+fi
+exit "$status"

@@ -1,0 +1,232 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_bps.py
+# Phase search unit tests against the floating-point model
+# ============================================================================
+
+import sys
+
+import numpy as np
+
+import carrier_model as model
+import carrier_signals as signals
+import carrier_vectors as vectors
+from carrier_vectors import check
+
+TURN = 65536.0
+LAT = model.BPS_LATENCY
+PAD = LAT + 2
+STEP = model.BPS_STEP
+QPSK_LEVEL = 2896
+QAM_INNER = 1295
+QAM_OUTER = 3886
+QAM_BORDER = 2591
+
+# Tolerances
+PHASE_MATCH_STEPS = 1.6       # RTL total phase against the model, in test steps
+PHASE_MATCH_SHARE = 0.995     # share of symbols within that bound
+ROTATE_LSB = 3.0
+MIN_AMPLITUDE = 0.3 * model.SYM_UNIT
+
+
+def rtl_decide(values, modulation):
+    mag = np.abs(values)
+    if modulation == 0:
+        level = np.full(values.shape, QPSK_LEVEL)
+    else:
+        level = np.where(mag < QAM_BORDER, QAM_INNER, QAM_OUTER)
+    return np.where(values < 0, -level, level)
+
+
+def quarter(values, quadrant):
+    return values * np.exp(-1j * np.pi / 2 * quadrant)
+
+
+def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_window, slip_threshold,
+             linewidth_hz=0.0, drift_deg=0.0, step_at=None, step_deg=0.0, gaps=(), gap_level=0.0,
+             expect_slips=None, start_deg=0.0, turns_after_step=None):
+    rng = np.random.default_rng(seed)
+    count = clocks * model.SYMS
+    n = np.arange(count)
+
+    # Carrier seen by the search, and the phase the FOE already removed
+    residual = np.radians(start_deg) + np.radians(drift_deg) * n + signals.wiener(rng, count, linewidth_hz)
+    residual_x = residual
+    if step_at is not None:
+        residual_x = residual + np.where(n >= step_at, np.radians(step_deg), 0.0)
+    foe_units = (rng.integers(0, 65536) + n * 2731) % 65536
+    foe_phase = foe_units * 2 * np.pi / TURN
+    carrier = (foe_phase + residual_x, foe_phase + residual)
+    y_mimo_x, y_mimo_y, data_x, data_y = signals.stream(rng, clocks, modulation, es_n0_db, carrier)
+    in_x = y_mimo_x * np.exp(-1j * foe_phase.reshape(clocks, -1))
+    in_y = y_mimo_y * np.exp(-1j * foe_phase.reshape(clocks, -1))
+    for c in gaps:
+        in_x[c] = gap_level * model.SYM_UNIT * np.exp(1j * rng.uniform(-np.pi, np.pi, model.SYMS))
+        in_y[c] = gap_level * model.SYM_UNIT * np.exp(1j * rng.uniform(-np.pi, np.pi, model.SYMS))
+    x_re, x_im = signals.quantize(in_x)
+    y_re, y_im = signals.quantize(in_y)
+
+    total = clocks + PAD
+    valid = np.ones(total, dtype=np.int64)
+    valid[clocks:] = 0
+    for c in gaps:
+        valid[c] = 0
+    cfg = [vectors.cfg_word(half_window=half_window, slip_threshold=slip_threshold) for _ in range(total)]
+    side = [vectors.side_word(int(valid[c]), modulation, first=c & 1, mu=(c * 53) & 0xFFF) for c in range(total)]
+    pad = np.zeros((PAD, model.SYMS), dtype=np.int64)
+    x_re, x_im, y_re, y_im = (np.vstack([a, pad]) for a in (x_re, x_im, y_re, y_im))
+    phase_in = np.vstack([foe_units.reshape(clocks, -1), pad])
+
+    in_path = vectors.work_path(build, f"bps_{name}.in")
+    out_path = vectors.work_path(build, f"bps_{name}.out")
+    vectors.write_vectors(in_path, cfg, side, x_re, x_im, y_re, y_im, phase_in)
+    rows = vectors.run_tb(binary, in_path, out_path, seed)
+    check(len(rows) == total, f"{name}: {len(rows)} output lines for {total} inputs")
+
+    out_side = np.zeros(total, dtype=object)
+    out = [np.zeros((total, model.SYMS), dtype=complex) for _ in range(2)]
+    grad_valid = np.zeros(total, dtype=np.int64)
+    dec = [np.zeros((total, model.GRAD_SYMS), dtype=complex) for _ in range(2)]
+    theta = [np.zeros((total, model.GRAD_SYMS)) for _ in range(2)]
+    slips = np.zeros(total, dtype=np.int64)
+    for m, row in enumerate(rows):
+        fields = [vectors.parse_hex(f) for f in row]
+        check(all(f is not None for f in fields), f"{name}: unknown bits on output line {m}")
+        out_side[m] = fields[0]
+        for p in range(2):
+            re, im = vectors.split_cpx(fields[1 + p], model.SYMS)
+            out[p][m] = re + 1j * im
+        grad = fields[3]
+        theta[1][m] = vectors.split_unsigned(grad, 4, 16)
+        theta[0][m] = vectors.split_unsigned(grad >> 64, 4, 16)
+        re, im = vectors.split_cpx(grad >> 128, 4)
+        dec[1][m] = re + 1j * im
+        re, im = vectors.split_cpx(grad >> 256, 4)
+        dec[0][m] = re + 1j * im
+        grad_valid[m] = (grad >> 384) & 1
+        slips[m] = fields[4]
+
+    # Latency, sideband and gradient timing
+    for c in range(total - LAT):
+        check(out_side[c + LAT] == side[c], f"{name}: sideband of input {c} not at output {c + LAT}")
+    for m in range(total):
+        check(grad_valid[m] == (int(out_side[m]) >> 34 & 1), f"{name}: gradient valid off at line {m}")
+
+    # Model
+    sym_in = [x_re + 1j * x_im, y_re + 1j * y_im]
+    mods = np.full(total, modulation)
+    windows = np.full(total, half_window)
+    thresholds = np.full(total, slip_threshold)
+    ref = [model.bps_search(sym_in[p], mods, valid, windows, thresholds) for p in range(2)]
+    model_slips = int(ref[0]["slips"].sum() + ref[1]["slips"].sum())
+    rtl_slips = int(slips.sum())
+
+    worst = 0.0
+    share = 1.0
+    mismatched_quadrant = 0
+    for p in range(2):
+        # Phase removed by the search, taken from the symbols themselves
+        got = out[p][LAT:LAT + clocks]
+        src = sym_in[p][:clocks]
+        usable = (np.abs(src) > MIN_AMPLITUDE) & (valid[:clocks, None] == 1)
+        removed = np.angle(src * np.conj(got))
+        diff = model.wrap(removed - ref[p]["phase"][:clocks])
+        within = np.abs(diff[usable]) <= PHASE_MATCH_STEPS * STEP + np.radians(1.0)
+        share = min(share, np.mean(within))
+        mismatched_quadrant += int(np.sum(np.abs(diff[usable]) > np.pi / 4))
+        worst = max(worst, np.max(np.abs(diff[usable])))
+
+        # Gradient returns: decisions, theta alignment and sign
+        for g in range(model.GRAD_SYMS):
+            k = g * model.GRAD_STRIDE
+            rows_valid = valid[:clocks] == 1
+            sym_out = out[p][LAT:LAT + clocks, k]
+            expect_dec = rtl_decide(sym_out.real, modulation) + 1j * rtl_decide(sym_out.imag, modulation)
+            got_dec = dec[p][LAT:LAT + clocks, g]
+            check(np.array_equal(got_dec[rows_valid], expect_dec[rows_valid]),
+                  f"{name}: decision of gradient symbol {g} does not match the output symbol")
+            th = theta[p][LAT:LAT + clocks, g] * 2 * np.pi / TURN
+            rotated = src[:, k] * np.exp(-1j * (th - foe_phase.reshape(clocks, -1)[:, k]))
+            err = np.max(np.abs(np.concatenate([(rotated - sym_out).real, (rotated - sym_out).imag])[
+                np.concatenate([rows_valid, rows_valid])]))
+            check(err <= ROTATE_LSB, f"{name}: theta of gradient symbol {g} does not give out symbol ({err:.1f} LSB)")
+            expect_theta = foe_phase.reshape(clocks, -1)[:, k] + ref[p]["phase"][:clocks, k]
+            tdiff = model.wrap(th - expect_theta)[rows_valid & usable[:, k]]
+            check(np.mean(np.abs(tdiff) <= PHASE_MATCH_STEPS * STEP + 1e-3) >= PHASE_MATCH_SHARE - 0.01,
+                  f"{name}: theta of gradient symbol {g} differs from the model")
+            # MIMO-frame error e = d * exp(+j theta) - y must be small with this sign
+            mimo_y = (y_mimo_x if p == 0 else y_mimo_y)[:, k]
+            good = rows_valid & (np.abs(mimo_y) > MIN_AMPLITUDE)
+            if np.any(good) and not gaps:
+                e_plus = np.median(np.abs(got_dec * np.exp(1j * th) - mimo_y)[good])
+                e_minus = np.median(np.abs(got_dec * np.exp(-1j * th) - mimo_y)[good])
+                check(e_plus < 0.35 * model.SYM_UNIT and e_plus < e_minus,
+                      f"{name}: theta sign, median error {e_plus:.0f} with +theta, {e_minus:.0f} with -theta")
+
+    slip_lines = [int(c) for c in np.nonzero(slips)[0] - LAT]
+    report = (f"{name}: slips rtl {rtl_slips} (words {slip_lines}) model {model_slips}, phase within "
+              f"{PHASE_MATCH_STEPS} steps {100 * share:.2f}%, worst {np.degrees(worst):.1f} deg")
+    check(mismatched_quadrant == 0, report + f", {mismatched_quadrant} symbols a quadrant away from the model")
+    check(share >= PHASE_MATCH_SHARE, report + " (phase match)")
+    check(rtl_slips == model_slips, report + " (slip count)")
+    if expect_slips is not None:
+        check(model_slips == expect_slips, report + f" (scenario needs {expect_slips} model slips)")
+
+    # Quarter turns between removed phase and carrier on X after a step
+    if turns_after_step is not None:
+        words = slice(clocks - 20, clocks)
+        got = out[0][LAT:LAT + clocks][words]
+        src = sym_in[0][:clocks][words]
+        truth = residual_x.reshape(clocks, -1)[words]
+        offset = np.angle(np.mean(np.exp(1j * (np.angle(src * np.conj(got)) - truth))))
+        turns = int(np.rint(offset / (np.pi / 2)))
+        report += f", removed phase minus carrier after the step {np.degrees(offset):.1f} deg"
+        check(turns == turns_after_step, report + f" (expected {turns_after_step} quarter turns)")
+
+    # Gap rule: the quadrant and phase carry across invalid words
+    for c in gaps:
+        before = c - 1
+        after = c + 1
+        while after in gaps:
+            after += 1
+        for p in range(2):
+            for source, label in ((ref[p]["phase"], "model"),):
+                jump = model.wrap(source[after][0] - source[before][-1])
+                check(abs(jump) < np.pi / 8, f"{name}: {label} phase jumps {np.degrees(jump):.1f} deg across gap {c}")
+            got_before = np.angle(sym_in[p][before][-1] * np.conj(out[p][before + LAT][-1]))
+            got_after = np.angle(sym_in[p][after][0] * np.conj(out[p][after + LAT][0]))
+            jump = model.wrap(got_after - got_before)
+            check(abs(jump) < np.pi / 8, f"{name}: RTL phase jumps {np.degrees(jump):.1f} deg across gap {c}")
+    print(report)
+
+
+def main():
+    build = sys.argv[1]
+    binary = f"{build}/obj_bps/tb_bps"
+    cases = [
+        dict(name="qpsk_phase_noise", seed=21, modulation=0, es_n0_db=12, clocks=160, half_window=7,
+             slip_threshold=0x1C, linewidth_hz=2.0e6, drift_deg=0.02, expect_slips=0),
+        dict(name="16qam_phase_noise", seed=22, modulation=1, es_n0_db=20, clocks=160, half_window=15,
+             slip_threshold=0x1C, linewidth_hz=1.0e6, drift_deg=-0.02, expect_slips=0),
+        dict(name="qpsk_short_window", seed=23, modulation=0, es_n0_db=16, clocks=80, half_window=2,
+             slip_threshold=0x1C, linewidth_hz=1.0e6, start_deg=40.0),
+        dict(name="forced_slip", seed=24, modulation=1, es_n0_db=24, clocks=80, half_window=7,
+             slip_threshold=20, step_at=40 * 64 + 23, step_deg=50.0, expect_slips=1, turns_after_step=-1),
+        dict(name="quarter_step", seed=25, modulation=0, es_n0_db=16, clocks=80, half_window=7,
+             slip_threshold=20, step_at=40 * 64 + 9, step_deg=90.0, expect_slips=0, turns_after_step=-1),
+        dict(name="invalid_gap", seed=26, modulation=0, es_n0_db=14, clocks=100, half_window=7,
+             slip_threshold=0x1C, gaps=(30, 60, 61), gap_level=0.02, expect_slips=0),
+    ]
+    failures = 0
+    for case in cases:
+        try:
+            run_case(binary, build, **case)
+        except vectors.CheckFailure as err:
+            failures += 1
+            print(f"FAIL {err}")
+    print(f"bps: {len(cases) - failures} of {len(cases)} cases passed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,191 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_foe.py
+# Frequency-offset unit tests against the floating-point model
+# ============================================================================
+
+import sys
+
+import numpy as np
+
+import carrier_model as model
+import carrier_signals as signals
+import carrier_vectors as vectors
+from carrier_vectors import check
+
+TURN = 65536.0
+PAD = model.FOE_LATENCY + 2
+
+# Tolerances
+STEP_MODEL_DEG = 0.02        # RTL step against the model estimate
+STEP_TRUE_DEG = 0.3          # RTL step against the applied offset
+PHASE_ROUND_DEG = 360.0 / 1024 / 2 + 0.01
+ROTATE_LSB = 3.0
+DEROTATED_SLOPE_DEG = 0.004   # half a status LSB (0.0027 deg) plus fit error
+DEROTATED_SPREAD_DEG = 0.4    # removed phase rounding and step resolution
+
+
+def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks, avg_log2,
+             foe_en=1, invalid=(), foe_en_off_at=None, capture=True):
+    rng = np.random.default_rng(seed)
+    count = clocks * model.SYMS
+    step_true = 2 * np.pi * offset_hz / signals.SYMBOL_RATE
+    start = rng.uniform(-np.pi, np.pi)
+    phase = start + step_true * np.arange(count)
+    x, y, _, _ = signals.stream(rng, clocks, modulation, es_n0_db, phase, invalid)
+    x_re, x_im = signals.quantize(x)
+    y_re, y_im = signals.quantize(y)
+
+    total = clocks + PAD
+    valid = np.ones(total, dtype=np.int64)
+    valid[clocks:] = 0
+    for c in invalid:
+        valid[c] = 0
+    enable = np.full(total, foe_en, dtype=np.int64)
+    if foe_en_off_at is not None:
+        enable[foe_en_off_at:] = 0
+    avg = np.full(total, avg_log2, dtype=np.int64)
+    cfg = [vectors.cfg_word(foe_en=int(enable[c]), foe_avg_log2=avg_log2) for c in range(total)]
+    side = [vectors.side_word(int(valid[c]), modulation, first=c % 2, mu=(c * 37) & 0xFFF)
+            for c in range(total)]
+    pad = np.zeros((PAD, model.SYMS), dtype=np.int64)
+    x_re, x_im, y_re, y_im = (np.vstack([a, pad]) for a in (x_re, x_im, y_re, y_im))
+
+    in_path = vectors.work_path(build, f"foe_{name}.in")
+    out_path = vectors.work_path(build, f"foe_{name}.out")
+    vectors.write_vectors(in_path, cfg, side, x_re, x_im, y_re, y_im)
+    rows = vectors.run_tb(binary, in_path, out_path, seed)
+    check(len(rows) == total, f"{name}: {len(rows)} output lines for {total} inputs")
+
+    # Parse
+    out_side = np.zeros(total, dtype=object)
+    out_x = np.zeros((total, model.SYMS), dtype=complex)
+    out_y = np.zeros((total, model.SYMS), dtype=complex)
+    out_phase = np.zeros((total, model.SYMS))
+    out_step = np.zeros(total)
+    for m, row in enumerate(rows):
+        fields = [vectors.parse_hex(f) for f in row]
+        check(all(f is not None for f in fields), f"{name}: unknown bits on output line {m}")
+        out_side[m] = fields[0]
+        re, im = vectors.split_cpx(fields[1], model.SYMS)
+        out_x[m] = re + 1j * im
+        re, im = vectors.split_cpx(fields[2], model.SYMS)
+        out_y[m] = re + 1j * im
+        out_phase[m] = vectors.split_unsigned(fields[3], model.SYMS, 16)
+        out_step[m] = vectors.signed(fields[4], 16)
+
+    # Latency and sideband
+    lat = model.FOE_LATENCY
+    for c in range(total - lat):
+        check(out_side[c + lat] == side[c], f"{name}: sideband of input {c} not at output {c + lat}")
+    for m in range(lat):
+        check(out_side[m] == 0, f"{name}: output {m} valid before the latency")
+
+    # Model
+    xin = x_re + 1j * x_im
+    yin = y_re + 1j * y_im
+    m_step, m_phase, estimates = model.foe_model(xin, yin, valid, avg, enable)
+    deg = np.degrees
+    worst_model = 0.0
+    for c, estimate in estimates:
+        line = c + model.FOE_STATUS_DELAY
+        if line >= total:
+            continue
+        rtl = out_step[line] * 2 * np.pi / TURN
+        worst_model = max(worst_model, abs(deg(rtl - estimate)))
+        check(abs(deg(rtl - estimate)) <= STEP_MODEL_DEG,
+              f"{name}: step status {deg(rtl):.4f} at line {line}, model {deg(estimate):.4f} deg/symbol")
+    final_model = estimates[-1][1] if estimates else 0.0
+    final_rtl = out_step[-1] * 2 * np.pi / TURN
+    report = (f"{name}: true {deg(step_true):8.4f} model {deg(final_model):8.4f} "
+              f"rtl {deg(final_rtl):8.4f} deg/symbol, estimates {len(estimates)}, "
+              f"worst step difference {worst_model:.4f}")
+    if capture and foe_en and foe_en_off_at is None:
+        check(abs(deg(final_rtl - step_true)) <= STEP_TRUE_DEG, report + " (capture)")
+
+    # Phase rule: within a word and word to word, with the model's step
+    rtl_phase = out_phase * 2 * np.pi / TURN
+    worst_in = 0.0
+    worst_word = 0.0
+    for c in range(clocks):
+        row = rtl_phase[c + lat]
+        rel = model.wrap(row - row[0] - np.arange(model.SYMS) * m_step[c])
+        bound = np.radians(2 * PHASE_ROUND_DEG + np.arange(model.SYMS) * STEP_MODEL_DEG)
+        worst_in = max(worst_in, np.max(np.abs(rel) - bound))
+        check(np.all(np.abs(rel) <= bound), f"{name}: symbol phases of word {c} off the step rule")
+        if c + 1 < clocks:
+            nxt = rtl_phase[c + 1 + lat][0]
+            delta = model.wrap(nxt - row[0] - model.SYMS * m_step[c])
+            limit = np.radians(2 * PHASE_ROUND_DEG + model.SYMS * STEP_MODEL_DEG)
+            worst_word = max(worst_word, abs(delta) - limit)
+            check(abs(delta) <= limit, f"{name}: word phase {c} to {c + 1} off by {deg(delta):.3f} deg")
+    check(np.all(rtl_phase[lat][0] == 0.0), f"{name}: first word phase not zero")
+
+    # Derotation against the reported phase
+    expect_x = xin[:total - lat] * np.exp(-1j * rtl_phase[lat:])
+    expect_y = yin[:total - lat] * np.exp(-1j * rtl_phase[lat:])
+    err = max(np.max(np.abs((out_x[lat:] - expect_x[:total - lat]).real)),
+              np.max(np.abs((out_x[lat:] - expect_x[:total - lat]).imag)),
+              np.max(np.abs((out_y[lat:] - expect_y[:total - lat]).real)),
+              np.max(np.abs((out_y[lat:] - expect_y[:total - lat]).imag)))
+    check(err <= ROTATE_LSB, f"{name}: derotation error {err:.2f} LSB")
+
+    # Derotated phase against the applied carrier, after the first estimate
+    if capture and foe_en and foe_en_off_at is None and estimates:
+        settle = estimates[0][0] + model.FOE_UPDATE_DELAY
+        last = min(clocks, estimates[1][0] + model.FOE_UPDATE_DELAY if len(estimates) > 1 else clocks)
+        carrier = phase.reshape(clocks, model.SYMS)[settle:last]
+        applied = rtl_phase[settle + lat:last + lat]
+        left = np.unwrap((carrier - applied).reshape(-1))
+        n = np.arange(left.size)
+        applied_step = out_step[settle + lat] * 2 * np.pi / TURN
+        slope, offset = np.polyfit(n, left, 1)
+        spread = np.max(np.abs(left - (offset + slope * n)))
+        report += f", derotated slope {deg(slope):+.4f} spread {deg(spread):.3f}"
+        check(abs(deg(slope - (step_true - applied_step))) <= DEROTATED_SLOPE_DEG,
+              f"{name}: derotated phase slope {deg(slope):.4f} deg/symbol, expected "
+              f"{deg(step_true - applied_step):.4f}")
+        check(deg(spread) <= DEROTATED_SPREAD_DEG, f"{name}: derotated phase off its line by {deg(spread):.3f} deg")
+
+    # Frozen step
+    if not foe_en:
+        check(np.all(out_step == 0) and np.all(out_phase[lat:] == 0), f"{name}: step moved while disabled")
+        check(np.array_equal(out_x[lat:clocks + lat], xin[:clocks]), f"{name}: disabled unit changed data")
+    if foe_en_off_at is not None:
+        frozen = out_step[foe_en_off_at + model.FOE_UPDATE_DELAY:]
+        check(np.all(frozen == frozen[0]), f"{name}: step changed after foe_en went low")
+    print(report)
+
+
+def main():
+    build = sys.argv[1]
+    binary = f"{build}/obj_foe/tb_foe"
+    cases = [
+        dict(name="0ghz_qpsk", seed=11, offset_hz=0.0, modulation=0, es_n0_db=16, clocks=560, avg_log2=8),
+        dict(name="p1ghz_qpsk", seed=12, offset_hz=1.0e9, modulation=0, es_n0_db=16, clocks=560, avg_log2=8),
+        dict(name="m1ghz_16qam", seed=13, offset_hz=-1.0e9, modulation=1, es_n0_db=20, clocks=4330, avg_log2=12,
+             invalid=(20, 21, 57)),
+        dict(name="p2ghz_16qam", seed=14, offset_hz=2.0e9, modulation=1, es_n0_db=20, clocks=4330, avg_log2=12),
+        dict(name="m2ghz_qpsk", seed=15, offset_hz=-2.0e9, modulation=0, es_n0_db=16, clocks=560, avg_log2=8,
+             invalid=(5, 90)),
+        dict(name="p2p5ghz_qpsk", seed=16, offset_hz=2.5e9, modulation=0, es_n0_db=18, clocks=560, avg_log2=8),
+        dict(name="fast_avg", seed=19, offset_hz=0.7e9, modulation=0, es_n0_db=14, clocks=100, avg_log2=0,
+             capture=False),
+        dict(name="disabled", seed=17, offset_hz=1.0e9, modulation=0, es_n0_db=14, clocks=120, avg_log2=2,
+             foe_en=0),
+        dict(name="freeze", seed=18, offset_hz=-1.5e9, modulation=0, es_n0_db=14, clocks=200, avg_log2=2,
+             foe_en_off_at=100),
+    ]
+    failures = 0
+    for case in cases:
+        try:
+            run_case(binary, build, **case)
+        except vectors.CheckFailure as err:
+            failures += 1
+            print(f"FAIL {err}")
+    print(f"foe: {len(cases) - failures} of {len(cases)} cases passed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

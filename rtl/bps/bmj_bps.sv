@@ -1,0 +1,328 @@
+// ============================================================================
+// bmj_bps.sv
+// Blind phase search carrier recovery, per polarization
+// ============================================================================
+
+module bmj_bps
+  import bmj_pkg::*;
+  import bmj_foe_tables_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // The unit reads only its own fields of the configuration
+    input  ch_cfg_t                    cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  cpx_t      [      SYMS-1:0] in_x,
+    input  cpx_t      [      SYMS-1:0] in_y,
+    input  side_t                      in_side,
+    input  theta_t    [      SYMS-1:0] in_phase,
+    output cpx_t      [      SYMS-1:0] out_x,
+    output cpx_t      [      SYMS-1:0] out_y,
+    output side_t                      out_side,
+    output grad_ret_t                  out_grad,
+    output logic      [SLIP_CNT_W-1:0] out_slips
+);
+
+  localparam int TEST_PHASES = 32;
+  localparam int INDEX_W = $clog2(TEST_PHASES);
+  localparam int DIST_W = 17;
+  localparam int SUM_W = 22;
+  localparam int COEF_W = 16;
+  localparam int COUNT_W = $clog2(SYMS) + 1;
+  localparam int TABLE_STEP = (1 << SIN_INDEX_BITS) / TEST_PHASES;
+  localparam int STEP_SHIFT = PHASE_W - 7;  // pi/64 is 2**9 phase units
+  localparam int TURN_SHIFT = PHASE_W - 2;  // quarter turn
+
+  // Stage of each result, counted from the input port
+  localparam int ST_INDEX = 19;
+  localparam int ST_UNWRAP = 24;
+  localparam int ST_ROTATE = 28;
+  localparam int ST_DECIDE = 29;
+
+  localparam logic signed [SAMPLE_W-1:0] QPSK_LEVEL = SAMPLE_W'(2896);
+  localparam logic signed [SAMPLE_W-1:0] QAM_INNER = SAMPLE_W'(1295);
+  localparam logic signed [SAMPLE_W-1:0] QAM_OUTER = SAMPLE_W'(3886);
+  localparam logic signed [SAMPLE_W-1:0] QAM_BORDER = SAMPLE_W'(2591);
+
+  // --------------------------------------------------------------------------
+  // Control beside the data
+  // --------------------------------------------------------------------------
+  logic [LAT_BPS:1] valid_q;
+  mod_e [LAT_BPS:1] modulation_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q      <= '0;
+      modulation_q <= {LAT_BPS{MOD_QPSK}};
+    end else begin
+      valid_q      <= {valid_q[LAT_BPS-1:1], in_side.valid};
+      modulation_q <= {modulation_q[LAT_BPS-1:1], in_side.modulation};
+    end
+  end
+
+  bmj_delay_ctl #(
+      .WIDTH ($bits(side_t)),
+      .STAGES(LAT_BPS)
+  ) u_side_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_side),
+      .out_data(out_side)
+  );
+
+  // --------------------------------------------------------------------------
+  // Input registers
+  // --------------------------------------------------------------------------
+  cpx_t   [     SYMS-1:0] x_s1;
+  cpx_t   [     SYMS-1:0] y_s1;
+  theta_t [GRAD_SYMS-1:0] grad_phase_s1;
+
+  always_ff @(posedge clk) begin
+    x_s1 <= in_x;
+    y_s1 <= in_y;
+    for (int g = 0; g < GRAD_SYMS; g++) begin
+      grad_phase_s1[g] <= in_phase[g*GRAD_STRIDE];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Search, one per polarization
+  // --------------------------------------------------------------------------
+  logic signed [INDEX_W-1:0] search_s24  [2] [SYMS];
+  logic        [        1:0] quadrant_s24[2] [SYMS];
+  logic        [COUNT_W-1:0] slips_s24   [2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_pol
+    logic [ DIST_W-1:0] dist_s8  [SYMS] [TEST_PHASES];
+    logic [  SUM_W-1:0] sum_s16  [SYMS] [TEST_PHASES];
+    logic [INDEX_W-1:0] index_s19[SYMS];
+
+    for (genvar i = 0; i < SYMS; i++) begin : g_symbol
+      bmj_bps_dist #(
+          .TEST_PHASES(TEST_PHASES),
+          .DIST_W     (DIST_W)
+      ) u_dist (
+          .clk          (clk),
+          .in_symbol    ((p == 0) ? x_s1[i] : y_s1[i]),
+          .in_modulation(modulation_q[1]),
+          .in_valid     (valid_q[1]),
+          .out_dist     (dist_s8[i])
+      );
+
+      bmj_bps_argmin #(
+          .TEST_PHASES(TEST_PHASES),
+          .SUM_W      (SUM_W)
+      ) u_argmin (
+          .clk      (clk),
+          .in_sum   (sum_s16[i]),
+          .out_index(index_s19[i])
+      );
+    end
+
+    bmj_bps_window #(
+        .TEST_PHASES(TEST_PHASES),
+        .DIST_W     (DIST_W),
+        .SUM_W      (SUM_W)
+    ) u_window (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .cfg_half_window(cfg.bps_half_window),
+        .in_dist        (dist_s8),
+        .out_sum        (sum_s16)
+    );
+
+    bmj_bps_unwrap #(
+        .INDEX_W(INDEX_W)
+    ) u_unwrap (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cfg_slip_threshold(cfg.bps_slip_threshold),
+        .in_index          (index_s19),
+        .in_valid          (valid_q[ST_INDEX]),
+        .out_search        (search_s24[p]),
+        .out_quadrant      (quadrant_s24[p]),
+        .out_slips         (slips_s24[p])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Symbols and phases delayed to the estimates
+  // --------------------------------------------------------------------------
+  cpx_t   [     SYMS-1:0] x_s24;
+  cpx_t   [     SYMS-1:0] y_s24;
+  theta_t [GRAD_SYMS-1:0] grad_phase_s24;
+
+  bmj_delay #(
+      .WIDTH ($bits(cpx_t) * SYMS * 2),
+      .STAGES(ST_UNWRAP - 1)
+  ) u_data_delay (
+      .clk     (clk),
+      .in_data ({x_s1, y_s1}),
+      .out_data({x_s24, y_s24})
+  );
+
+  bmj_delay #(
+      .WIDTH ($bits(theta_t) * GRAD_SYMS),
+      .STAGES(ST_UNWRAP - 1)
+  ) u_phase_delay (
+      .clk     (clk),
+      .in_data (grad_phase_s1),
+      .out_data(grad_phase_s24)
+  );
+
+  // --------------------------------------------------------------------------
+  // Quadrant, test phase coefficients and total phase
+  // --------------------------------------------------------------------------
+  function automatic logic signed [SAMPLE_W-1:0] negate(logic signed [SAMPLE_W-1:0] value);
+    return (value == {1'b1, {(SAMPLE_W - 1) {1'b0}}}) ? {1'b0, {(SAMPLE_W - 1) {1'b1}}} : -value;
+  endfunction
+
+  // y * exp(-j * quadrant * pi/2)
+  function automatic cpx_t quarter_turn(cpx_t value, logic [1:0] quadrant);
+    cpx_t result;
+    case (quadrant)
+      2'd0: result = value;
+      2'd1: result = '{re: value.im, im: negate(value.re)};
+      2'd2: result = '{re: negate(value.re), im: negate(value.im)};
+      default: result = '{re: negate(value.im), im: value.re};
+    endcase
+    return result;
+  endfunction
+
+  function automatic logic signed [COEF_W-1:0] search_cos(logic signed [INDEX_W-1:0] search);
+    logic [INDEX_W-1:0] magnitude;
+    magnitude = (search < 0) ? INDEX_W'(-search) : INDEX_W'(search);
+    return COEF_W'(SIN_QUARTER[(1<<SIN_INDEX_BITS)-TABLE_STEP*int'(magnitude)]);
+  endfunction
+
+  function automatic logic signed [COEF_W-1:0] search_sin(logic signed [INDEX_W-1:0] search);
+    logic [INDEX_W-1:0] magnitude;
+    magnitude = (search < 0) ? INDEX_W'(-search) : INDEX_W'(search);
+    return (search < 0) ? -COEF_W'(SIN_QUARTER[TABLE_STEP*int'(magnitude)])
+                        : COEF_W'(SIN_QUARTER[TABLE_STEP*int'(magnitude)]);
+  endfunction
+
+  cpx_t        [      SYMS-1:0] turned_s25[2];
+  logic signed [    COEF_W-1:0] cos_s25   [2] [SYMS];
+  logic signed [    COEF_W-1:0] sin_s25   [2] [SYMS];
+  theta_t      [ GRAD_SYMS-1:0] theta_s25 [2];
+  logic        [SLIP_CNT_W-1:0] slips_s25;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < SYMS; i++) begin
+      turned_s25[0][i] <= quarter_turn(x_s24[i], quadrant_s24[0][i]);
+      turned_s25[1][i] <= quarter_turn(y_s24[i], quadrant_s24[1][i]);
+      for (int p = 0; p < 2; p++) begin
+        cos_s25[p][i] <= search_cos(search_s24[p][i]);
+        sin_s25[p][i] <= search_sin(search_s24[p][i]);
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int g = 0; g < GRAD_SYMS; g++) begin
+        theta_s25[p][g] <= grad_phase_s24[g]
+                         + (PHASE_W'(quadrant_s24[p][g*GRAD_STRIDE]) << TURN_SHIFT)
+                         + (PHASE_W'(search_s24[p][g*GRAD_STRIDE]) << STEP_SHIFT);
+      end
+    end
+    slips_s25 <= SLIP_CNT_W'(slips_s24[0]) + SLIP_CNT_W'(slips_s24[1]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Rotation by the search phase
+  // --------------------------------------------------------------------------
+  cpx_t [SYMS-1:0] rotated_s28[2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_rotate_pol
+    for (genvar i = 0; i < SYMS; i++) begin : g_rotate
+      bmj_foe_rotate #(
+          .COEF_W(COEF_W)
+      ) u_rotate (
+          .clk       (clk),
+          .in_symbol (turned_s25[p][i]),
+          .in_cos    (cos_s25[p][i]),
+          .in_sin    (sin_s25[p][i]),
+          .out_symbol(rotated_s28[p][i])
+      );
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decisions of the gradient symbols
+  // --------------------------------------------------------------------------
+  function automatic logic signed [SAMPLE_W-1:0] decide(logic signed [SAMPLE_W-1:0] value,
+                                                        mod_e modulation);
+    logic signed [SAMPLE_W-1:0] level;
+    logic [SAMPLE_W-1:0] magnitude;
+    magnitude = (value < 0) ? SAMPLE_W'(-(SAMPLE_W + 1)'(value)) : SAMPLE_W'(value);
+    if (modulation == MOD_QPSK) begin
+      level = QPSK_LEVEL;
+    end else if (magnitude < SAMPLE_W'(QAM_BORDER)) begin
+      level = QAM_INNER;
+    end else begin
+      level = QAM_OUTER;
+    end
+    return (value < 0) ? -level : level;
+  endfunction
+
+  cpx_t [GRAD_SYMS-1:0] decision_s29[2];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int g = 0; g < GRAD_SYMS; g++) begin
+        decision_s29[p][g].re <= decide(rotated_s28[p][g*GRAD_STRIDE].re, modulation_q[ST_ROTATE]);
+        decision_s29[p][g].im <= decide(rotated_s28[p][g*GRAD_STRIDE].im, modulation_q[ST_ROTATE]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output alignment
+  // --------------------------------------------------------------------------
+  cpx_t   [GRAD_SYMS-1:0] decision_out[2];
+  theta_t [GRAD_SYMS-1:0] theta_out   [2];
+
+  bmj_delay #(
+      .WIDTH ($bits(cpx_t) * SYMS * 2),
+      .STAGES(LAT_BPS - ST_ROTATE)
+  ) u_out_delay (
+      .clk     (clk),
+      .in_data ({rotated_s28[0], rotated_s28[1]}),
+      .out_data({out_x, out_y})
+  );
+
+  bmj_delay #(
+      .WIDTH ($bits(cpx_t) * GRAD_SYMS * 2),
+      .STAGES(LAT_BPS - ST_DECIDE)
+  ) u_decision_delay (
+      .clk     (clk),
+      .in_data ({decision_s29[0], decision_s29[1]}),
+      .out_data({decision_out[0], decision_out[1]})
+  );
+
+  bmj_delay #(
+      .WIDTH ($bits(theta_t) * GRAD_SYMS * 2),
+      .STAGES(LAT_BPS - ST_UNWRAP - 1)
+  ) u_theta_delay (
+      .clk     (clk),
+      .in_data ({theta_s25[0], theta_s25[1]}),
+      .out_data({theta_out[0], theta_out[1]})
+  );
+
+  bmj_delay_ctl #(
+      .WIDTH (SLIP_CNT_W),
+      .STAGES(LAT_BPS - ST_UNWRAP - 1)
+  ) u_slip_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (slips_s25),
+      .out_data(out_slips)
+  );
+
+  assign out_grad.valid   = out_side.valid;
+  assign out_grad.dec_x   = decision_out[0];
+  assign out_grad.dec_y   = decision_out[1];
+  assign out_grad.theta_x = theta_out[0];
+  assign out_grad.theta_y = theta_out[1];
+
+endmodule
