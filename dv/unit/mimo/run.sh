@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh
+# Builds and runs the equalizer unit test
+# ============================================================================
+set -euo pipefail
+
+build=${1:?usage: run.sh BUILD_FOLDER}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+here="$root/dv/unit/mimo"
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+cd "$root"
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  -f rtl/mimo.f rtl/chk/bmj_mimo_chk.sv "$here/tb_mimo.sv" --top-module tb_mimo \
+  --Mdir "$build/obj" -o tb_mimo > "$build/build.log" 2>&1 || {
+  tail -40 "$build/build.log"
+  echo "mimo: build FAILED"
+  exit 1
+}
+
+# ----------------------------------------------------------------------------
+# Scenarios, two at a time
+# ----------------------------------------------------------------------------
+run_scenario() {
+  local name=$1
+  rm -f "$build/$name".*
+  python3 "$here/mimo_test.py" gen --scenario "$name" --dir "$build" &&
+    "$build/obj/tb_mimo" +stim="$build/$name.stim" +out="$build/$name.out" \
+      +taps="$build/$name.taps" > "$build/$name.sim.log" 2>&1 &&
+    python3 "$here/mimo_test.py" check --scenario "$name" --dir "$build" > "$build/$name.check.log" 2>&1
+}
+
+scenarios=$(python3 "$here/mimo_test.py" list)
+status=0
+pids=()
+names=()
+for name in $scenarios; do
+  run_scenario "$name" &
+  pids+=($!)
+  names+=("$name")
+  if [ ${#pids[@]} -ge 2 ]; then
+    wait "${pids[0]}" || status=1
+    pids=("${pids[@]:1}")
+  fi
+done
+for pid in "${pids[@]}"; do
+  wait "$pid" || status=1
+done
+
+for name in "${names[@]}"; do
+  grep -h "tb_mimo\|Error\|error\|Assert" "$build/$name.sim.log" 2>/dev/null | head -5 || true
+  if [ -f "$build/$name.check.log" ]; then
+    cat "$build/$name.check.log"
+  else
+    echo "$name: FAIL no check results"
+    status=1
+  fi
+  grep -q ": PASS$" "$build/$name.check.log" 2>/dev/null || status=1
+done
+
+if [ $status -ne 0 ]; then
+  echo "mimo: FAILED"
+  exit 1
+fi
+echo "mimo: PASSED"

@@ -1,0 +1,135 @@
+// ============================================================================
+// bmj_mimo_gradient.sv
+// Gradient products and accumulation over an update period
+// ============================================================================
+
+module bmj_mimo_gradient
+  import bmj_pkg::*;
+  import bmj_mimo_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         in_clear,
+    input  grad_tag_t                    in_tag,
+    input  cpx_t         [GRAD_SYMS-1:0] in_error_x,
+    input  cpx_t         [GRAD_SYMS-1:0] in_error_y,
+    input  grad_window_t                 in_window_x,
+    input  grad_window_t                 in_window_y,
+    output logic                         out_update,
+    output grad_tag_t                    out_tag,
+    output grad_bank_t                   out_sum
+);
+
+  localparam int STAGES = 3;
+  localparam int HALF = GRAD_SYMS / 2;
+
+  typedef logic signed [PROD_W-1:0] product_t;
+  typedef logic signed [GRAD_ACC_W-1:0] acc_t;
+
+  // --------------------------------------------------------------------------
+  // Tags
+  // --------------------------------------------------------------------------
+  grad_tag_t [STAGES-1:0] tag_q;
+  logic                   period_fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+    end else if (in_clear) begin
+      tag_q <= '0;
+    end else begin
+      tag_q[0] <= in_tag;
+      for (int s = 1; s < STAGES; s++) begin
+        tag_q[s] <= tag_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_fresh_q <= 1'b1;
+    end else if (in_clear) begin
+      period_fresh_q <= 1'b1;
+    end else if (tag_q[STAGES-2].valid) begin
+      period_fresh_q <= tag_q[STAGES-2].last;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Products e * conj(x)
+  // --------------------------------------------------------------------------
+  product_t product_rr_s1[PATHS][TAPS][GRAD_SYMS];
+  product_t product_ii_s1[PATHS][TAPS][GRAD_SYMS];
+  product_t product_ir_s1[PATHS][TAPS][GRAD_SYMS];
+  product_t product_ri_s1[PATHS][TAPS][GRAD_SYMS];
+
+  cpx_t error_s0[PATHS][GRAD_SYMS];
+  cpx_t sample_s0[PATHS][TAPS][GRAD_SYMS];
+
+  always_comb begin
+    for (int path = 0; path < PATHS; path++) begin
+      for (int g = 0; g < GRAD_SYMS; g++) begin
+        error_s0[path][g] = (path < POLS) ? in_error_x[g] : in_error_y[g];
+        for (int k = 0; k < TAPS; k++) begin
+          sample_s0[path][k][g] = (path % POLS == 0) ? in_window_x[g][k] : in_window_y[g][k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int path = 0; path < PATHS; path++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        for (int g = 0; g < GRAD_SYMS; g++) begin
+          product_rr_s1[path][k][g] <= error_s0[path][g].re * sample_s0[path][k][g].re;
+          product_ii_s1[path][k][g] <= error_s0[path][g].im * sample_s0[path][k][g].im;
+          product_ir_s1[path][k][g] <= error_s0[path][g].im * sample_s0[path][k][g].re;
+          product_ri_s1[path][k][g] <= error_s0[path][g].re * sample_s0[path][k][g].im;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sum over the gradient symbols of a word
+  // --------------------------------------------------------------------------
+  acc_t part_re_s2[PATHS][TAPS][2];
+  acc_t part_im_s2[PATHS][TAPS][2];
+
+  always_ff @(posedge clk) begin
+    for (int path = 0; path < PATHS; path++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        for (int h = 0; h < 2; h++) begin
+          part_re_s2[path][k][h] <= acc_t'(product_rr_s1[path][k][h*HALF])
+              + acc_t'(product_ii_s1[path][k][h*HALF])
+              + acc_t'(product_rr_s1[path][k][h*HALF+1])
+              + acc_t'(product_ii_s1[path][k][h*HALF+1]);
+          part_im_s2[path][k][h] <= acc_t'(product_ir_s1[path][k][h*HALF])
+              - acc_t'(product_ri_s1[path][k][h*HALF])
+              + acc_t'(product_ir_s1[path][k][h*HALF+1])
+              - acc_t'(product_ri_s1[path][k][h*HALF+1]);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Period accumulator
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    for (int path = 0; path < PATHS; path++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        if (tag_q[STAGES-2].valid) begin
+          out_sum[path][k].re <= (period_fresh_q ? '0 : out_sum[path][k].re)
+              + part_re_s2[path][k][0] + part_re_s2[path][k][1];
+          out_sum[path][k].im <= (period_fresh_q ? '0 : out_sum[path][k].im)
+              + part_im_s2[path][k][0] + part_im_s2[path][k][1];
+        end
+      end
+    end
+  end
+
+  assign out_tag    = tag_q[STAGES-1];
+  assign out_update = tag_q[STAGES-1].valid && tag_q[STAGES-1].last;
+
+endmodule
