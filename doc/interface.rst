@@ -92,7 +92,8 @@ APB4
 ----
 
 The slave follows AMBA APB4 with a zero-wait-state response, except for a COMMIT that must wait
-(section 5.3). ``pprot`` is ignored. ``pstrb`` selects the bytes written, and a write with
+(section 5.3). ``prdata``, ``pready`` and ``pslverr`` are decided in the access phase from the
+address captured in the setup phase and the register state. ``pprot`` is ignored. ``pstrb`` selects the bytes written, and a write with
 ``pstrb`` zero writes nothing but still completes (and a command register write with zero strobes
 issues no command). Reads ignore ``pstrb``. ``pslverr`` is driven only in the access phase when
 ``pready`` is high.
@@ -203,8 +204,14 @@ including ``CTRL``, stay readable and writable. An access in the first clock aft
 reset ends is accepted and acted on.
 
 A COMMIT whose set is still pending when the channel enters reset is not lost. The pending set is
-moved into the active settings as the reset asserts, so the first block after release uses it.
-The pending set and its flag are cleared only by ``rst_n``.
+moved into the active settings in the first clock that the channel is in reset, so the first block
+after release uses it, and ``STATUS.COMMIT_PENDING`` then reads zero. A channel reset never
+discards a committed set. A COMMIT that is held with ``pready`` low when its channel enters reset
+completes in that clock with ``pslverr`` and has no effect, because its predecessor has just been
+applied.
+
+Events that happen while a channel is in reset are not counted and do not set ``IRQ_STATUS``.
+``IRQ_STATUS`` and ``IRQ_ENABLE`` keep their values through a channel reset.
 
 Registers
 =========
@@ -310,8 +317,19 @@ a pending set at once. The pending set is applied whole to the channel at the ne
 clock, and with ``CLEAR`` also clears the counters. ``MIMO_REINIT`` returns the equalizer taps to
 their initial state and its mode to CMA.
 
+``CLEAR`` written without ``SNAPSHOT`` clears the counters without copying them. A write to
+``CMD`` issues its commands one clock after it completes, so ``APPLY`` and ``MIMO_REINIT`` reach
+the channel in the next clock.
+
 Statistics counters are 32 bits wide and saturate at ``0xFFFFFFFF``. Only their snapshots are
 readable.
+
+Field encodings: ``MIMO_CTRL.FORCE_MODE`` and ``STATUS.MIMO_MODE`` are 0 for CMA, 1 for radius
+directed and 2 for decision directed (3 is stored as written and runs as decision directed). ``FORCE_MU`` reads
+back as 12 bits without sign extension. All ten bits of each ``FFT_SCALE`` field are writable in
+both builds, and a shift on a stage that the build does not have is ignored. An address that is
+not a multiple of four completes with ``pslverr``. A write with zero strobes to a read-only or
+unmapped address still completes with ``pslverr``.
 
 Requests that meet
 ------------------
@@ -323,7 +341,9 @@ channel's reset. Their outcomes are fixed as follows.
    write after it does not enter that set, even before the boundary.
 2. COMMIT while a set is pending. The transfer is held with ``pready`` low until the boundary
    that applies the pending set, and then completes, taking the shadows into a new pending set.
-   The wait is at most one block period (four clocks large, one small).
+   A COMMIT that completes in a boundary clock is applied at the following boundary. The wait is
+   at most two clocks in the large build and never happens in the small build, where every clock
+   is a boundary.
 3. APPLY while the generator runs. Generation restarts with the newest value.
 4. APPLY while a complete bank waits for its boundary. The command is held inside the generator,
    which starts it right after that swap. Every swap installs a complete bank, and the value

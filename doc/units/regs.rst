@@ -1,0 +1,194 @@
+==============
+Register block
+==============
+
+.. sectnum::
+
+Design
+======
+
+The APB4 register block (``bmj_apb_regs``) holds the global page and one page per channel. The
+register map, reset values, access types, error rules, commands and the outcomes of requests that
+meet are those of the interface specification, section Registers. This document gives only the
+internal timing and the choices that the specification leaves to the design.
+
+The block is split into three modules, listed below.
+
+============================  ================================================================
+Module                        Contents
+============================  ================================================================
+``bmj_apb_regs``              Transfer capture, global page, interrupt, response, page select
+``bmj_apb_regs_page``         One channel page: ``CTRL``, ``DISP``, shadow, pending and active
+                              sets, commands, status read, counters
+``bmj_apb_regs_counter``      One 32-bit saturating counter with its snapshot register
+============================  ================================================================
+
+The module ports are listed in ``rtl/regs/bmj_apb_regs.sv``. Every output towards a channel
+(``ch_cfg``, ``ch_apply``, ``ch_disp``, ``ch_mimo_reinit``, ``ch_soft_reset``) comes straight from
+a flop, so no APB input reaches the datapath except through a flop. The concurrent assertions are
+in the bound checker ``rtl/chk/bmj_apb_regs_chk.sv``.
+
+Transfer timing
+===============
+
+Address, direction, write data and strobes are captured in flops in every clock in which ``psel``
+is high. APB4 holds them stable from the setup phase, so the access phase decodes from these flops.
+The capture flops are data flops without reset, so a transfer whose setup phase falls while
+``rst_n`` is low still completes correctly in the first clock after the release.
+
+The response signals are formed as follows.
+
+===========  ========================================================================================
+Signal       Logic in the access phase
+===========  ========================================================================================
+``prdata``   Combinational from the capture flops and register state, never from an APB input. A read
+             returns the register as it stands in the clock in which the transfer completes.
+``pready``   ``rst_n`` and not a held COMMIT. The hold term uses ``psel``, ``penable``, the channel's
+             ``ch_boundary`` and ``ch_in_reset`` combinationally.
+``pslverr``  ``psel`` and ``penable`` and ``pready`` and the decoded error. The error term uses the
+             channel's ``ch_in_reset`` of the completing clock, so an access in the first clock after
+             a channel reset ends is accepted.
+===========  ========================================================================================
+
+A register write takes effect at the rising edge that ends its access phase, so the next transfer
+reads the new value. The global registers ``ID``, ``VERSION``, ``BUILD``, ``DISP_MAX`` and
+``LATENCY`` are constants of the build.
+
+COMMIT and block boundary
+=========================
+
+A COMMIT that completes in clock ``t`` loads the pending set at the edge that ends ``t``. The pending
+set is copied into the active set (``ch_cfg``) at the end of the first later clock in which
+``ch_boundary`` or ``ch_in_reset`` of the channel is high, so a set goes live with the first word of
+a block or while the channel is in reset. A COMMIT that completes in a clock with ``ch_boundary`` high
+still goes through the pending set and takes effect at the following boundary. The shadows are not
+involved after the COMMIT, so a later shadow write never reaches that set.
+
+A COMMIT written while a set is pending is held with ``pready`` low until a clock in which
+``ch_boundary`` is high, and it completes in that clock. At the same edge the old pending set
+becomes active and the shadows become the new pending set. With one boundary every ``P`` clocks the
+hold lasts at most ``P - 2`` clocks, because the first COMMIT and the setup phase of the second take
+two clocks. The large build therefore waits 0, 1 or 2 clocks and the small build never waits.
+
+If the channel enters reset while a COMMIT is held, that COMMIT completes with ``pslverr`` in the
+first clock in which ``ch_in_reset`` is high and has no effect. In the same clock the pending set
+moves into the active set. ``STATUS.COMMIT_PENDING`` is low after that move, so it reads zero after
+the release.
+
+The following table gives the timing of the other commands and of ``CTRL``.
+
+====================  =================================================================================
+Output                Timing
+====================  =================================================================================
+``ch_apply``          High for one clock, the clock after the ``CMD`` write completes
+``ch_disp``           Loaded with the clamped ``DISP`` at the same edge as ``ch_apply`` rises. Kept
+                      through a channel reset and cleared by ``rst_n``.
+``ch_mimo_reinit``    High for one clock, the clock after the ``CMD`` write completes
+``ch_soft_reset``     ``CTRL.SOFT_RESET``, changing at the edge that ends the ``CTRL`` write
+====================  =================================================================================
+
+Statistics
+==========
+
+Every counter is 32 bits wide and saturates at ``0xFFFFFFFF``. Its increment per clock is one for
+the single-bit events, up to 255 for ``slips`` and up to 511 for ``fec_sats``. An event is counted at
+the edge that ends the clock in which it is presented. A SNAPSHOT that completes in clock ``t``
+copies the count as it stands in ``t``, which holds the events up to ``t - 1``. With ``CLEAR`` the
+counter restarts from the increment of clock ``t``. ``CLEAR`` without ``SNAPSHOT`` clears the counters
+in the same way and leaves the snapshot registers as they are.
+
+Counters and snapshots are held at zero in every clock in which ``ch_in_reset`` is high. Events
+presented while the channel is in reset are ignored by the counters and by ``IRQ_STATUS``.
+
+Interrupt
+=========
+
+An event sets its ``IRQ_STATUS`` bit at the edge that ends the clock of the event. ``irq`` is the OR
+of ``IRQ_STATUS`` and ``IRQ_ENABLE``, formed combinationally from those flops, so it rises one clock
+after the event. A write-one-to-clear uses only the bytes that ``pstrb`` selects, and a new event of
+the same bit in the same clock keeps the bit set. A channel reset does not clear ``IRQ_STATUS``.
+
+Only the bits ``8c + e`` of channels that the build has, with ``e`` from 0 to 6, exist in
+``IRQ_STATUS`` and ``IRQ_ENABLE``. The reserved event 7 and the bits of absent channels read zero and
+ignore writes. The small build therefore has ``IRQ_ENABLE`` bits ``0x00007F7F`` and the large build
+``0x7F7F7F7F``.
+
+Decisions
+=========
+
+The following table lists the choices made where the interface specification is silent.
+
+==============================================  ================================================
+Case                                            Outcome
+==============================================  ================================================
+``paddr[1:0]`` not zero                         ``pslverr``, no effect
+Write with ``pstrb`` zero to a read-only or     ``pslverr``
+unmapped address
+Write with ``pstrb`` zero to ``CMD`` of a       ``pslverr``
+channel in reset
+Read of ``CMD`` of a channel in reset           Zero, no error
+``FFT_SHIFT`` and ``IFFT_SHIFT`` bits above     Stored and passed on in every build
+``log2(FFT_POINTS)``
+``FORCE_MU`` read                               12-bit field, not sign-extended
+``FORCE_MODE`` value 3                          Stored and passed on unchanged
+``CLEAR`` without ``SNAPSHOT``                  Clears the counters
+Event while the channel is in reset             Not counted, no status bit
+COMMIT in a clock with ``ch_boundary`` high     Pending until the next boundary
+==============================================  ================================================
+
+Verification
+============
+
+The register header (``include/bmj_cde_regs.h``) is compared with the register tables of the
+interface specification by ``dv/unit/regs/check_header.py``. It checks every offset, access type,
+reset value (both builds where the table says build), field shift and mask, named field value, the
+page and interrupt bit macros and the interrupt event numbers, and fails on any missing, extra or
+different constant and on any line of the header it cannot parse. It does not check the interrupt
+event names, which the specification gives only as descriptions. It writes the header constants as
+a SystemVerilog include, which the testbench uses for every address, reset value and field.
+
+The unit testbench (``dv/unit/regs``) is class based. A model written from the interface
+specification steps once per clock from the sampled inputs and checks every output of the block in
+every clock: ``ch_cfg``, ``ch_disp``, ``ch_apply``, ``ch_mimo_reinit``, ``ch_soft_reset``, ``irq``,
+``pready`` in every access phase, and ``pslverr`` and read data of every transfer. The agents emulate
+the channel reset flop (pin request or ``CTRL.SOFT_RESET``), a block counter for ``ch_boundary`` with
+a period of four or one clock, random or fixed events and random status. The directed tests cover
+reset values, access types and byte strobes, every word address of the map, each command and status
+read during a channel reset, accesses in the first clock after a channel reset and after ``rst_n``,
+held COMMITs at every block phase, COMMIT pending or held as the channel enters reset, SNAPSHOT with
+and without CLEAR against an event in every clock, saturation, and the interrupt. Saturation is
+reached by forcing every counter to ``0xFFFFFFFC`` from the testbench and then presenting full-rate
+events. A random sequence of 3000 transfers with channel resets, soft resets and global resets in
+mid-transfer follows. ``run.sh`` runs three seeds in each build. Error responses
+include the map scan and the refused accesses to channels in reset.
+
+The following table gives the results of ``dv/unit/regs/run.sh``.
+
+============  ======  ===========  =========  ===============  =============  ======
+Build         Seed    Checks       Transfers  Error responses  Held clocks    Result
+============  ======  ===========  =========  ===============  =============  ======
+Large         1       362,430      6,943      3,373            8              Pass
+Large         2       361,807      6,914      3,369            7              Pass
+Large         3       361,298      6,928      3,427            6              Pass
+Small         1       175,049      6,048      3,590            0              Pass
+Small         2       176,123      6,076      3,455            0              Pass
+Small         3       177,799      6,085      3,389            0              Pass
+============  ======  ===========  =========  ===============  =============  ======
+
+The same testbench passes in the second simulator of the flow (see the tools README), also with a
+random two-state start of the block's flops. A run there with ``+burst=8405100`` presents 511
+saturated soft components per clock on every channel for 8,405,100 clocks and reads ``FEC_SATS`` as
+``0xFFFFFFFF`` with no preload. That run is not part of ``run.sh`` because it takes about two
+minutes in Verilator.
+
+Eighteen one-line faults were put into a copy of the RTL by hand (snapshot timing, saturation,
+clear, interrupt clear priority and strobes, pending set at reset entry, hold condition, status error
+in reset, event gating, clamp, ``pready`` in reset, enable mask, a field position, a shadow write
+leaking into the pending set, byte strobes, the out-of-build page error, sign extension and command
+decode). The large build, seed 1, failed on each. A nineteenth fault, which reloaded the pending set
+from the old shadows on every shadow write, passed. It cannot be observed, because at most one
+transfer completes between a COMMIT and the next boundary and its reload copies the unchanged
+shadows.
+
+The model and the RTL were written by the same designer, so a misreading of the specification
+that both share would not be found here. The block has not been synthesized or timed.

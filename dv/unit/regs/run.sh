@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh
+# Register block header check and unit testbench
+# ============================================================================
+# Usage: run.sh BUILD_DIR
+set -euo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+build="$(mkdir -p "${1:?build folder}" && cd "$1" && pwd)"
+cd "$root"
+
+# Header against the specification, then its constants for the testbench
+python3 "$here/check_header.py" --svh "$build/bmj_cde_regs.svh"
+
+sources=(
+  rtl/pkg/bmj_pkg.sv
+  rtl/regs/bmj_apb_regs_counter.sv
+  rtl/regs/bmj_apb_regs_page.sv
+  rtl/regs/bmj_apb_regs.sv
+  rtl/chk/bmj_apb_regs_chk.sv
+  dv/unit/regs/bmj_regs_tb_if.sv
+  dv/unit/regs/bmj_regs_tb_pkg.sv
+  dv/unit/regs/bmj_regs_tb.sv
+)
+
+compile() {
+  local name=$1
+  shift
+  verilator --binary --timing --assert -j 8 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/100ps \
+    --top-module bmj_regs_tb -I"$build" -I"$here" --Mdir "$build/obj_$name" -o sim "$@" \
+    "${sources[@]}" > "$build/compile_$name.log" 2>&1 ||
+    { cat "$build/compile_$name.log"; echo "compile of $name failed"; return 1; }
+}
+
+compile large &
+large_pid=$!
+compile small +define+BMJ_REGS_SMALL &
+small_pid=$!
+wait "$large_pid"
+wait "$small_pid"
+
+# Seeds run side by side. Counter saturation comes from the preload hook;
+# +burst=8405100 saturates FEC_SATS from zero instead, in about two minutes.
+runs=(
+  "large +seed=1"
+  "large +seed=2"
+  "large +seed=3"
+  "small +seed=1"
+  "small +seed=2"
+  "small +seed=3"
+)
+pids=()
+for entry in "${runs[@]}"; do
+  set -- $entry
+  name=$1
+  shift
+  log="$build/run_${name}_${1#+}.log"
+  "$build/obj_$name/sim" "$@" > "$log" 2>&1 &
+  pids+=($!)
+done
+
+status=0
+for index in "${!runs[@]}"; do
+  set -- ${runs[$index]}
+  log="$build/run_${1}_${2#+}.log"
+  if wait "${pids[$index]}" && grep -q "register block test PASSED" "$log"; then
+    grep "register block test\|commit phases\|event burst" "$log"
+  else
+    tail -n 30 "$log"
+    echo "run ${runs[$index]} failed"
+    status=1
+  fi
+done
+exit $status

@@ -1,0 +1,291 @@
+// ============================================================================
+// bmj_cde_regs.h
+// Bermejo-CDE register map for software
+// ============================================================================
+
+#ifndef BMJ_CDE_REGS_H
+#define BMJ_CDE_REGS_H
+
+// ----------------------------------------------------------------------------
+// Pages
+// ----------------------------------------------------------------------------
+#define BMJ_CDE_GLOBAL_BASE                   0x000u
+#define BMJ_CDE_CH_STRIDE                     0x100u
+#define BMJ_CDE_CH_BASE(c)                    (BMJ_CDE_CH_STRIDE * ((c) + 1u))
+
+// Access types
+#define BMJ_CDE_ACCESS_RW                     0u
+#define BMJ_CDE_ACCESS_RO                     1u
+#define BMJ_CDE_ACCESS_WO                     2u
+#define BMJ_CDE_ACCESS_W1C                    3u
+
+// ----------------------------------------------------------------------------
+// Global page
+// ----------------------------------------------------------------------------
+#define BMJ_CDE_ID_OFFSET                     0x000u
+#define BMJ_CDE_ID_ACCESS                     BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_ID_RESET                      0x424D4A43u
+
+#define BMJ_CDE_VERSION_OFFSET                0x004u
+#define BMJ_CDE_VERSION_ACCESS                BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_VERSION_RESET                 0x00010000u
+
+#define BMJ_CDE_BUILD_OFFSET                  0x008u
+#define BMJ_CDE_BUILD_ACCESS                  BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_BUILD_RESET_LARGE             0x00000A04u
+#define BMJ_CDE_BUILD_RESET_SMALL             0x00000802u
+#define BMJ_CDE_BUILD_NUM_CHANNELS_SHIFT      0u
+#define BMJ_CDE_BUILD_NUM_CHANNELS_MASK       0x0000000Fu
+#define BMJ_CDE_BUILD_LOG2_FFT_POINTS_SHIFT   8u
+#define BMJ_CDE_BUILD_LOG2_FFT_POINTS_MASK    0x00000F00u
+
+#define BMJ_CDE_DISP_MAX_OFFSET               0x00Cu
+#define BMJ_CDE_DISP_MAX_ACCESS               BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_DISP_MAX_RESET_LARGE          0x0000C350u
+#define BMJ_CDE_DISP_MAX_RESET_SMALL          0x00002EE0u
+
+// Value depends on the build's achieved latency
+#define BMJ_CDE_LATENCY_OFFSET                0x010u
+#define BMJ_CDE_LATENCY_ACCESS                BMJ_CDE_ACCESS_RO
+
+#define BMJ_CDE_IRQ_STATUS_OFFSET             0x014u
+#define BMJ_CDE_IRQ_STATUS_ACCESS             BMJ_CDE_ACCESS_W1C
+#define BMJ_CDE_IRQ_STATUS_RESET              0x00000000u
+
+#define BMJ_CDE_IRQ_ENABLE_OFFSET             0x018u
+#define BMJ_CDE_IRQ_ENABLE_ACCESS             BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_IRQ_ENABLE_RESET              0x00000000u
+
+#define BMJ_CDE_SCRATCH_OFFSET                0x01Cu
+#define BMJ_CDE_SCRATCH_ACCESS                BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_SCRATCH_RESET                 0x00000000u
+
+// Interrupt bits, event e of channel c
+#define BMJ_CDE_IRQ_CH_STRIDE                 8u
+#define BMJ_CDE_IRQ_BIT(c, e)                 (BMJ_CDE_IRQ_CH_STRIDE * (c) + (e))
+#define BMJ_CDE_IRQ_EVT_BANK_SWAP             0u
+#define BMJ_CDE_IRQ_EVT_FFT_OVF               1u
+#define BMJ_CDE_IRQ_EVT_IFFT_OVF              2u
+#define BMJ_CDE_IRQ_EVT_FARROW_CLAMP          3u
+#define BMJ_CDE_IRQ_EVT_CYCLE_SLIP            4u
+#define BMJ_CDE_IRQ_EVT_FEC_SAT               5u
+#define BMJ_CDE_IRQ_EVT_WORD_INVALID          6u
+
+// ----------------------------------------------------------------------------
+// Channel page, offsets from BMJ_CDE_CH_BASE(c)
+// ----------------------------------------------------------------------------
+#define BMJ_CDE_CH_CTRL_OFFSET                0x00u
+#define BMJ_CDE_CH_CTRL_ACCESS                BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_CTRL_RESET                 0x00000000u
+#define BMJ_CDE_CH_CTRL_SOFT_RESET_SHIFT      0u
+#define BMJ_CDE_CH_CTRL_SOFT_RESET_MASK       0x00000001u
+
+#define BMJ_CDE_CH_CMD_OFFSET                 0x04u
+#define BMJ_CDE_CH_CMD_ACCESS                 BMJ_CDE_ACCESS_WO
+#define BMJ_CDE_CH_CMD_RESET                  0x00000000u
+#define BMJ_CDE_CH_CMD_APPLY_SHIFT            0u
+#define BMJ_CDE_CH_CMD_APPLY_MASK             0x00000001u
+#define BMJ_CDE_CH_CMD_COMMIT_SHIFT           1u
+#define BMJ_CDE_CH_CMD_COMMIT_MASK            0x00000002u
+#define BMJ_CDE_CH_CMD_SNAPSHOT_SHIFT         2u
+#define BMJ_CDE_CH_CMD_SNAPSHOT_MASK          0x00000004u
+#define BMJ_CDE_CH_CMD_CLEAR_SHIFT            3u
+#define BMJ_CDE_CH_CMD_CLEAR_MASK             0x00000008u
+#define BMJ_CDE_CH_CMD_MIMO_REINIT_SHIFT      4u
+#define BMJ_CDE_CH_CMD_MIMO_REINIT_MASK       0x00000010u
+
+// Signed, reads sign-extended
+#define BMJ_CDE_CH_DISP_OFFSET                0x08u
+#define BMJ_CDE_CH_DISP_ACCESS                BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_DISP_RESET                 0x00000000u
+#define BMJ_CDE_CH_DISP_VALUE_SHIFT           0u
+#define BMJ_CDE_CH_DISP_VALUE_MASK            0x0003FFFFu
+
+#define BMJ_CDE_CH_MODE_OFFSET                0x0Cu
+#define BMJ_CDE_CH_MODE_ACCESS                BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_MODE_RESET                 0x00000000u
+#define BMJ_CDE_CH_MODE_MODULATION_SHIFT      0u
+#define BMJ_CDE_CH_MODE_MODULATION_MASK       0x00000001u
+#define BMJ_CDE_CH_MODE_MODULATION_QPSK       0u
+#define BMJ_CDE_CH_MODE_MODULATION_16QAM      1u
+
+#define BMJ_CDE_CH_DESKEW_OFFSET              0x10u
+#define BMJ_CDE_CH_DESKEW_ACCESS              BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_DESKEW_RESET               0x00000000u
+#define BMJ_CDE_CH_DESKEW_XI_SHIFT            0u
+#define BMJ_CDE_CH_DESKEW_XI_MASK             0x0000007Fu
+#define BMJ_CDE_CH_DESKEW_XQ_SHIFT            8u
+#define BMJ_CDE_CH_DESKEW_XQ_MASK             0x00007F00u
+#define BMJ_CDE_CH_DESKEW_YI_SHIFT            16u
+#define BMJ_CDE_CH_DESKEW_YI_MASK             0x007F0000u
+#define BMJ_CDE_CH_DESKEW_YQ_SHIFT            24u
+#define BMJ_CDE_CH_DESKEW_YQ_MASK             0x7F000000u
+
+#define BMJ_CDE_CH_ADC_LOOP_OFFSET            0x14u
+#define BMJ_CDE_CH_ADC_LOOP_ACCESS            BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_ADC_LOOP_RESET             0x00070AAAu
+#define BMJ_CDE_CH_ADC_LOOP_DC_SHIFT_SHIFT    0u
+#define BMJ_CDE_CH_ADC_LOOP_DC_SHIFT_MASK     0x0000000Fu
+#define BMJ_CDE_CH_ADC_LOOP_GAIN_SHIFT_SHIFT  4u
+#define BMJ_CDE_CH_ADC_LOOP_GAIN_SHIFT_MASK   0x000000F0u
+#define BMJ_CDE_CH_ADC_LOOP_IQ_SHIFT_SHIFT    8u
+#define BMJ_CDE_CH_ADC_LOOP_IQ_SHIFT_MASK     0x00000F00u
+#define BMJ_CDE_CH_ADC_LOOP_DC_EN_SHIFT       16u
+#define BMJ_CDE_CH_ADC_LOOP_DC_EN_MASK        0x00010000u
+#define BMJ_CDE_CH_ADC_LOOP_GAIN_EN_SHIFT     17u
+#define BMJ_CDE_CH_ADC_LOOP_GAIN_EN_MASK      0x00020000u
+#define BMJ_CDE_CH_ADC_LOOP_IQ_EN_SHIFT       18u
+#define BMJ_CDE_CH_ADC_LOOP_IQ_EN_MASK        0x00040000u
+
+#define BMJ_CDE_CH_GAIN_TARGET_OFFSET         0x18u
+#define BMJ_CDE_CH_GAIN_TARGET_ACCESS         BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_GAIN_TARGET_RESET          0x00000800u
+#define BMJ_CDE_CH_GAIN_TARGET_VALUE_SHIFT    0u
+#define BMJ_CDE_CH_GAIN_TARGET_VALUE_MASK     0x0000FFFFu
+
+#define BMJ_CDE_CH_FFT_SCALE_OFFSET           0x1Cu
+#define BMJ_CDE_CH_FFT_SCALE_ACCESS           BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_FFT_SCALE_RESET_LARGE      0x02AA0155u
+#define BMJ_CDE_CH_FFT_SCALE_RESET_SMALL      0x00AA0055u
+#define BMJ_CDE_CH_FFT_SCALE_FFT_SHIFT_SHIFT  0u
+#define BMJ_CDE_CH_FFT_SCALE_FFT_SHIFT_MASK   0x000003FFu
+#define BMJ_CDE_CH_FFT_SCALE_IFFT_SHIFT_SHIFT 16u
+#define BMJ_CDE_CH_FFT_SCALE_IFFT_SHIFT_MASK  0x03FF0000u
+
+#define BMJ_CDE_CH_TED_CTRL_OFFSET            0x20u
+#define BMJ_CDE_CH_TED_CTRL_ACCESS            BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_TED_CTRL_RESET             0x030A4410u
+#define BMJ_CDE_CH_TED_CTRL_WINDOW_SHIFT      0u
+#define BMJ_CDE_CH_TED_CTRL_WINDOW_MASK       0x000000FFu
+#define BMJ_CDE_CH_TED_CTRL_AVG_LOG2_SHIFT    8u
+#define BMJ_CDE_CH_TED_CTRL_AVG_LOG2_MASK     0x00000F00u
+#define BMJ_CDE_CH_TED_CTRL_KP_SHIFT_SHIFT    12u
+#define BMJ_CDE_CH_TED_CTRL_KP_SHIFT_MASK     0x0000F000u
+#define BMJ_CDE_CH_TED_CTRL_KI_SHIFT_SHIFT    16u
+#define BMJ_CDE_CH_TED_CTRL_KI_SHIFT_MASK     0x000F0000u
+#define BMJ_CDE_CH_TED_CTRL_FF_EN_SHIFT       24u
+#define BMJ_CDE_CH_TED_CTRL_FF_EN_MASK        0x01000000u
+#define BMJ_CDE_CH_TED_CTRL_LOOP_EN_SHIFT     25u
+#define BMJ_CDE_CH_TED_CTRL_LOOP_EN_MASK      0x02000000u
+
+#define BMJ_CDE_CH_FARROW_CTRL_OFFSET         0x24u
+#define BMJ_CDE_CH_FARROW_CTRL_ACCESS         BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_FARROW_CTRL_RESET          0x00000000u
+#define BMJ_CDE_CH_FARROW_CTRL_FORCE_MU_SHIFT 0u
+#define BMJ_CDE_CH_FARROW_CTRL_FORCE_MU_MASK  0x00000FFFu
+#define BMJ_CDE_CH_FARROW_CTRL_FORCE_EN_SHIFT 16u
+#define BMJ_CDE_CH_FARROW_CTRL_FORCE_EN_MASK  0x00010000u
+
+#define BMJ_CDE_CH_MIMO_CTRL_OFFSET           0x28u
+#define BMJ_CDE_CH_MIMO_CTRL_ACCESS           BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_MIMO_CTRL_RESET            0x000AAA00u
+#define BMJ_CDE_CH_MIMO_CTRL_FORCE_MODE_SHIFT 0u
+#define BMJ_CDE_CH_MIMO_CTRL_FORCE_MODE_MASK  0x00000003u
+#define BMJ_CDE_CH_MIMO_CTRL_FORCE_EN_SHIFT   4u
+#define BMJ_CDE_CH_MIMO_CTRL_FORCE_EN_MASK    0x00000010u
+#define BMJ_CDE_CH_MIMO_CTRL_FREEZE_SHIFT     5u
+#define BMJ_CDE_CH_MIMO_CTRL_FREEZE_MASK      0x00000020u
+#define BMJ_CDE_CH_MIMO_CTRL_MU_CMA_SHIFT     8u
+#define BMJ_CDE_CH_MIMO_CTRL_MU_CMA_MASK      0x00000F00u
+#define BMJ_CDE_CH_MIMO_CTRL_MU_RDE_SHIFT     12u
+#define BMJ_CDE_CH_MIMO_CTRL_MU_RDE_MASK      0x0000F000u
+#define BMJ_CDE_CH_MIMO_CTRL_MU_DD_SHIFT      16u
+#define BMJ_CDE_CH_MIMO_CTRL_MU_DD_MASK       0x000F0000u
+
+#define BMJ_CDE_CH_MIMO_UPDATES_OFFSET        0x2Cu
+#define BMJ_CDE_CH_MIMO_UPDATES_ACCESS        BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_MIMO_UPDATES_RESET         0x01000100u
+#define BMJ_CDE_CH_MIMO_UPDATES_CMA_UPDATES_SHIFT 0u
+#define BMJ_CDE_CH_MIMO_UPDATES_CMA_UPDATES_MASK  0x0000FFFFu
+#define BMJ_CDE_CH_MIMO_UPDATES_RDE_UPDATES_SHIFT 16u
+#define BMJ_CDE_CH_MIMO_UPDATES_RDE_UPDATES_MASK  0xFFFF0000u
+
+#define BMJ_CDE_CH_FOE_CTRL_OFFSET            0x30u
+#define BMJ_CDE_CH_FOE_CTRL_ACCESS            BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_FOE_CTRL_RESET             0x00000106u
+#define BMJ_CDE_CH_FOE_CTRL_AVG_LOG2_SHIFT    0u
+#define BMJ_CDE_CH_FOE_CTRL_AVG_LOG2_MASK     0x0000000Fu
+#define BMJ_CDE_CH_FOE_CTRL_EN_SHIFT          8u
+#define BMJ_CDE_CH_FOE_CTRL_EN_MASK           0x00000100u
+
+#define BMJ_CDE_CH_BPS_CTRL_OFFSET            0x34u
+#define BMJ_CDE_CH_BPS_CTRL_ACCESS            BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_BPS_CTRL_RESET             0x00001C07u
+#define BMJ_CDE_CH_BPS_CTRL_HALF_WINDOW_SHIFT 0u
+#define BMJ_CDE_CH_BPS_CTRL_HALF_WINDOW_MASK  0x0000000Fu
+#define BMJ_CDE_CH_BPS_CTRL_SLIP_THRESHOLD_SHIFT 8u
+#define BMJ_CDE_CH_BPS_CTRL_SLIP_THRESHOLD_MASK  0x0000FF00u
+
+#define BMJ_CDE_CH_FEC_SCALE_OFFSET           0x38u
+#define BMJ_CDE_CH_FEC_SCALE_ACCESS           BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_FEC_SCALE_RESET            0x00000060u
+#define BMJ_CDE_CH_FEC_SCALE_VALUE_SHIFT      0u
+#define BMJ_CDE_CH_FEC_SCALE_VALUE_MASK       0x0000FFFFu
+
+#define BMJ_CDE_CH_STATUS_OFFSET              0x40u
+#define BMJ_CDE_CH_STATUS_ACCESS              BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_STATUS_RESET               0x00000000u
+#define BMJ_CDE_CH_STATUS_BANK_VALID_SHIFT    0u
+#define BMJ_CDE_CH_STATUS_BANK_VALID_MASK     0x00000001u
+#define BMJ_CDE_CH_STATUS_APPLY_BUSY_SHIFT    1u
+#define BMJ_CDE_CH_STATUS_APPLY_BUSY_MASK     0x00000002u
+#define BMJ_CDE_CH_STATUS_COMMIT_PENDING_SHIFT 2u
+#define BMJ_CDE_CH_STATUS_COMMIT_PENDING_MASK  0x00000004u
+#define BMJ_CDE_CH_STATUS_MIMO_MODE_SHIFT     4u
+#define BMJ_CDE_CH_STATUS_MIMO_MODE_MASK      0x00000030u
+
+// Signed, sign-extended
+#define BMJ_CDE_CH_DISP_ACTIVE_OFFSET         0x44u
+#define BMJ_CDE_CH_DISP_ACTIVE_ACCESS         BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_DISP_ACTIVE_RESET          0x00000000u
+
+// Signed 16 bits, sign-extended
+#define BMJ_CDE_CH_TED_TAU_OFFSET             0x48u
+#define BMJ_CDE_CH_TED_TAU_ACCESS             BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_TED_TAU_RESET              0x00000000u
+
+#define BMJ_CDE_CH_SYNTH_OFFSET               0x4Cu
+#define BMJ_CDE_CH_SYNTH_ACCESS               BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_SYNTH_RESET                0x00008000u
+
+// Signed 16 bits, sign-extended
+#define BMJ_CDE_CH_FOE_STEP_OFFSET            0x50u
+#define BMJ_CDE_CH_FOE_STEP_ACCESS            BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_FOE_STEP_RESET             0x00000000u
+
+#define BMJ_CDE_CH_MIMO_COUNT_OFFSET          0x54u
+#define BMJ_CDE_CH_MIMO_COUNT_ACCESS          BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_MIMO_COUNT_RESET           0x00000000u
+#define BMJ_CDE_CH_MIMO_COUNT_VALUE_SHIFT     0u
+#define BMJ_CDE_CH_MIMO_COUNT_VALUE_MASK      0x0000FFFFu
+
+// Statistics snapshots, 32 bits, saturating
+#define BMJ_CDE_CH_BANK_SWAPS_OFFSET          0x60u
+#define BMJ_CDE_CH_BANK_SWAPS_ACCESS          BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_BANK_SWAPS_RESET           0x00000000u
+
+#define BMJ_CDE_CH_FFT_OVF_OFFSET             0x64u
+#define BMJ_CDE_CH_FFT_OVF_ACCESS             BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_FFT_OVF_RESET              0x00000000u
+
+#define BMJ_CDE_CH_IFFT_OVF_OFFSET            0x68u
+#define BMJ_CDE_CH_IFFT_OVF_ACCESS            BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_IFFT_OVF_RESET             0x00000000u
+
+#define BMJ_CDE_CH_FARROW_CLAMPS_OFFSET       0x6Cu
+#define BMJ_CDE_CH_FARROW_CLAMPS_ACCESS       BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_FARROW_CLAMPS_RESET        0x00000000u
+
+#define BMJ_CDE_CH_WORDS_INVALID_OFFSET       0x70u
+#define BMJ_CDE_CH_WORDS_INVALID_ACCESS       BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_WORDS_INVALID_RESET        0x00000000u
+
+#define BMJ_CDE_CH_CYCLE_SLIPS_OFFSET         0x74u
+#define BMJ_CDE_CH_CYCLE_SLIPS_ACCESS         BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_CYCLE_SLIPS_RESET          0x00000000u
+
+#define BMJ_CDE_CH_FEC_SATS_OFFSET            0x78u
+#define BMJ_CDE_CH_FEC_SATS_ACCESS            BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_FEC_SATS_RESET             0x00000000u
+
+#endif  // BMJ_CDE_REGS_H

@@ -1,0 +1,4 @@
+rtl/pkg/bmj_pkg.sv
+rtl/regs/bmj_apb_regs_counter.sv
+rtl/regs/bmj_apb_regs_page.sv
+rtl/regs/bmj_apb_regs.sv
