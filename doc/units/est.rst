@@ -1,0 +1,263 @@
+=============================
+Blind dispersion estimator
+=============================
+
+.. sectnum::
+
+Design
+======
+
+One estimator serves every channel. Each channel has a capture controller with its own capture RAM,
+which takes a snapshot of the corrected samples at the ADC interface output. A round-robin
+scheduler grants the shared engine to one channel at a time for a whole sweep. The engine
+transforms the snapshot once into a spectrum RAM, estimates the carrier offset from the centroid of
+the power spectrum, and then runs one pass over the stored spectra per trial dispersion. A trial
+multiplies every bin by a quadratic phase centred on the offset estimate, returns each block to
+the time domain and measures the variance of ``|x|^2 + |y|^2`` at the better of the two sample
+phases. The smallest variance of a coarse pass and then of a fine pass gives the result.
+
+The estimator reads the taps and writes only its own outputs. It never writes a coefficient bank or
+any other state of the live datapath, and software applies a result by writing the channel's
+``DISP`` register.
+
+The following table gives the build figures.
+
+==========================================  ===========  ===========
+Figure                                      Small build  Large build
+==========================================  ===========  ===========
+``FFT_POINTS`` (N)                          256          1024
+Blocks per polarization (50 % overlap)      63           15
+Spectrum rows (clocks per pass)             1,008        960
+Coarse trials (500 ps/nm)                   49           201
+Fine trials (20 ps/nm, at most)             51           51
+Samples per sample phase in a cost (n)      4,032        3,840
+Abort drain (``DRAIN_CLOCKS``)              61           89
+==========================================  ===========  ===========
+
+Ports
+=====
+
+The following table lists the ports of ``bmj_est``. Types are those of ``bmj_pkg``. Parameters are
+``NUM_CHANNELS``, ``FFT_POINTS`` and ``DISP_MAX``.
+
+=====================  =====  =================================================  ================================================
+Port                   Dir    Type                                               Meaning
+=====================  =====  =================================================  ================================================
+``clk``                in     ``logic``                                          Clock
+``rst_n``              in     ``logic``                                          Global reset, active low
+``ch_in_reset``        in     ``logic [NUM_CHANNELS-1:0]``                       Channel in reset, from the channel's reset flop
+``tap_x``, ``tap_y``   in     ``cpx_t [NUM_CHANNELS-1:0][127:0]``                ADC interface output words
+``tap_valid``          in     ``logic [NUM_CHANNELS-1:0]``                       Tap word valid
+``start``              in     ``logic [NUM_CHANNELS-1:0]``                       One-clock sweep start
+``busy``               out    ``logic [NUM_CHANNELS-1:0]``                       Capture, request or sweep pending
+``done``               out    ``logic [NUM_CHANNELS-1:0]``                       One-clock pulse, result written
+``start_error``        out    ``logic [NUM_CHANNELS-1:0]``                       One-clock pulse, a start was ignored
+``result_disp``        out    ``logic signed [NUM_CHANNELS-1:0][17:0]``          Fine minimum, ps/nm
+``result_cost``        out    ``logic [NUM_CHANNELS-1:0][31:0]``                 Its cost divided by 2^24, saturated
+``result_freq``        out    ``logic signed [NUM_CHANNELS-1:0][15:0]``          Offset estimate, turns of Fs scaled by 2^16
+``result_cycles``      out    ``logic [NUM_CHANNELS-1:0][31:0]``                 Clocks from grant to ``done``
+=====================  =====  =================================================  ================================================
+
+``result_freq`` is the offset divided by the sample rate, so one unit is Fs/65536 = 651.0 kHz and
+``k_hat = result_freq * N / 65536`` bins. The result registers change only in the clock in which
+``done`` is high and are cleared only by ``rst_n``.
+
+Capture and scheduling
+======================
+
+Capture
+-------
+
+A capture word holds the 128 samples of each polarization of one tap word at 8-bit I and Q, so a
+snapshot of 64 words is 8,192 consecutive samples per polarization in a 64 x 4096-bit RAM. A
+16-bit tap component ``s`` is stored as ``round(s / 32)``, rounded half up and saturated to -128
+to 127. At the nominal tap level of 1024 rms per component this keeps about 32 rms and clips at
+four standard deviations.
+
+A start in a channel that is idle and out of reset is accepted. The controller waits while the
+engine still holds the channel's grant (the drain after an abort, below), then captures the next
+64 consecutive valid tap words. An invalid word restarts the capture at word 0. The controller
+then raises its request and holds it until the grant. It stays busy through the sweep, and
+``busy`` falls in the clock after ``done``, so a start in the clock of ``done`` is still ignored.
+
+A start while the channel is busy is ignored and pulses ``start_error`` one clock later. A start
+while the channel is in reset is ignored without an error. A channel reset drops the capture and
+the request at once.
+
+Scheduler
+---------
+
+When the engine is free, the scheduler grants it to the first requesting channel at or after a
+pointer, which then moves past the granted channel. A channel in reset is never granted. The
+grant is held for the whole sweep and released in the clock after the engine's result, so the next
+grant follows two clocks after ``done``. A requesting channel therefore waits for at most
+``NUM_CHANNELS - 1`` other sweeps.
+
+If the granted channel enters reset, the sweep is aborted in that clock. The engine stops reading,
+its words in flight carry the channel in their tag and reach no writer, and the grant is held for
+``DRAIN_CLOCKS = fft_latency(N, 32) + 40`` further clocks, which is longer than any path of the
+engine. The grant is low ``DRAIN_CLOCKS + 1`` clocks after the first clock in which the reset is
+seen, and the next requesting channel is granted one clock later, within ``DRAIN_CLOCKS + 2``
+clocks (63 small, 91 large). An aborted sweep writes no result.
+
+With sweeps of at most ``S`` clocks, a requesting channel is granted within
+``(NUM_CHANNELS - 1) * (S + DRAIN_CLOCKS + 2) + 1`` clocks.
+
+Engine
+======
+
+Snapshot transform and offset estimate
+--------------------------------------
+
+The engine reads the granted channel's capture RAM at 32 samples per clock and cuts each
+polarization into N-point blocks that overlap by N/2, so block ``b`` holds samples ``(N/2)b`` to
+``(N/2)b + N - 1``. Each block is sent X then Y through one forward ``bmj_fft`` of 32 lanes with
+the reset forward schedule, after the 8-bit samples are scaled by 32 back to the tap scale. The
+digit-order output is written to the spectrum RAM, one row per clock, in the order block,
+polarization, clock.
+
+During the same pass the engine sums ``P(k) * exp(-j 2 pi k / N)`` over every bin of every block,
+where ``P(k) = (re^2 + im^2) / 2^10`` truncated. The coefficient comes from the trial coefficient
+path (below) with the phase ``k / N``. An iterative vectoring CORDIC of 18 steps takes the angle of
+the conjugate sum, which is ``k_hat / N`` turns, rounded to 16 bits.
+
+Trials
+------
+
+A trial with dispersion ``D`` is one pass over all spectrum rows. Lane ``l`` at clock ``c`` of a
+block holds bin ``k = perm_bin(32c + l, log2 N)``, taken from a constant table. The offset from
+the estimate is ``u = k * 2^16 / N - k_hat``, taken modulo 2^16 as a signed number, so it wraps
+at half the sample rate on either side of ``k_hat``. The coefficient is
+
+    c = exp(-j * 2 * pi * beta * u^2),   beta = round(D * BETA_SCALE / 2^16) * 2^-46 turn
+
+with ``BETA_SCALE = 7832312`` of the dispersion coefficient generator. This equals
+``exp(-j * pi * lambda^2 * D * (f_k - f_hat)^2 / c)`` for every build. The phase is formed with one
+18 x 24 multiply for ``beta``, one 16 x 16 square for ``u^2`` and two 25 x 16 partial products,
+kept modulo one turn, rounded half up to 12 bits and looked up in the quarter-wave table of the
+dispersion unit. Coefficients are Q1.14.
+
+Each bin is multiplied by its coefficient (rounded half up to 16 bits and saturated) and the
+inverse ``bmj_fft`` with the reset inverse schedule returns natural order. Each output component
+is rounded half up to 12 bits (``v / 16``) and saturated to +-2047. The power of the X block's
+middle N/2 samples is held in a small RAM until the Y block arrives, and
+``p = |x|^2 + |y|^2`` is formed for the middle samples of each block. Even and odd samples (even
+and odd lanes) are summed separately as ``S1 = sum p`` and ``S2 = sum p^2``. With ``n = 4096 -
+N/4`` samples per sample phase, the cost of a trial is the smaller of ``n * S2 - S1^2`` for the
+two phases. ``n * S2`` is a shift and a subtraction and ``S1^2`` comes from one pipelined squarer,
+so the cost is exact in 76 bits.
+
+Sweep
+-----
+
+The coarse pass runs ``D = -DISP_MAX`` to ``+DISP_MAX`` in steps of 500 ps/nm. The fine pass runs in
+steps of 20 ps/nm from ``max(D_c - 500, -DISP_MAX)`` to ``min(D_c + 500, DISP_MAX)`` around the
+coarse minimum ``D_c``. A tie keeps the earlier, more negative trial. Trials follow each other with
+no gap. The engine waits once after the snapshot pass, for the offset estimate, and once after the
+coarse pass, for its minimum.
+
+Latency and sweep time
+======================
+
+The pipeline figures are given in the following table.
+
+============================================  ==========================================
+Path                                          Clocks
+============================================  ==========================================
+Capture RAM read to forward FFT input         3
+Coefficient request to coefficient            6
+Trial multiply                                2
+Forward and inverse FFT (256/32, 1024/32)     21, 49
+Inverse FFT output to trial sums              8
+Trial sums to trial cost                      7
+CORDIC                                        19
+============================================  ==========================================
+
+The following table gives the sweep time from the grant to ``done`` for a sweep whose fine pass is
+not clipped, which is the longest. The limit is the specification's 333,000 clocks.
+
+===========  ====================  ====================  ========
+Build        Passes alone          Measured              Limit
+===========  ====================  ====================  ========
+Small        101,808               101,951               333,000
+Large        242,880               243,107               333,000
+===========  ====================  ====================  ========
+
+Accuracy
+========
+
+The specification's target is a result within +-100 ps/nm of the applied dispersion in at least
+95 % of 200 seeded trials with QPSK at Es/N0 of 10 dB or more and 16QAM at 14 dB or more, random
+polarization rotation and up to +-2 GHz offset. The results are given under verification.
+
+Verification
+============
+
+The unit testbench ``dv/unit/est/tb_est.sv`` runs with ``dv/unit/est/run.sh BUILD_DIR`` in the small
+build. A Python channel model (``est_model.py``) makes the snapshots: QPSK or 16QAM at 2 samples per
+symbol with a root-raised-cosine response of roll-off 0.2, dispersion on the optical field, a
+random unitary polarization rotation, a frequency offset with a random phase, white noise at the
+stated Es/N0, and scaling to 1024 rms per component. A floating-point model of the estimator written
+from this section gives the expected offset estimate, the cost of every trial and the result. The
+bound checker ``rtl/chk/bmj_est_chk.sv`` is on throughout.
+
+The run covers the following.
+
+=============================================  ====================================================
+Test                                           Check
+=============================================  ====================================================
+Accuracy corners: 0 (QPSK 10 dB), +DISP_MAX    Result within +-100 ps/nm of the applied value and
+(16QAM 14 dB, +2 GHz), -DISP_MAX (QPSK 10 dB,  within 40 ps/nm of the model, offset estimate within
+-2 GHz), two values midway between coarse      16 units of the model, every trial cost within 2 %
+steps, random rotation throughout              of the model
+Capture restart                                The second case has an invalid word after 20 words
+Trial coefficients                             Every coefficient of the first block of every trial
+                                               against ``exp(-j beta (k - k_hat)^2)``, and a sample
+                                               against the fixed-point formula bit for bit
+Sweep order                                    Coarse and fine trial sequence, fine window and
+                                               clipping, result and reported cost from the trial
+                                               costs
+Sweep time                                     ``result_cycles`` against the clocks measured from
+                                               the grant, and the limit
+Every channel requesting while one resets      Request dropped, no grant in reset, restart
+Start while pending                            ``start_error``
+Reset of the granted channel in mid-sweep      Grant passed on within ``DRAIN_CLOCKS + 2``, no
+                                               result for the aborted sweep, restart during the
+                                               drain, correct results afterwards
+=============================================  ====================================================
+
+``dv/unit/est/trials.sh BUILD_DIR`` runs the 200 seeded trials in the small build, 100 per
+simulator, prints every miss and fails below 95 % within +-100 ps/nm.
+
+A SymbiYosys harness in ``dv/formal/est`` proves the scheduler by unbounded induction
+(property-directed reachability) with two and with three channels, a drain of 4 clocks and sweeps
+of at most 6 clocks. Requests, channel resets and early sweep ends are free. It proves one grant at
+a time, a grant only to a requesting channel out of reset, at most ``NUM_CHANNELS - 1`` other grants
+while a channel waits, the clock bound of section 3.2 (which fails when lowered by one), and the
+release of the grant within ``DRAIN_CLOCKS + 1`` clocks of an abort. A cover run reaches a full
+wait and a full drain.
+
+The following table gives the results that were run. Lint was run with Verilator ``-Wall`` and
+slang in both builds and with the Verible linter on every file of the unit.
+
+==========================================  ===================================================
+Run                                         Result
+==========================================  ===================================================
+``run.sh``, small build                     Passed: 8 results of 8 within +-100 ps/nm, every
+                                            result within 40 ps/nm of the model, trial costs
+                                            within 0.14 % of the model, 378,368 coefficients
+                                            with ``|c - H|`` at most 8.27e-4 and phase error at
+                                            most 1.32e-4 turn, grant passed on 63 clocks after
+                                            the reset
+Large build, two sweeps (by hand)           Passed: D = 0 gave 40 (model 20), D = +50,000 at
+                                            +2 GHz gave 49,960 (model 49,960), offset estimates
+                                            equal to the model, 980,992 coefficients with
+                                            ``|c - H|`` at most 8.42e-4, sweep 243,107 clocks
+Formal, two and three channels              Proved, cover reached
+==========================================  ===================================================
+
+Not covered: the large build is not part of ``run.sh`` (its sweep takes about 40 s of simulation
+per case), the testbench has not been run in the second simulator, and synthesis and timing of the
+unit at 333.33 MHz have not been run, so the single-clock CORDIC step (a variable shift and an
+add) and the 76-bit cost subtractions are not yet confirmed on ASAP7. Saturation of the
+estimator's own transforms is not reported.

@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+# ============================================================================
+# est_test.py
+# Estimator test vectors and result checks
+# ============================================================================
+"""gen writes snapshot cases and model expectations; check compares the dumps."""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+import est_model as model
+
+DISP_TOLERANCE = 100          # ps/nm, accuracy target
+MODEL_TOLERANCE = 40          # ps/nm, design against the model on one snapshot
+KHAT_TOLERANCE = 16           # 2**-16 turn, design centroid against the model
+COEF_PHASE_LIMIT = 1.5e-4     # turn
+COEF_ERROR_LIMIT = 1.0e-3     # |c - H|, one is 1.0
+COST_TOLERANCE = 0.02         # relative, design trial cost against the model
+SWEEP_LIMIT = 333000
+
+
+# ----------------------------------------------------------------------------
+# Cases
+# ----------------------------------------------------------------------------
+def directed_cases(disp_max):
+    """Accuracy corners of the unit test: zero, both limits, midway, capture edge."""
+    mid = 3 * model.COARSE_STEP + model.COARSE_STEP // 2
+    return [
+        dict(modulation="qpsk", esn0=10.0, disp=0, offset=0.0),
+        dict(modulation="16qam", esn0=14.0, disp=disp_max, offset=2.0e9),
+        dict(modulation="qpsk", esn0=10.0, disp=-disp_max, offset=-2.0e9),
+        dict(modulation="16qam", esn0=14.0, disp=-mid, offset=1.3e9),
+        dict(modulation="qpsk", esn0=12.0, disp=mid + 2 * model.COARSE_STEP, offset=-0.7e9),
+    ]
+
+
+def random_cases(rng, count, disp_max):
+    cases = []
+    for index in range(count):
+        modulation = "qpsk" if index % 2 == 0 else "16qam"
+        floor = 10.0 if modulation == "qpsk" else 14.0
+        cases.append(dict(modulation=modulation, esn0=float(rng.uniform(floor, floor + 4.0)),
+                          disp=int(rng.integers(-disp_max, disp_max + 1)),
+                          offset=float(rng.uniform(-2.0e9, 2.0e9))))
+    return cases
+
+
+def write_case(path, re, im):
+    with open(path, "w") as handle:
+        for word in range(model.CAPTURE_WORDS):
+            for pol in range(2):
+                for s in range(model.LANES):
+                    n = word * model.LANES + s
+                    value = ((int(re[pol, n]) & 0xFFFF) << 16) | (int(im[pol, n]) & 0xFFFF)
+                    handle.write("%08x\n" % value)
+
+
+def generate(args):
+    os.makedirs(args.dir, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    if args.trials:
+        cases = random_cases(rng, args.trials, args.disp_max)
+    else:
+        cases = directed_cases(args.disp_max)
+    estimator = model.Estimator(args.points, args.disp_max)
+    for index, case in enumerate(cases):
+        re, im = model.channel(rng, case["modulation"], case["esn0"], case["disp"], case["offset"])
+        write_case(os.path.join(args.dir, "case_%03d.hex" % index), re, im)
+        if args.with_model:
+            result = estimator.sweep(re, im)
+            case["model_disp"] = result["disp"]
+            case["model_khat"] = result["khat"]
+            case["model_costs"] = {str(d): c for d, c in
+                                   list(result["coarse"].items()) + list(result["fine"].items())}
+    with open(os.path.join(args.dir, "cases.json"), "w") as handle:
+        json.dump(dict(points=args.points, disp_max=args.disp_max, cases=cases), handle)
+    print("est vectors: %d cases in %s" % (len(cases), args.dir))
+
+
+# ----------------------------------------------------------------------------
+# Checks
+# ----------------------------------------------------------------------------
+class Checker:
+    def __init__(self):
+        self.failures = 0
+
+    def expect(self, condition, message):
+        if not condition:
+            print("FAIL " + message)
+            self.failures += 1
+
+
+def read_results(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields and fields[0] == "result":
+                channel, case, disp, cost, freq, cycles, measured = map(int, fields[1:])
+                rows.append(dict(channel=channel, case=case, disp=disp, cost=cost, freq=freq,
+                                 cycles=cycles, measured=measured))
+    return rows
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 65536 if value >= 32768 else value
+
+
+def check_results(checker, setup, rows, expected_count, compare_model):
+    cases = setup["cases"]
+    checker.expect(len(rows) == expected_count,
+                   "%d results, expected %d" % (len(rows), expected_count))
+    hits = 0
+    for row in rows:
+        case = cases[row["case"]]
+        error = row["disp"] - case["disp"]
+        hit = abs(error) <= DISP_TOLERANCE
+        hits += hit
+        if not hit:
+            print("MISS case %d: %s %.1f dB, D %d, offset %.2f GHz, estimate %d (error %d)" %
+                  (row["case"], case["modulation"], case["esn0"], case["disp"],
+                   case["offset"] / 1e9, row["disp"], error))
+        checker.expect(row["cycles"] <= SWEEP_LIMIT, "case %d: %d clocks" % (row["case"], row["cycles"]))
+        checker.expect(row["cycles"] == row["measured"], "case %d: cycle count" % row["case"])
+        if compare_model:
+            checker.expect(abs(row["disp"] - case["model_disp"]) <= MODEL_TOLERANCE,
+                           "case %d: design %d, model %d" % (row["case"], row["disp"], case["model_disp"]))
+            khat_error = signed16(row["freq"] - case["model_khat"])
+            checker.expect(abs(khat_error) <= KHAT_TOLERANCE,
+                           "case %d: k-hat %d, model %d" % (row["case"], signed16(row["freq"]),
+                                                            signed16(case["model_khat"])))
+    return hits
+
+
+def check_coefficients(checker, setup, path):
+    points = setup["points"]
+    bins = model.lane_bins(points)
+    table = model.sincos_table()
+    data = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    checker.expect(len(data) > 0, "no coefficients dumped")
+    if len(data) == 0:
+        return
+    disp, khat, clock, lane = data[:, 1], data[:, 2], data[:, 3], data[:, 4]
+    coef = (data[:, 5] + 1j * data[:, 6]) / 16384.0
+    k = bins[clock, lane]
+    u = (k * (65536 // points) - khat) & 0xFFFF
+    u = np.where(u >= 32768, u - 65536, u)
+    phase = model.K1024 * disp * (u.astype(float) * 1024 / 65536) ** 2
+    ideal = np.exp(-2j * np.pi * phase)
+    error = np.abs(coef - ideal)
+    phase_error = np.abs(np.angle(coef * np.conj(ideal))) / (2 * np.pi)
+    exact = np.array([model.fixed_coefficient(int(d), np.array([uu]), table)[0]
+                      for d, uu in zip(disp[::97], u[::97])])
+    mismatch = np.count_nonzero(exact != data[::97, 5] + 1j * data[::97, 6])
+    print("coefficients: %d checked, max |c - H| %.3e, max phase error %.3e turn, "
+          "%d of %d sampled differ from the fixed-point formula" %
+          (len(data), error.max(), phase_error.max(), mismatch, len(exact)))
+    checker.expect(error.max() <= COEF_ERROR_LIMIT, "coefficient error %.3e" % error.max())
+    checker.expect(phase_error.max() <= COEF_PHASE_LIMIT, "coefficient phase %.3e" % phase_error.max())
+    checker.expect(mismatch == 0, "coefficients differ from the fixed-point formula")
+
+
+def split_sweeps(path, disp_max):
+    """Trial sequences per channel in the order they ended, cut where a coarse pass starts."""
+    sweeps = []
+    current = {}
+    last_line = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle):
+            channel, disp, fine, cost = map(int, line.split())
+            if not fine and disp == -disp_max:
+                if channel in current:
+                    sweeps.append((last_line[channel], channel, current[channel]))
+                current[channel] = []
+            current.setdefault(channel, []).append((disp, fine, cost))
+            last_line[channel] = number
+    for channel, trials in current.items():
+        sweeps.append((last_line[channel], channel, trials))
+    return [(channel, trials) for _, channel, trials in sorted(sweeps)]
+
+
+def check_sweeps(checker, setup, rows, path, compare_model):
+    disp_max = setup["disp_max"]
+    coarse_expected = list(range(-disp_max, disp_max + 1, model.COARSE_STEP))
+    complete = [s for s in split_sweeps(path, disp_max) if any(f for _, f, _ in s[1])]
+    checker.expect(len(complete) == len(rows),
+                   "%d complete sweeps dumped, %d results" % (len(complete), len(rows)))
+    worst = 0.0
+    for (channel, trials), row in zip(complete, rows):
+        coarse = [(d, c) for d, f, c in trials if not f]
+        fine = [(d, c) for d, f, c in trials if f]
+        checker.expect([d for d, _ in coarse] == coarse_expected, "coarse trial sequence")
+        centre = coarse[int(np.argmin([c for _, c in coarse]))][0]
+        low = max(centre - model.FINE_SPAN, -disp_max)
+        high = min(centre + model.FINE_SPAN, disp_max)
+        checker.expect([d for d, _ in fine] == list(range(low, high + 1, model.FINE_STEP)),
+                       "fine trial sequence around %d" % centre)
+        best_index = int(np.argmin([c for _, c in fine]))
+        best = fine[best_index][0]
+        checker.expect(best == row["disp"], "result %d, fine minimum %d" % (row["disp"], best))
+        reported = min(fine[best_index][1] >> 24, 0xFFFFFFFF)
+        checker.expect(reported == row["cost"], "result cost %d, expected %d" % (row["cost"], reported))
+        if compare_model:
+            costs = setup["cases"][row["case"]]["model_costs"]
+            for d, c in coarse + fine:
+                if str(d) in costs:
+                    worst = max(worst, abs(c - costs[str(d)]) / costs[str(d)])
+    if compare_model:
+        print("trial costs: largest relative difference from the model %.4f" % worst)
+        checker.expect(worst <= COST_TOLERANCE, "trial cost off the model by %.4f" % worst)
+
+
+def check(args):
+    checker = Checker()
+    hits = 0
+    total = 0
+    for directory in args.dir:
+        with open(os.path.join(directory, "cases.json")) as handle:
+            setup = json.load(handle)
+        rows = read_results(os.path.join(directory, "results.txt"))
+        hits += check_results(checker, setup, rows, args.expect, args.with_model)
+        total += len(rows)
+        cycles = sorted(set(r["cycles"] for r in rows))
+        print("sweep clocks from grant to done: %s (passes alone %d, limit %d)" %
+              (cycles, model.sweep_clocks_passes(setup["points"], setup["disp_max"]), SWEEP_LIMIT))
+        if args.coefficients:
+            check_coefficients(checker, setup, os.path.join(directory, "coef.txt"))
+        check_sweeps(checker, setup, rows, os.path.join(directory, "cost.txt"), args.with_model)
+    print("accuracy: %d of %d within +-%d ps/nm" % (hits, total, DISP_TOLERANCE))
+    if args.min_hit_rate is not None:
+        checker.expect(hits >= args.min_hit_rate * total,
+                       "hit rate %.3f below %.2f" % (hits / max(total, 1), args.min_hit_rate))
+    else:
+        checker.expect(hits == total, "directed accuracy cases missed")
+    if checker.failures:
+        print("est check: FAIL (%d)" % checker.failures)
+        return 1
+    print("est check: PASS")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["gen", "check"])
+    parser.add_argument("--dir", required=True, action="append")
+    parser.add_argument("--points", type=int, default=256)
+    parser.add_argument("--disp-max", type=int, default=12000)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--trials", type=int, default=0)
+    parser.add_argument("--with-model", action="store_true")
+    parser.add_argument("--coefficients", action="store_true")
+    parser.add_argument("--expect", type=int, default=0)
+    parser.add_argument("--min-hit-rate", type=float, default=None)
+    args = parser.parse_args()
+    if args.command == "gen":
+        args.dir = args.dir[0]
+        generate(args)
+        return 0
+    return check(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

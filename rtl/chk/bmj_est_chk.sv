@@ -1,0 +1,162 @@
+// ============================================================================
+// bmj_est_chk.sv
+// Estimator grant, handshake and result assertions
+// ============================================================================
+
+module bmj_est_chk #(
+    parameter int NUM_CHANNELS = 4,
+    parameter int DRAIN_CLOCKS = 128
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic [NUM_CHANNELS-1:0]                      ch_in_reset,
+    input logic [NUM_CHANNELS-1:0]                      start,
+    input logic [NUM_CHANNELS-1:0]                      busy,
+    input logic [NUM_CHANNELS-1:0]                      done,
+    input logic [NUM_CHANNELS-1:0]                      start_error,
+    input logic [NUM_CHANNELS-1:0][bmj_pkg::DISP_W-1:0] result_disp,
+    input logic [NUM_CHANNELS-1:0][               31:0] result_cost,
+    input logic [NUM_CHANNELS-1:0][               15:0] result_freq,
+    input logic [NUM_CHANNELS-1:0][               31:0] result_cycles,
+    input logic [NUM_CHANNELS-1:0]                      request,
+    input logic [NUM_CHANNELS-1:0]                      grant,
+    input logic [NUM_CHANNELS-1:0]                      capture_write,
+    input logic                                         read_enable,
+    input logic                                         sweep_start,
+    input logic                                         sweep_abort,
+    input logic                                         sweep_done,
+    input logic                                         draining
+);
+
+  localparam int COUNT_W = 4;
+
+  // --------------------------------------------------------------------------
+  // One grant at a time
+  // --------------------------------------------------------------------------
+  grant_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  grant_never_switches :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant != '0) |=> (grant == $past(
+      grant
+  )) || (grant == '0));
+
+  grant_released_by_done_or_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant != '0) ##1 (grant == '0) |-> $past(
+      sweep_done || draining
+  ));
+
+  start_with_new_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> (grant != '0) && ($past(
+      grant
+  ) == '0));
+
+  reads_only_with_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) read_enable |-> (grant != '0) && !draining);
+
+  // --------------------------------------------------------------------------
+  // Abort drain bound
+  // --------------------------------------------------------------------------
+  abort_only_for_granted_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_abort |-> |(grant & ch_in_reset));
+
+  abort_releases_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_abort |-> ##[1:DRAIN_CLOCKS+1] (grant == '0));
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    // ------------------------------------------------------------------------
+    // Capture and request handshakes
+    // ------------------------------------------------------------------------
+    grant_to_requester :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        grant[c]
+    ) |-> $past(
+        request[c] && !ch_in_reset[c]
+    ));
+
+    request_held_until_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request[c] && !grant[c] && !ch_in_reset[c] |=> request[c] || grant[c]);
+
+    request_dropped_in_reset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ch_in_reset[c] |=> !request[c] && !busy[c]);
+
+    request_only_when_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) request[c] |-> busy[c]);
+
+    capture_write_not_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) capture_write[c] |-> busy[c] && !grant[c]);
+
+    start_error_when_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start[c] && busy[c] && !ch_in_reset[c] |=> start_error[c]);
+
+    start_error_only_when_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) start_error[c] |-> $past(
+        start[c] && busy[c]
+    ));
+
+    // ------------------------------------------------------------------------
+    // Results, the only outputs the estimator writes
+    // ------------------------------------------------------------------------
+    done_for_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) done[c] |-> $past(grant[c] && sweep_done));
+
+    results_change_with_done :
+    assert property (@(posedge clk) disable iff (!rst_n) !done[c] |-> $stable(
+        result_disp[c]
+    ) && $stable(
+        result_cost[c]
+    ) && $stable(
+        result_freq[c]
+    ) && $stable(
+        result_cycles[c]
+    ));
+
+    // ------------------------------------------------------------------------
+    // Grant bound: a waiting request sees at most NUM_CHANNELS-1 other grants
+    // ------------------------------------------------------------------------
+    logic [COUNT_W-1:0] others_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        others_q <= '0;
+      end else if (!request[c] || grant[c] || ch_in_reset[c]) begin
+        others_q <= '0;
+      end else if (sweep_start && !grant[c]) begin
+        others_q <= others_q + 1'b1;
+      end
+    end
+
+    grant_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) others_q <= COUNT_W'(NUM_CHANNELS - 1));
+  end
+
+endmodule
+
+bind bmj_est bmj_est_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .DRAIN_CLOCKS(DRAIN_CLOCKS)
+) u_est_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ch_in_reset  (ch_in_reset),
+    .start        (start),
+    .busy         (busy),
+    .done         (done),
+    .start_error  (start_error),
+    .result_disp  (result_disp),
+    .result_cost  (result_cost),
+    .result_freq  (result_freq),
+    .result_cycles(result_cycles),
+    .request      (request),
+    .grant        (grant),
+    .capture_write(capture_write),
+    .read_enable  (read_enable),
+    .sweep_start  (sweep_start),
+    .sweep_abort  (sweep_abort),
+    .sweep_done   (sweep_done),
+    .draining     (draining)
+);

@@ -1,0 +1,161 @@
+// ============================================================================
+// bmj_est.sv
+// Shared blind dispersion estimator
+// ============================================================================
+
+module bmj_est #(
+    parameter int NUM_CHANNELS = 4,
+    parameter int FFT_POINTS   = 1024,
+    parameter int DISP_MAX     = 50000
+) (
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic          [NUM_CHANNELS-1:0]                      ch_in_reset,
+    input  bmj_pkg::cpx_t [NUM_CHANNELS-1:0][              127:0] tap_x,
+    input  bmj_pkg::cpx_t [NUM_CHANNELS-1:0][              127:0] tap_y,
+    input  logic          [NUM_CHANNELS-1:0]                      tap_valid,
+    input  logic          [NUM_CHANNELS-1:0]                      start,
+    output logic          [NUM_CHANNELS-1:0]                      busy,
+    output logic          [NUM_CHANNELS-1:0]                      done,
+    output logic          [NUM_CHANNELS-1:0]                      start_error,
+    output logic signed   [NUM_CHANNELS-1:0][bmj_pkg::DISP_W-1:0] result_disp,
+    output logic          [NUM_CHANNELS-1:0][               31:0] result_cost,
+    output logic signed   [NUM_CHANNELS-1:0][               15:0] result_freq,
+    output logic          [NUM_CHANNELS-1:0][               31:0] result_cycles
+);
+
+  import bmj_pkg::*;
+  import bmj_est_pkg::*;
+
+  // Longest path an aborted sweep can still have in flight: snapshot read,
+  // forward transform, centroid and CORDIC, or trial multiply, inverse
+  // transform and cost.
+  localparam int FFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, EST_LANES, 1'b0);
+  localparam int DRAIN_CLOCKS = FFT_LATENCY + 40;
+
+  if ((NUM_CHANNELS < 1) || (NUM_CHANNELS > (1 << CHANNEL_W))) begin : g_bad_channels
+    $error("bmj_est: NUM_CHANNELS must be 1 to 4");
+  end
+
+  // --------------------------------------------------------------------------
+  // Capture controllers
+  // --------------------------------------------------------------------------
+  logic          [  NUM_CHANNELS-1:0] request;
+  logic          [  NUM_CHANNELS-1:0] grant;
+  logic          [  NUM_CHANNELS-1:0] capture_write;
+  capture_word_t [  NUM_CHANNELS-1:0] capture_read_data;
+  logic                               read_enable;
+  logic          [CAPTURE_ADDR_W-1:0] read_address;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_capture
+    bmj_est_capture u_capture (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .in_reset       (ch_in_reset[c]),
+        .in_start       (start[c]),
+        .in_tap_x       (tap_x[c]),
+        .in_tap_y       (tap_y[c]),
+        .in_tap_valid   (tap_valid[c]),
+        .in_grant       (grant[c]),
+        .in_read_enable (read_enable && grant[c]),
+        .in_read_address(read_address),
+        .out_read_data  (capture_read_data[c]),
+        .out_request    (request[c]),
+        .out_busy       (busy[c]),
+        .out_start_error(start_error[c]),
+        .out_write      (capture_write[c])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Scheduler
+  // --------------------------------------------------------------------------
+  localparam int INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  logic [INDEX_W-1:0] grant_channel;
+  logic               sweep_start;
+  logic               sweep_abort;
+  logic               sweep_done;
+  logic               draining;
+
+  bmj_est_sched #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .DRAIN_CLOCKS(DRAIN_CLOCKS)
+  ) u_sched (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_request   (request),
+      .in_reset     (ch_in_reset),
+      .in_sweep_done(sweep_done),
+      .out_grant    (grant),
+      .out_channel  (grant_channel),
+      .out_start    (sweep_start),
+      .out_abort    (sweep_abort),
+      .out_draining (draining)
+  );
+
+  // --------------------------------------------------------------------------
+  // Engine
+  // --------------------------------------------------------------------------
+  logic        [CHANNEL_W-1:0] engine_channel;
+  logic        [CHANNEL_W-1:0] result_channel;
+  logic signed [   DISP_W-1:0] engine_disp;
+  logic        [         31:0] engine_cost;
+  logic signed [   FREQ_W-1:0] engine_freq;
+  logic        [         31:0] engine_cycles;
+
+  assign engine_channel = CHANNEL_W'(grant_channel);
+
+  bmj_est_engine #(
+      .FFT_POINTS(FFT_POINTS),
+      .DISP_MAX  (DISP_MAX)
+  ) u_engine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_start        (sweep_start),
+      .in_abort        (sweep_abort),
+      .in_channel      (engine_channel),
+      .out_read_enable (read_enable),
+      .out_read_address(read_address),
+      .in_read_data    (capture_read_data[grant_channel]),
+      .out_done        (sweep_done),
+      .out_channel     (result_channel),
+      .out_disp        (engine_disp),
+      .out_cost        (engine_cost),
+      .out_freq        (engine_freq),
+      .out_cycles      (engine_cycles)
+  );
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+  // A channel that entered reset in the clock of its result gets none.
+  logic [NUM_CHANNELS-1:0] done_q;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_result
+    logic result_write;
+
+    assign result_write = sweep_done && (result_channel == CHANNEL_W'(c)) && !ch_in_reset[c];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        done_q[c]        <= 1'b0;
+        result_disp[c]   <= '0;
+        result_cost[c]   <= '0;
+        result_freq[c]   <= '0;
+        result_cycles[c] <= '0;
+      end else begin
+        done_q[c] <= result_write;
+        if (result_write) begin
+          result_disp[c]   <= engine_disp;
+          result_cost[c]   <= engine_cost;
+          result_freq[c]   <= engine_freq;
+          result_cycles[c] <= engine_cycles;
+        end
+      end
+    end
+  end
+
+  assign done = done_q;
+
+endmodule

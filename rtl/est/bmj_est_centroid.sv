@@ -1,0 +1,185 @@
+// ============================================================================
+// bmj_est_centroid.sv
+// Power-spectrum centroid and offset estimate
+// ============================================================================
+
+module bmj_est_centroid
+  import bmj_pkg::*;
+  import bmj_est_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 in_valid,
+    input  logic                 in_first,
+    input  logic                 in_last,
+    input  cpx_t [EST_LANES-1:0] in_data,
+    input  cpx_t [EST_LANES-1:0] in_coef,
+    output logic                 out_valid,
+    output logic [   FREQ_W-1:0] out_khat
+);
+
+  localparam int SQUARE_W = 2 * SAMPLE_W;
+  localparam int PRODUCT_W = BIN_POWER_W + SAMPLE_W + 1;
+  localparam int TREE1_W = PRODUCT_W + 2;
+  localparam int TREE2_W = PRODUCT_W + 4;
+  localparam int TREE3_W = PRODUCT_W + 5;
+  localparam int ALIGN = COEF_LATENCY - 2;
+
+  // --------------------------------------------------------------------------
+  // Bin power
+  // --------------------------------------------------------------------------
+  logic [EST_LANES-1:0][SQUARE_W-1:0] square_re_s1;
+  logic [EST_LANES-1:0][SQUARE_W-1:0] square_im_s1;
+  logic [EST_LANES-1:0][BIN_POWER_W-1:0] power_s2;
+  // Low bits of the bin power are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [EST_LANES-1:0][SQUARE_W:0] power_sum_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int l = 0; l < EST_LANES; l++) begin
+      power_sum_s1[l] = (SQUARE_W + 1)'(square_re_s1[l]) + (SQUARE_W + 1)'(square_im_s1[l]);
+    end
+  end
+
+  logic [ALIGN-1:0][EST_LANES-1:0][BIN_POWER_W-1:0] power_line_q;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < EST_LANES; l++) begin
+      square_re_s1[l] <= SQUARE_W'(in_data[l].re * in_data[l].re);
+      square_im_s1[l] <= SQUARE_W'(in_data[l].im * in_data[l].im);
+    end
+    for (int l = 0; l < EST_LANES; l++) begin
+      power_s2[l] <= power_sum_s1[l][SQUARE_W-:BIN_POWER_W];
+    end
+    power_line_q[0] <= power_s2;
+    for (int s = 1; s < ALIGN; s++) begin
+      power_line_q[s] <= power_line_q[s-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Weighting by exp(-j 2 pi k / N) and lane sum
+  // --------------------------------------------------------------------------
+  logic [EST_LANES-1:0][PRODUCT_W-1:0] weighted_re_s7;
+  logic [EST_LANES-1:0][PRODUCT_W-1:0] weighted_im_s7;
+  logic [EST_LANES/4-1:0][TREE1_W-1:0] tree_re_s8;
+  logic [EST_LANES/4-1:0][TREE1_W-1:0] tree_im_s8;
+  logic [1:0][TREE2_W-1:0] tree_re_s9;
+  logic [1:0][TREE2_W-1:0] tree_im_s9;
+  logic signed [CENTROID_W-1:0] sum_re_q;
+  logic signed [CENTROID_W-1:0] sum_im_q;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < EST_LANES; l++) begin
+      weighted_re_s7[l] <= PRODUCT_W'($signed({1'b0, power_line_q[ALIGN-1][l]}) * in_coef[l].re);
+      weighted_im_s7[l] <= PRODUCT_W'($signed({1'b0, power_line_q[ALIGN-1][l]}) * in_coef[l].im);
+    end
+    for (int g = 0; g < EST_LANES / 4; g++) begin
+      tree_re_s8[g] <= TREE1_W'($signed(
+          weighted_re_s7[4*g]
+      )) + TREE1_W'($signed(
+          weighted_re_s7[4*g+1]
+      )) + TREE1_W'($signed(
+          weighted_re_s7[4*g+2]
+      )) + TREE1_W'($signed(
+          weighted_re_s7[4*g+3]
+      ));
+      tree_im_s8[g] <= TREE1_W'($signed(
+          weighted_im_s7[4*g]
+      )) + TREE1_W'($signed(
+          weighted_im_s7[4*g+1]
+      )) + TREE1_W'($signed(
+          weighted_im_s7[4*g+2]
+      )) + TREE1_W'($signed(
+          weighted_im_s7[4*g+3]
+      ));
+    end
+    for (int g = 0; g < 2; g++) begin
+      tree_re_s9[g] <= TREE2_W'($signed(
+          tree_re_s8[4*g]
+      )) + TREE2_W'($signed(
+          tree_re_s8[4*g+1]
+      )) + TREE2_W'($signed(
+          tree_re_s8[4*g+2]
+      )) + TREE2_W'($signed(
+          tree_re_s8[4*g+3]
+      ));
+      tree_im_s9[g] <= TREE2_W'($signed(
+          tree_im_s8[4*g]
+      )) + TREE2_W'($signed(
+          tree_im_s8[4*g+1]
+      )) + TREE2_W'($signed(
+          tree_im_s8[4*g+2]
+      )) + TREE2_W'($signed(
+          tree_im_s8[4*g+3]
+      ));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Marks
+  // --------------------------------------------------------------------------
+  localparam int MARK_STAGES = COEF_LATENCY + 3;
+
+  logic [MARK_STAGES:1] valid_line_q;
+  logic [MARK_STAGES:1] first_line_q;
+  logic [MARK_STAGES:1] last_line_q;
+  logic                 cordic_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_line_q   <= '0;
+      first_line_q   <= '0;
+      last_line_q    <= '0;
+      cordic_start_q <= 1'b0;
+    end else begin
+      valid_line_q   <= {valid_line_q[MARK_STAGES-1:1], in_valid};
+      first_line_q   <= {first_line_q[MARK_STAGES-1:1], in_valid && in_first};
+      last_line_q    <= {last_line_q[MARK_STAGES-1:1], in_valid && in_last};
+      cordic_start_q <= last_line_q[MARK_STAGES];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Accumulation over the snapshot
+  // --------------------------------------------------------------------------
+  logic signed [TREE3_W-1:0] word_re_s9;
+  logic signed [TREE3_W-1:0] word_im_s9;
+
+  assign word_re_s9 = TREE3_W'($signed(tree_re_s9[0])) + TREE3_W'($signed(tree_re_s9[1]));
+  assign word_im_s9 = TREE3_W'($signed(tree_im_s9[0])) + TREE3_W'($signed(tree_im_s9[1]));
+
+  always_ff @(posedge clk) begin
+    if (valid_line_q[MARK_STAGES]) begin
+      if (first_line_q[MARK_STAGES]) begin
+        sum_re_q <= CENTROID_W'(word_re_s9);
+        sum_im_q <= CENTROID_W'(word_im_s9);
+      end else begin
+        sum_re_q <= sum_re_q + CENTROID_W'(word_re_s9);
+        sum_im_q <= sum_im_q + CENTROID_W'(word_im_s9);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Angle
+  // --------------------------------------------------------------------------
+  // The weights carry exp(-j...), so the conjugate sum has the angle of +k-hat.
+  logic signed [CORDIC_IN_W-1:0] cordic_re;
+  logic signed [CORDIC_IN_W-1:0] cordic_im;
+
+  assign cordic_re = sum_re_q[CORDIC_LOW+:CORDIC_IN_W];
+  assign cordic_im = -sum_im_q[CORDIC_LOW+:CORDIC_IN_W];
+
+  bmj_est_cordic u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_start (cordic_start_q),
+      .in_re    (cordic_re),
+      .in_im    (cordic_im),
+      .out_valid(out_valid),
+      .out_angle(out_khat)
+  );
+
+endmodule

@@ -1,0 +1,313 @@
+// ============================================================================
+// bmj_est_cost.sv
+// Trial cost, power variance at the better sample phase
+// ============================================================================
+
+module bmj_est_cost
+  import bmj_pkg::*;
+  import bmj_est_pkg::*;
+#(
+    parameter int POINTS = 1024
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        in_clear,
+    input  row_tag_t                    in_tag,
+    input  cpx_t        [EST_LANES-1:0] in_data,
+    output logic                        out_trial_valid,
+    output logic signed [   DISP_W-1:0] out_trial_disp,
+    output logic        [   COST_W-1:0] out_trial_cost,
+    output logic                        out_pass_done,
+    output logic                        out_pass_fine,
+    output logic signed [   DISP_W-1:0] out_min_disp,
+    output logic        [   COST_W-1:0] out_min_cost
+);
+
+  localparam int LOG2N = log2_of(POINTS);
+  localparam int CLOCKS = engine_clocks(POINTS);
+  localparam int MID_FIRST = CLOCKS / 4;
+  localparam int MID_CLOCKS = CLOCKS / 2;
+  localparam int HOLD_ADDR_W = (MID_CLOCKS > 1) ? $clog2(MID_CLOCKS) : 1;
+  localparam int SQUARE_W = 2 * OUT_W - 1;
+  localparam int TREE_P_W = P_W + 2;
+  localparam int TREE_P_SQ_W = P_SQ_W + 2;
+  localparam int WORD_P_W = P_W + 4;
+  localparam int WORD_P_SQ_W = P_SQ_W + 4;
+  localparam int SPLIT = (SUM_P_W + 1) / 2;
+  localparam int COUNT_SHIFT = LOG2N - 2;
+  localparam logic signed [SAMPLE_W:0] OUT_LIMIT = (SAMPLE_W + 1)'((1 << (OUT_W - 1)) - 1);
+
+  typedef logic [EST_LANES-1:0][POWER_W-1:0] power_word_t;
+
+  // Inverse FFT output to OUT_W bits, rounded half up and saturated
+  function automatic logic signed [OUT_W-1:0] shorten(logic signed [SAMPLE_W-1:0] value);
+    logic signed [SAMPLE_W:0] rounded;
+    rounded = ((SAMPLE_W + 1)'(value) + (SAMPLE_W + 1)'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+    if (rounded > OUT_LIMIT) begin
+      return OUT_W'(OUT_LIMIT);
+    end else if (rounded < -OUT_LIMIT) begin
+      return -OUT_W'(OUT_LIMIT);
+    end
+    return rounded[OUT_W-1:0];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tag pipeline
+  // --------------------------------------------------------------------------
+  localparam int TAG_STAGES = 8;
+
+  // Each stage reads only the tag fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  row_tag_t [  TAG_STAGES:1] tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [TAG_STAGES-1:1] mid_q;
+  logic                      in_mid;
+
+  assign in_mid = (int'(in_tag.clock) >= MID_FIRST) &&
+      (int'(in_tag.clock) < MID_FIRST + MID_CLOCKS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+      mid_q <= '0;
+    end else begin
+      tag_q <= {tag_q[TAG_STAGES-1:1], in_tag};
+      mid_q <= {mid_q[TAG_STAGES-2:1], in_mid};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sample power per polarization
+  // --------------------------------------------------------------------------
+  logic        [EST_LANES-1:0][   OUT_W-1:0] short_re_s1;
+  logic        [EST_LANES-1:0][   OUT_W-1:0] short_im_s1;
+  logic        [EST_LANES-1:0][SQUARE_W-1:0] square_re_s2;
+  logic        [EST_LANES-1:0][SQUARE_W-1:0] square_im_s2;
+  power_word_t                               power_s3;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < EST_LANES; l++) begin
+      short_re_s1[l]  <= shorten(in_data[l].re);
+      short_im_s1[l]  <= shorten(in_data[l].im);
+      square_re_s2[l] <= SQUARE_W'($signed(short_re_s1[l]) * $signed(short_re_s1[l]));
+      square_im_s2[l] <= SQUARE_W'($signed(short_im_s1[l]) * $signed(short_im_s1[l]));
+      power_s3[l]     <= POWER_W'(square_re_s2[l]) + POWER_W'(square_im_s2[l]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // X power held for its Y block
+  // --------------------------------------------------------------------------
+  // X writes in stage 3 and Y reads in stage 2. The middle clocks of an X
+  // block and of the next Y block are at least CLOCKS/2 apart, so the two
+  // never meet on the single port.
+  logic                          hold_write;
+  logic                          hold_read;
+  logic        [HOLD_ADDR_W-1:0] hold_address;
+  power_word_t                   hold_read_data;
+
+  assign hold_write = tag_q[3].valid && !tag_q[3].pol && mid_q[3];
+  assign hold_read = tag_q[2].valid && tag_q[2].pol && mid_q[2];
+  assign hold_address = hold_write ? HOLD_ADDR_W'(int'(tag_q[3].clock) - MID_FIRST) :
+      HOLD_ADDR_W'(int'(tag_q[2].clock) - MID_FIRST);
+
+  bmj_ram_sp #(
+      .DEPTH(1 << HOLD_ADDR_W),
+      .WIDTH($bits(power_word_t))
+  ) u_hold (
+      .clk          (clk),
+      .in_enable    (hold_write || hold_read),
+      .in_write     (hold_write),
+      .in_address   (hold_address),
+      .in_write_data(power_s3),
+      .out_read_data(hold_read_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // p = |x|^2 + |y|^2, its square, parity sums
+  // --------------------------------------------------------------------------
+  logic [EST_LANES-1:0][P_W-1:0] p_s4;
+  logic [EST_LANES-1:0][P_W-1:0] p_s5;
+  logic [EST_LANES-1:0][P_SQ_W-1:0] p_sq_s5;
+  logic [1:0][3:0][TREE_P_W-1:0] tree_p_s6;
+  logic [1:0][3:0][TREE_P_SQ_W-1:0] tree_p_sq_s6;
+  logic [1:0][WORD_P_W-1:0] word_p_s7;
+  logic [1:0][WORD_P_SQ_W-1:0] word_p_sq_s7;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < EST_LANES; l++) begin
+      p_s4[l]    <= P_W'(hold_read_data[l]) + P_W'(power_s3[l]);
+      p_s5[l]    <= p_s4[l];
+      p_sq_s5[l] <= p_s4[l] * p_s4[l];
+    end
+
+    // Lane 2i holds an even sample, because blocks start on even samples
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int g = 0; g < 4; g++) begin
+        tree_p_s6[parity][g] <= TREE_P_W'(p_s5[8*g+parity]) + TREE_P_W'(p_s5[8*g+2+parity])
+            + TREE_P_W'(p_s5[8*g+4+parity]) + TREE_P_W'(p_s5[8*g+6+parity]);
+        tree_p_sq_s6[parity][g] <= TREE_P_SQ_W'(p_sq_s5[8*g+parity])
+            + TREE_P_SQ_W'(p_sq_s5[8*g+2+parity]) + TREE_P_SQ_W'(p_sq_s5[8*g+4+parity])
+            + TREE_P_SQ_W'(p_sq_s5[8*g+6+parity]);
+      end
+      word_p_s7[parity] <= WORD_P_W'(tree_p_s6[parity][0]) + WORD_P_W'(tree_p_s6[parity][1])
+          + WORD_P_W'(tree_p_s6[parity][2]) + WORD_P_W'(tree_p_s6[parity][3]);
+      word_p_sq_s7[parity] <= WORD_P_SQ_W'(tree_p_sq_s6[parity][0])
+          + WORD_P_SQ_W'(tree_p_sq_s6[parity][1]) + WORD_P_SQ_W'(tree_p_sq_s6[parity][2])
+          + WORD_P_SQ_W'(tree_p_sq_s6[parity][3]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Trial sums
+  // --------------------------------------------------------------------------
+  // Only the middle clocks of Y blocks count. The first row of a trial
+  // reloads the sums, and its last row hands the totals on.
+  logic                                     counted_s7;
+  logic        [       1:0][   SUM_P_W-1:0] sum_p_q;
+  logic        [       1:0][SUM_P_SQ_W-1:0] sum_p_sq_q;
+  logic        [       1:0][   SUM_P_W-1:0] total_p_q;
+  logic        [       1:0][SUM_P_SQ_W-1:0] total_p_sq_q;
+  logic        [       1:0][   SUM_P_W-1:0] next_p;
+  logic        [       1:0][SUM_P_SQ_W-1:0] next_p_sq;
+  logic signed [DISP_W-1:0]                 total_disp_q;
+  logic                                     total_fine_q;
+  logic                                     total_pass_last_q;
+
+  assign counted_s7 = tag_q[7].valid && tag_q[7].pol && mid_q[7];
+
+  always_comb begin
+    for (int parity = 0; parity < 2; parity++) begin
+      if (tag_q[7].trial_first) begin
+        next_p[parity]    = counted_s7 ? SUM_P_W'(word_p_s7[parity]) : '0;
+        next_p_sq[parity] = counted_s7 ? SUM_P_SQ_W'(word_p_sq_s7[parity]) : '0;
+      end else begin
+        next_p[parity] = sum_p_q[parity] + (counted_s7 ? SUM_P_W'(word_p_s7[parity]) : '0);
+        next_p_sq[parity] = sum_p_sq_q[parity] +
+            (counted_s7 ? SUM_P_SQ_W'(word_p_sq_s7[parity]) : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_q[7].valid) begin
+      sum_p_q    <= next_p;
+      sum_p_sq_q <= next_p_sq;
+    end
+    if (tag_q[7].valid && tag_q[7].trial_last) begin
+      total_p_q         <= next_p;
+      total_p_sq_q      <= next_p_sq;
+      total_disp_q      <= tag_q[7].disp;
+      total_fine_q      <= tag_q[7].fine;
+      total_pass_last_q <= tag_q[7].pass_last;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Variance n * sum(p^2) - (sum p)^2, even then odd through one squarer
+  // --------------------------------------------------------------------------
+  // n is 4096 - N/4, so n * sum(p^2) is a shift and a subtraction.
+  localparam int STEPS = 6;
+
+  logic [STEPS-1:0] step_q;
+  logic [SUM_P_W-1:0] square_in_q;
+  logic [2*(SUM_P_W-SPLIT)-1:0] part_high_q;
+  logic [2*SPLIT-1:0] part_low_q;
+  logic [SUM_P_W:0] part_cross_q;
+  logic [COST_W-1:0] square_q;
+  logic [1:0][COST_W-1:0] scaled_sq_q;
+  logic [1:0][COST_W-1:0] variance_q;
+  logic [COST_W-1:0] trial_cost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= '0;
+    end else begin
+      step_q <= {step_q[STEPS-2:0], tag_q[7].valid && tag_q[7].trial_last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Step 0: even operand, step 1: odd operand
+    if (step_q[0]) begin
+      square_in_q <= total_p_q[0];
+    end else if (step_q[1]) begin
+      square_in_q <= total_p_q[1];
+    end
+    for (int parity = 0; parity < 2; parity++) begin
+      if (step_q[0]) begin
+        scaled_sq_q[parity] <= (COST_W'(total_p_sq_q[parity]) << 12) -
+            (COST_W'(total_p_sq_q[parity]) << COUNT_SHIFT);
+      end
+    end
+
+    // Partial products, then their sum
+    part_high_q  <= square_in_q[SUM_P_W-1:SPLIT] * square_in_q[SUM_P_W-1:SPLIT];
+    part_low_q   <= square_in_q[SPLIT-1:0] * square_in_q[SPLIT-1:0];
+    part_cross_q <= (SUM_P_W + 1)'(square_in_q[SUM_P_W-1:SPLIT] * square_in_q[SPLIT-1:0]);
+    square_q     <= COST_W'({part_high_q, part_low_q}) + (COST_W'(part_cross_q) << (SPLIT + 1));
+
+    // Even variance at step 4, odd at step 5
+    if (step_q[3]) begin
+      variance_q[0] <= scaled_sq_q[0] - square_q;
+    end
+    if (step_q[4]) begin
+      variance_q[1] <= scaled_sq_q[1] - square_q;
+    end
+    if (step_q[5]) begin
+      trial_cost_q <= (variance_q[1] < variance_q[0]) ? variance_q[1] : variance_q[0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Minimum over the pass
+  // --------------------------------------------------------------------------
+  logic                     trial_valid_q;
+  logic                     pass_done_q;
+  logic                     coarse_seen_q;
+  logic                     fine_seen_q;
+  logic signed [DISP_W-1:0] coarse_disp_q;
+  logic        [COST_W-1:0] coarse_cost_q;
+  logic signed [DISP_W-1:0] fine_disp_q;
+  logic        [COST_W-1:0] fine_cost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trial_valid_q <= 1'b0;
+      pass_done_q   <= 1'b0;
+      coarse_seen_q <= 1'b0;
+      fine_seen_q   <= 1'b0;
+    end else begin
+      trial_valid_q <= step_q[STEPS-1];
+      pass_done_q   <= trial_valid_q && total_pass_last_q;
+      if (in_clear) begin
+        coarse_seen_q <= 1'b0;
+        fine_seen_q   <= 1'b0;
+      end else if (trial_valid_q) begin
+        coarse_seen_q <= coarse_seen_q || !total_fine_q;
+        fine_seen_q   <= fine_seen_q || total_fine_q;
+      end
+    end
+  end
+
+  // A tie keeps the earlier, more negative trial
+  always_ff @(posedge clk) begin
+    if (trial_valid_q && !total_fine_q && (!coarse_seen_q || trial_cost_q < coarse_cost_q)) begin
+      coarse_cost_q <= trial_cost_q;
+      coarse_disp_q <= total_disp_q;
+    end
+    if (trial_valid_q && total_fine_q && (!fine_seen_q || trial_cost_q < fine_cost_q)) begin
+      fine_cost_q <= trial_cost_q;
+      fine_disp_q <= total_disp_q;
+    end
+  end
+
+  assign out_trial_valid = trial_valid_q;
+  assign out_trial_disp  = total_disp_q;
+  assign out_trial_cost  = trial_cost_q;
+  assign out_pass_done   = pass_done_q;
+  assign out_pass_fine   = total_fine_q;
+  assign out_min_disp    = total_fine_q ? fine_disp_q : coarse_disp_q;
+  assign out_min_cost    = total_fine_q ? fine_cost_q : coarse_cost_q;
+
+endmodule

@@ -1,0 +1,531 @@
+// ============================================================================
+// bmj_est_engine.sv
+// Snapshot transform, trial passes and sweep control
+// ============================================================================
+
+module bmj_est_engine
+  import bmj_pkg::*;
+  import bmj_est_pkg::*;
+#(
+    parameter int FFT_POINTS = 1024,
+    parameter int DISP_MAX   = 50000
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               in_start,
+    input  logic                               in_abort,
+    input  logic          [     CHANNEL_W-1:0] in_channel,
+    output logic                               out_read_enable,
+    output logic          [CAPTURE_ADDR_W-1:0] out_read_address,
+    input  capture_word_t                      in_read_data,
+    output logic                               out_done,
+    output logic          [     CHANNEL_W-1:0] out_channel,
+    output logic signed   [        DISP_W-1:0] out_disp,
+    output logic          [              31:0] out_cost,
+    output logic signed   [        FREQ_W-1:0] out_freq,
+    output logic          [              31:0] out_cycles
+);
+
+  localparam int LOG2N = log2_of(FFT_POINTS);
+  localparam int CLOCKS = engine_clocks(FFT_POINTS);
+  localparam int ROWS = spectrum_rows(FFT_POINTS);
+  localparam int HOP = hop_words(FFT_POINTS);
+  localparam int FFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, EST_LANES, 1'b0);
+  localparam int IFFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, EST_LANES, 1'b1);
+  localparam int READ_LATENCY = 3;  // capture RAM, channel select, slice
+  localparam int MULT_LATENCY = 2;
+  localparam int TRIAL_LATENCY = COEF_LATENCY + MULT_LATENCY;
+  localparam logic [LOG2N_MAX-1:0] FFT_SHIFT = shift_mask(LOG2N, 1'b0);
+  localparam logic [LOG2N_MAX-1:0] IFFT_SHIFT = shift_mask(LOG2N, 1'b1);
+  localparam logic signed [DISP_W-1:0] DISP_HIGH = DISP_W'(DISP_MAX);
+  localparam logic signed [DISP_W-1:0] DISP_LOW = -DISP_W'(DISP_MAX);
+  localparam int COEF_FRAC = bmj_cd_pkg::COEF_FRAC;
+
+  typedef enum logic [2:0] {
+    IDLE,
+    SNAPSHOT,
+    CENTROID,
+    COARSE,
+    COARSE_WAIT,
+    FINE,
+    FINE_WAIT
+  } state_e;
+
+  // --------------------------------------------------------------------------
+  // Sweep state and row counters
+  // --------------------------------------------------------------------------
+  state_e                    state_q;
+  logic        [  ROW_W-1:0] row_q;
+  logic        [CLOCK_W-1:0] clock_q;
+  logic                      pol_q;
+  logic        [BLOCK_W-1:0] block_q;
+  logic signed [ DISP_W-1:0] disp_q;
+  logic signed [ DISP_W-1:0] fine_end_q;
+  logic        [ FREQ_W-1:0] khat_q;
+  logic        [       31:0] cycles_q;
+  logic                      done_q;
+  logic                      issuing;
+  logic                      trial_issue;
+  logic                      row_last;
+  logic                      pass_last;
+
+  logic                      centroid_valid;
+  logic        [ FREQ_W-1:0] centroid_khat;
+  logic                      pass_done;
+  logic                      pass_fine;
+  logic signed [ DISP_W-1:0] min_disp;
+  // The cost bits below the reported scale only take part in the comparisons
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ COST_W-1:0] min_cost;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign trial_issue = (state_q == COARSE) || (state_q == FINE);
+  assign issuing     = (state_q == SNAPSHOT) || trial_issue;
+  assign row_last    = (row_q == ROW_W'(ROWS - 1));
+  assign pass_last   = (state_q == FINE) ? (disp_q >= fine_end_q) : (disp_q >= DISP_HIGH);
+
+  // Fine window around the coarse minimum, clipped to the range
+  logic signed [DISP_W:0] fine_low;
+  logic signed [DISP_W:0] fine_high;
+
+  assign fine_low  = (DISP_W + 1)'(min_disp) - (DISP_W + 1)'(FINE_SPAN);
+  assign fine_high = (DISP_W + 1)'(min_disp) + (DISP_W + 1)'(FINE_SPAN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= IDLE;
+      row_q      <= '0;
+      clock_q    <= '0;
+      pol_q      <= 1'b0;
+      block_q    <= '0;
+      disp_q     <= '0;
+      fine_end_q <= '0;
+      khat_q     <= '0;
+      cycles_q   <= '0;
+      done_q     <= 1'b0;
+    end else if (in_abort) begin
+      state_q <= IDLE;
+      done_q  <= 1'b0;
+    end else begin
+      done_q   <= 1'b0;
+      cycles_q <= cycles_q + 1'b1;
+
+      // Row walk: clock within block, polarization, block
+      if (issuing) begin
+        if (row_last) begin
+          row_q   <= '0;
+          clock_q <= '0;
+          pol_q   <= 1'b0;
+          block_q <= '0;
+        end else begin
+          row_q <= row_q + 1'b1;
+          if (clock_q == CLOCK_W'(CLOCKS - 1)) begin
+            clock_q <= '0;
+            pol_q   <= !pol_q;
+            if (pol_q) begin
+              block_q <= block_q + 1'b1;
+            end
+          end else begin
+            clock_q <= clock_q + 1'b1;
+          end
+        end
+      end
+
+      case (state_q)
+        IDLE: begin
+          if (in_start) begin
+            state_q  <= SNAPSHOT;
+            row_q    <= '0;
+            clock_q  <= '0;
+            pol_q    <= 1'b0;
+            block_q  <= '0;
+            cycles_q <= 32'd1;
+          end
+        end
+        SNAPSHOT: begin
+          if (row_last) begin
+            state_q <= CENTROID;
+          end
+        end
+        CENTROID: begin
+          if (centroid_valid) begin
+            state_q <= COARSE;
+            khat_q  <= centroid_khat;
+            disp_q  <= DISP_LOW;
+          end
+        end
+        COARSE: begin
+          if (row_last) begin
+            if (pass_last) begin
+              state_q <= COARSE_WAIT;
+            end else begin
+              disp_q <= disp_q + DISP_W'(COARSE_STEP);
+            end
+          end
+        end
+        COARSE_WAIT: begin
+          if (pass_done && !pass_fine) begin
+            state_q    <= FINE;
+            disp_q     <= (fine_low < (DISP_W + 1)'(DISP_LOW)) ? DISP_LOW : DISP_W'(fine_low);
+            fine_end_q <= (fine_high > (DISP_W + 1)'(DISP_HIGH)) ? DISP_HIGH : DISP_W'(fine_high);
+          end
+        end
+        FINE: begin
+          if (row_last) begin
+            if (pass_last) begin
+              state_q <= FINE_WAIT;
+            end else begin
+              disp_q <= disp_q + DISP_W'(FINE_STEP);
+            end
+          end
+        end
+        default: begin
+          if (pass_done && pass_fine) begin
+            state_q <= IDLE;
+            done_q  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Result
+  // --------------------------------------------------------------------------
+  logic        [CHANNEL_W-1:0] result_channel_q;
+  logic signed [   DISP_W-1:0] result_disp_q;
+  logic        [         31:0] result_cost_q;
+  logic        [         31:0] result_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if ((state_q == FINE_WAIT) && pass_done && pass_fine && !in_abort) begin
+      result_channel_q <= in_channel;
+      result_disp_q    <= min_disp;
+      result_cost_q    <= (|min_cost[COST_W-1:COST_SHIFT+32]) ? '1 : min_cost[COST_SHIFT+:32];
+      // Counted to the clock in which the channel's done leaves the unit
+      result_cycles_q  <= cycles_q + 32'd2;
+    end
+  end
+
+  assign out_done    = done_q;
+  assign out_channel = result_channel_q;
+  assign out_disp    = result_disp_q;
+  assign out_cost    = result_cost_q;
+  assign out_freq    = khat_q;
+  assign out_cycles  = result_cycles_q;
+
+  // --------------------------------------------------------------------------
+  // Row tag
+  // --------------------------------------------------------------------------
+  row_tag_t issue_tag;
+
+  always_comb begin
+    issue_tag             = '0;
+    issue_tag.valid       = issuing;
+    issue_tag.channel     = in_channel;
+    issue_tag.pol         = pol_q;
+    issue_tag.clock       = clock_q;
+    issue_tag.trial_first = (row_q == '0);
+    issue_tag.trial_last  = row_last;
+    issue_tag.fine        = (state_q == FINE);
+    issue_tag.pass_last   = pass_last;
+    issue_tag.disp        = disp_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Snapshot read
+  // --------------------------------------------------------------------------
+  logic                           snapshot_issue;
+  logic          [   SLICE_W-1:0] slice_s1;
+  logic          [   SLICE_W-1:0] slice_s2;
+  logic                           snapshot_pol_s1;
+  logic                           snapshot_pol_s2;
+  capture_word_t                  capture_word_s2;
+  cpx_t          [ EST_LANES-1:0] fft_in_s3;
+  row_tag_t      [READ_LATENCY:1] read_tag_q;
+
+  narrow_t       [ EST_LANES-1:0] slice_samples_s2;
+
+  always_comb begin
+    for (int l = 0; l < EST_LANES; l++) begin
+      slice_samples_s2[l] = capture_word_s2[snapshot_pol_s2][int'(slice_s2)*EST_LANES+l];
+    end
+  end
+
+  assign snapshot_issue = (state_q == SNAPSHOT);
+  assign out_read_enable = snapshot_issue;
+  assign out_read_address = CAPTURE_ADDR_W'(int'(block_q) * HOP + int'(clock_q[CLOCK_W-1:SLICE_W]));
+
+  always_ff @(posedge clk) begin
+    slice_s1        <= clock_q[SLICE_W-1:0];
+    slice_s2        <= slice_s1;
+    snapshot_pol_s1 <= pol_q;
+    snapshot_pol_s2 <= snapshot_pol_s1;
+    capture_word_s2 <= in_read_data;
+    for (int l = 0; l < EST_LANES; l++) begin
+      fft_in_s3[l].re <= SAMPLE_W'(slice_samples_s2[l].re) <<< CAPTURE_SHIFT;
+      fft_in_s3[l].im <= SAMPLE_W'(slice_samples_s2[l].im) <<< CAPTURE_SHIFT;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_tag_q <= '0;
+    end else begin
+      read_tag_q <= {read_tag_q[READ_LATENCY-1:1], snapshot_issue ? issue_tag : row_tag_t'(0)};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Forward transform
+  // --------------------------------------------------------------------------
+  // Block marks come from the row tag, and a saturated block only adds noise
+  // to the estimate, so the transform's own marks and flag are left open.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     fft_out_valid;
+  logic                     fft_out_first;
+  logic                     fft_out_ovf;
+  row_tag_t                 fft_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cpx_t     [EST_LANES-1:0] fft_out_data;
+  logic                     fft_live;
+
+  bmj_fft #(
+      .POINTS (FFT_POINTS),
+      .LANES  (EST_LANES),
+      .INVERSE(1'b0)
+  ) u_fft (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_tag_q[READ_LATENCY].valid),
+      .in_first (read_tag_q[READ_LATENCY].valid && (read_tag_q[READ_LATENCY].clock == '0)),
+      .in_shift (FFT_SHIFT),
+      .in_data  (fft_in_s3),
+      .out_valid(fft_out_valid),
+      .out_first(fft_out_first),
+      .out_ovf  (fft_out_ovf),
+      .out_data (fft_out_data)
+  );
+
+  bmj_delay #(
+      .WIDTH ($bits(row_tag_t)),
+      .STAGES(FFT_LATENCY)
+  ) u_fft_tag (
+      .clk     (clk),
+      .in_data (read_tag_q[READ_LATENCY]),
+      .out_data(fft_tag)
+  );
+
+  // Words of an aborted sweep drain without a writer
+  assign fft_live = fft_out_valid && fft_tag.valid && (fft_tag.channel == in_channel) &&
+      ((state_q == SNAPSHOT) || (state_q == CENTROID));
+
+  // --------------------------------------------------------------------------
+  // Spectrum RAM
+  // --------------------------------------------------------------------------
+  logic [ROW_W-1:0] spectrum_write_row_q;
+  logic [COEF_LATENCY-2:0] spectrum_read_line_q;
+  logic [COEF_LATENCY-2:0][ROW_W-1:0] spectrum_row_line_q;
+  logic spectrum_read;
+  logic [ROW_W-1:0] spectrum_read_row;
+  cpx_t [EST_LANES-1:0] spectrum_read_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spectrum_write_row_q <= '0;
+      spectrum_read_line_q <= '0;
+    end else begin
+      if (in_start) begin
+        spectrum_write_row_q <= '0;
+      end else if (fft_live) begin
+        spectrum_write_row_q <= spectrum_write_row_q + 1'b1;
+      end
+      spectrum_read_line_q <= {spectrum_read_line_q[COEF_LATENCY-3:0], trial_issue};
+    end
+  end
+
+  // The RAM read is delayed so that its data meets the coefficients
+  always_ff @(posedge clk) begin
+    spectrum_row_line_q <= {spectrum_row_line_q[COEF_LATENCY-3:0], row_q};
+  end
+
+  assign spectrum_read     = spectrum_read_line_q[COEF_LATENCY-2];
+  assign spectrum_read_row = spectrum_row_line_q[COEF_LATENCY-2];
+
+  bmj_ram_sp #(
+      .DEPTH(1 << ROW_W),
+      .WIDTH(EST_LANES * $bits(cpx_t))
+  ) u_spectrum (
+      .clk          (clk),
+      .in_enable    (fft_live || spectrum_read),
+      .in_write     (fft_live),
+      .in_address   (fft_live ? spectrum_write_row_q : spectrum_read_row),
+      .in_write_data(fft_out_data),
+      .out_read_data(spectrum_read_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Coefficients
+  // --------------------------------------------------------------------------
+  // Coefficient marks and per-trial costs are observed by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 coef_valid;
+  logic                 coef_centroid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cpx_t [EST_LANES-1:0] coef;
+
+  bmj_est_coef #(
+      .POINTS(FFT_POINTS)
+  ) u_coef (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (fft_live || trial_issue),
+      .in_centroid (fft_live),
+      .in_clock    (fft_live ? fft_tag.clock : clock_q),
+      .in_disp     (disp_q),
+      .in_khat     (khat_q),
+      .out_valid   (coef_valid),
+      .out_centroid(coef_centroid),
+      .out_coef    (coef)
+  );
+
+  // --------------------------------------------------------------------------
+  // Centroid and offset estimate
+  // --------------------------------------------------------------------------
+  bmj_est_centroid u_centroid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fft_live),
+      .in_first (fft_tag.trial_first),
+      .in_last  (fft_tag.trial_last),
+      .in_data  (fft_out_data),
+      .in_coef  (coef),
+      .out_valid(centroid_valid),
+      .out_khat (centroid_khat)
+  );
+
+  // --------------------------------------------------------------------------
+  // Trial multiply
+  // --------------------------------------------------------------------------
+  localparam int PRODUCT_W = 2 * SAMPLE_W;
+
+  row_tag_t [TRIAL_LATENCY:1] trial_tag_q;
+  logic [EST_LANES-1:0][PRODUCT_W-1:0] product_rr_s7;
+  logic [EST_LANES-1:0][PRODUCT_W-1:0] product_ii_s7;
+  logic [EST_LANES-1:0][PRODUCT_W-1:0] product_ri_s7;
+  logic [EST_LANES-1:0][PRODUCT_W-1:0] product_ir_s7;
+  cpx_t [EST_LANES-1:0] ifft_in_s8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trial_tag_q <= '0;
+    end else begin
+      trial_tag_q <= {trial_tag_q[TRIAL_LATENCY-1:1], trial_issue ? issue_tag : row_tag_t'(0)};
+    end
+  end
+
+  localparam logic signed [PRODUCT_W:0] PRODUCT_HIGH = (PRODUCT_W + 1)'((1 << (SAMPLE_W - 1)) - 1);
+  localparam logic signed [PRODUCT_W:0] PRODUCT_LOW = -(PRODUCT_W + 1)'(1 << (SAMPLE_W - 1));
+  localparam logic signed [PRODUCT_W:0] PRODUCT_HALF = (PRODUCT_W + 1)'(1 << (COEF_FRAC - 1));
+
+  // Q1.14 product back to the sample scale, rounded half up and saturated
+  function automatic logic signed [SAMPLE_W-1:0] round_product(logic signed [PRODUCT_W:0] value);
+    logic signed [PRODUCT_W:0] rounded;
+    rounded = (value + PRODUCT_HALF) >>> COEF_FRAC;
+    if (rounded > PRODUCT_HIGH) begin
+      return PRODUCT_HIGH[SAMPLE_W-1:0];
+    end else if (rounded < PRODUCT_LOW) begin
+      return PRODUCT_LOW[SAMPLE_W-1:0];
+    end
+    return rounded[SAMPLE_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < EST_LANES; l++) begin
+      product_rr_s7[l] <= spectrum_read_data[l].re * coef[l].re;
+      product_ii_s7[l] <= spectrum_read_data[l].im * coef[l].im;
+      product_ri_s7[l] <= spectrum_read_data[l].re * coef[l].im;
+      product_ir_s7[l] <= spectrum_read_data[l].im * coef[l].re;
+    end
+    for (int l = 0; l < EST_LANES; l++) begin
+      ifft_in_s8[l].re <= round_product(
+          (PRODUCT_W + 1)'($signed(product_rr_s7[l])) - (PRODUCT_W + 1)'($signed(product_ii_s7[l]))
+      );
+      ifft_in_s8[l].im <= round_product(
+          (PRODUCT_W + 1)'($signed(product_ri_s7[l])) + (PRODUCT_W + 1)'($signed(product_ir_s7[l]))
+      );
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Inverse transform
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     ifft_out_valid;
+  logic                     ifft_out_first;
+  logic                     ifft_out_ovf;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cpx_t     [EST_LANES-1:0] ifft_out_data;
+  row_tag_t                 ifft_tag;
+  row_tag_t                 cost_tag;
+
+  bmj_fft #(
+      .POINTS (FFT_POINTS),
+      .LANES  (EST_LANES),
+      .INVERSE(1'b1)
+  ) u_ifft (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (trial_tag_q[TRIAL_LATENCY].valid),
+      .in_first (trial_tag_q[TRIAL_LATENCY].valid && (trial_tag_q[TRIAL_LATENCY].clock == '0)),
+      .in_shift (IFFT_SHIFT),
+      .in_data  (ifft_in_s8),
+      .out_valid(ifft_out_valid),
+      .out_first(ifft_out_first),
+      .out_ovf  (ifft_out_ovf),
+      .out_data (ifft_out_data)
+  );
+
+  bmj_delay #(
+      .WIDTH ($bits(row_tag_t)),
+      .STAGES(IFFT_LATENCY)
+  ) u_ifft_tag (
+      .clk     (clk),
+      .in_data (trial_tag_q[TRIAL_LATENCY]),
+      .out_data(ifft_tag)
+  );
+
+  always_comb begin
+    cost_tag = ifft_tag;
+    cost_tag.valid = ifft_tag.valid && (ifft_tag.channel == in_channel) &&
+        ((state_q == COARSE) || (state_q == COARSE_WAIT) || (state_q == FINE) ||
+         (state_q == FINE_WAIT));
+  end
+
+  // --------------------------------------------------------------------------
+  // Cost and minimum
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     trial_valid;
+  logic signed [DISP_W-1:0] trial_disp;
+  logic        [COST_W-1:0] trial_cost;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bmj_est_cost #(
+      .POINTS(FFT_POINTS)
+  ) u_cost (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_clear       (in_start),
+      .in_tag         (cost_tag),
+      .in_data        (ifft_out_data),
+      .out_trial_valid(trial_valid),
+      .out_trial_disp (trial_disp),
+      .out_trial_cost (trial_cost),
+      .out_pass_done  (pass_done),
+      .out_pass_fine  (pass_fine),
+      .out_min_disp   (min_disp),
+      .out_min_cost   (min_cost)
+  );
+
+endmodule
