@@ -1,0 +1,248 @@
+# ============================================================================
+# scenario.py
+# Scenario definitions, defaults and folder files
+# ============================================================================
+
+import json
+import os
+
+import numpy as np
+
+import channel as ch
+
+# ----------------------------------------------------------------------------
+# Register reset values of a channel page
+# ----------------------------------------------------------------------------
+REGISTER_ORDER = [
+    "DISP", "MODE", "DESKEW", "ADC_LOOP", "GAIN_TARGET", "FFT_SCALE", "TED_CTRL",
+    "FARROW_CTRL", "MIMO_CTRL", "MIMO_UPDATES", "FOE_CTRL", "BPS_CTRL", "FEC_SCALE",
+]
+
+REGISTER_RESET = {
+    "DISP":         0,
+    "MODE":         0,
+    "DESKEW":       0,
+    "ADC_LOOP":     0x00070AAA,
+    "GAIN_TARGET":  0x00000800,
+    "TED_CTRL":     0x030A4410,
+    "FARROW_CTRL":  0,
+    "MIMO_CTRL":    0x000AAA00,
+    "MIMO_UPDATES": 0x01000100,
+    "FOE_CTRL":     0x00000106,
+    "BPS_CTRL":     0x00001C07,
+    "FEC_SCALE":    0x00000060,
+}
+
+FFT_SCALE_RESET = {256: 0x00AA0055, 1024: 0x02AA0155}
+DISP_MAX = {256: 12000, 1024: 50000}
+
+BUILD_POINTS = {"small": 256, "large": 1024}
+
+# ----------------------------------------------------------------------------
+# Definition defaults
+# ----------------------------------------------------------------------------
+DEFAULTS = {
+    "build": "small",
+    "modulation": "qpsk",
+    "esn0_db": 18.0,
+    "disp_ps_nm": 0,
+    "rotation": "random",
+    "freq_offset_hz": 0.0,
+    "tx_linewidth_hz": 0.0,
+    "lo_linewidth_hz": 0.0,
+    "clock_ppm": 0.0,
+    "timing_offset_sym": "random",
+    "carrier_phase_rad": "random",
+    "adc_loading_rms": 32.0,
+    "dc_offset_codes": [0.0, 0.0, 0.0, 0.0],
+    "iq_gain_db": [0.0, 0.0],
+    "iq_phase_deg": [0.0, 0.0],
+    "iq_skew_ps": [0.0, 0.0],
+    "lane_skew": [0, 0, 0, 0],
+    "adc_source": 0,
+    "phi_init": 0.0,
+    "mod_change": None,
+    "phase_step": None,
+    "pattern": False,
+    "registers": {},
+}
+
+MODULATIONS = {"qpsk": ch.MOD_QPSK, "16qam": ch.MOD_16QAM}
+
+
+def to_signed32(v):
+    v = int(v) & 0xFFFFFFFF
+    return v - (1 << 32) if v >= 1 << 31 else v
+
+
+def resolve(definition):
+    """Fill defaults and draw every random value, in a fixed order from the seed."""
+    p = dict(DEFAULTS)
+    p.update(definition)
+    for key in ("name", "seed", "clocks", "score_windows"):
+        if key not in p:
+            raise ValueError("scenario lacks " + key)
+    rng = np.random.default_rng(int(p["seed"]))
+    p["fft_points"] = BUILD_POINTS[p["build"]]
+    if abs(p["disp_ps_nm"]) > DISP_MAX[p["fft_points"]]:
+        raise ValueError("dispersion beyond the build's range")
+    p["modulation"] = MODULATIONS[p["modulation"]] if isinstance(p["modulation"], str) else int(p["modulation"])
+
+    if p["rotation"] == "random":
+        jones = ch.haar_unitary(rng)
+    elif p["rotation"] == "identity":
+        jones = np.eye(2, dtype=complex)
+    else:
+        jones = np.array([[complex(*e) for e in row] for row in p["rotation"]])
+    p["jones"] = jones
+    p["jones_text"] = [[[float(e.real), float(e.imag)] for e in row] for row in jones]
+    if p["timing_offset_sym"] == "random":
+        if p["adc_source"]:
+            p["timing_offset_sym"] = float(rng.uniform(0.0, 1.0))
+        else:
+            # Without the synthesizer loop keep the sampling phase clear of the Farrow clamp:
+            # the phase is phi - 2*offset - walk-off (mod 2 samples)
+            target = float(rng.uniform(-0.3, 0.3))
+            walk = ch.cd_phase_constant() / np.pi * p["disp_ps_nm"] * 1e-3 * p["freq_offset_hz"] * ch.FS
+            p["timing_offset_sym"] = float(((float(p["phi_init"]) - target - walk) / 2.0) % 1.0)
+            p["sampling_phase_target"] = target
+    if p["carrier_phase_rad"] == "random":
+        p["carrier_phase_rad"] = float(rng.uniform(-np.pi, np.pi))
+    if p["dc_offset_codes"] == "random":
+        p["dc_offset_codes"] = [float(v) for v in rng.uniform(-3.0, 3.0, 4)]
+
+    block_words = p["fft_points"] // 256
+    if p["mod_change"]:
+        p["mod_change_clock"] = int(p["mod_change"]["clock"])
+        p["mod_after"] = MODULATIONS[p["mod_change"]["to"]]
+        if p["mod_change_clock"] % block_words:
+            raise ValueError("modulation change off a block boundary")
+    else:
+        p["mod_change_clock"] = -1
+        p["mod_after"] = p["modulation"]
+    if p["phase_step"]:
+        p["phase_step_clock"] = int(p["phase_step"]["clock"])
+        p["phase_step_deg"] = float(p["phase_step"]["deg"])
+    else:
+        p["phase_step_clock"] = -1
+        p["phase_step_deg"] = 0.0
+
+    skew = [int(s) for s in p["lane_skew"]]
+    top = max(skew)
+    deskew = 0
+    for lane, s in enumerate(skew):
+        deskew |= (top - s) << (8 * lane)
+    regs = dict(REGISTER_RESET)
+    regs["FFT_SCALE"] = FFT_SCALE_RESET[p["fft_points"]]
+    regs["DISP"] = int(p["disp_ps_nm"])
+    regs["MODE"] = p["modulation"]
+    regs["DESKEW"] = deskew
+    for name, value in p["registers"].items():
+        if name not in regs:
+            raise ValueError("unknown register " + name)
+        regs[name] = int(value, 0) if isinstance(value, str) else int(value)
+    p["regs"] = regs
+    p["phi_init_q30"] = int(round(float(p["phi_init"]) * 2 ** 30))
+    return p
+
+
+def load(path):
+    with open(path) as f:
+        definition = json.load(f)
+    definition.setdefault("name", os.path.splitext(os.path.basename(path))[0])
+    return definition
+
+
+# ----------------------------------------------------------------------------
+# Folder files
+# ----------------------------------------------------------------------------
+def config_lines(p, wave_points, expect_slips, run_slips):
+    rows = [
+        ("fft_points", p["fft_points"]),
+        ("clocks", p["clocks"]),
+        ("adc_source", p["adc_source"]),
+        ("phi_init_q30", p["phi_init_q30"]),
+        ("wave_os", ch.WAVE_OS),
+        ("wave_pad", ch.WAVE_PAD),
+        ("wave_points", wave_points),
+    ]
+    rows += [("skew_%d" % lane, int(s)) for lane, s in enumerate(p["lane_skew"])]
+    rows += [("mod_change_clock", p["mod_change_clock"]), ("mod_after", p["mod_after"])]
+    rows.append(("score_windows", len(p["score_windows"])))
+    for k, (first, last) in enumerate(p["score_windows"]):
+        rows += [("score_first_%d" % k, int(first)), ("score_last_%d" % k, int(last)),
+                 ("expect_slips_%d" % k, int(expect_slips[k]))]
+    rows.append(("expect_slips_run", int(run_slips)))
+    rows.append(("pattern", int(bool(p["pattern"]))))
+    rows += [("reg_" + name, to_signed32(p["regs"][name])) for name in REGISTER_ORDER]
+    return ["%s %d" % (k, v) for k, v in rows]
+
+
+def read_keys(path):
+    """key value file, strict: every line two fields, integer value."""
+    out = {}
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            parts = line.split()
+            if len(parts) != 2:
+                raise ValueError("%s line %d does not parse" % (path, number))
+            out[parts[0]] = int(parts[1])
+    return out
+
+
+def write_adc_hex(path, codes):
+    # codes [clocks, 4, 128], line = packed [3:0][127:0][7:0], MSB first
+    raw = codes.astype(np.int64).astype(np.uint8)[:, ::-1, ::-1].reshape(codes.shape[0], -1)
+    with open(path, "w") as f:
+        for row in raw:
+            f.write(row.tobytes().hex())
+            f.write("\n")
+
+
+def write_wave_hex(path, wave):
+    # wave [points, 4] int16 in XI, XQ, YI, YQ; line {YQ, YI, XQ, XI}
+    be = np.ascontiguousarray(wave[:, ::-1]).astype(">i2")
+    text = be.tobytes().hex()
+    width = 16
+    with open(path, "w") as f:
+        chunk = 1 << 16
+        for start in range(0, wave.shape[0], chunk):
+            stop = min(start + chunk, wave.shape[0])
+            seg = text[start * width:stop * width]
+            f.write("\n".join(seg[i:i + width] for i in range(0, len(seg), width)))
+            f.write("\n")
+
+
+def soft_line(x_re, x_im, y_re, y_im):
+    def field(re, im):
+        pair = np.stack([re, im], axis=1)[::-1].astype(np.int64).astype(np.uint8)
+        return pair.tobytes().hex()
+    return field(x_re, x_im) + " " + field(y_re, y_im)
+
+
+def write_soft(path, re, im):
+    # re, im [2, clocks*64]
+    words = re.shape[1] // ch.SYMS
+    with open(path, "w") as f:
+        for j in range(words):
+            sl = slice(ch.SYMS * j, ch.SYMS * j + ch.SYMS)
+            f.write(soft_line(re[0, sl], im[0, sl], re[1, sl], im[1, sl]))
+            f.write("\n")
+
+
+def parse_soft_line(line):
+    """One dump line to (x, y) complex arrays of 64 symbols; None if it does not parse."""
+    parts = line.rstrip("\n").split(" ")
+    if len(parts) != 2:
+        return None
+    out = []
+    for field in parts:
+        if len(field) != 256:
+            return None
+        try:
+            raw = bytes.fromhex(field)
+        except ValueError:
+            return None
+        v = np.frombuffer(raw, dtype=np.int8).astype(np.int64).reshape(64, 2)[::-1]
+        out.append(v[:, 0] + 1j * v[:, 1])
+    return out[0], out[1]

@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+# ============================================================================
+# score.py
+# Soft-symbol SNR against the model, penalty check
+# ============================================================================
+
+import os
+import re
+import sys
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import scenario as scn  # noqa: E402
+from channel import SYMS  # noqa: E402
+
+PENALTY_LIMIT_DB = 0.3
+DELAY_SEARCH = 512
+LINE_RE = re.compile(r"^[0-9a-fA-F]{256} [0-9a-fA-F]{256}$")
+
+
+class ScoreError(Exception):
+    pass
+
+
+# ----------------------------------------------------------------------------
+# Alignment and SNR
+# ----------------------------------------------------------------------------
+def align_polarization(z, first_symbol, tx, tx_k0):
+    """Best transmitted polarization, delay and quadrant for one output stream.
+
+    z holds output symbols first_symbol onward. Output symbol s is compared with
+    transmitted symbol s - delay. The correlation magnitude is summed word by word,
+    so cycle slips inside the window do not hide the alignment. Returns
+    (tx_pol, delay, quadrant of the first word, metric).
+    """
+    words = z.size // SYMS
+    if words == 0:
+        raise ScoreError("window shorter than one word")
+    zw = z[:words * SYMS].reshape(words, SYMS)
+    span = SYMS + 2 * DELAY_SEARCH
+    size = 1
+    while size < span + SYMS:
+        size *= 2
+    zf = np.conj(np.fft.fft(zw, size, axis=1))
+    znorm = np.sqrt(np.sum(np.abs(zw) ** 2, axis=1))
+    best = None
+    for q in range(2):
+        lo = first_symbol - DELAY_SEARCH - tx_k0
+        hi = lo + words * SYMS + 2 * DELAY_SEARCH
+        if lo < 0 or hi > tx.shape[1]:
+            raise ScoreError("window lies outside the transmitted symbols")
+        starts = lo + SYMS * np.arange(words)
+        seg = tx[q][starts[:, None] + np.arange(span)[None, :]]
+        corr = np.fft.ifft(np.fft.fft(seg, size, axis=1) * zf, axis=1)[:, :2 * DELAY_SEARCH + 1]
+        # corr[w, m] = sum_i seg[w, i + m] conj(z[w, i]); delay = DELAY_SEARCH - m
+        tnorm = np.sqrt(np.mean(np.abs(seg) ** 2, axis=1) * SYMS)
+        metric = np.sum(np.abs(corr), axis=0) / np.sum(znorm * tnorm)
+        m = int(np.argmax(metric))
+        if best is None or metric[m] > best[3]:
+            quadrant = int(np.round(np.angle(np.conj(corr[0, m])) / (np.pi / 2))) % 4
+            best = (q, DELAY_SEARCH - m, quadrant, float(metric[m]))
+    return best
+
+
+def resolve_quadrants(z, t):
+    # Quadrant per word of 64 symbols, so a cycle slip costs at most one word
+    n = z.size - z.size % SYMS
+    if n == 0:
+        raise ScoreError("window shorter than one word")
+    corr = np.sum((t[:n] * np.conj(z[:n])).reshape(-1, SYMS), axis=1)
+    quadrant = np.round(np.angle(corr) / (np.pi / 2))
+    rot = np.repeat(np.exp(1j * quadrant * np.pi / 2), SYMS)
+    out = z.copy()
+    out[:n] = z[:n] * rot
+    return out
+
+
+def window_snr(z, first_symbol, tx, tx_k0):
+    """SNR in dB of both output polarizations pooled; z is [2, n]."""
+    sig = 0.0
+    err = 0.0
+    used = []
+    detail = []
+    for p in range(2):
+        q, delay, quadrant, metric = align_polarization(z[p], first_symbol, tx, tx_k0)
+        used.append(q)
+        start = first_symbol - delay - tx_k0
+        t = tx[q, start:start + z.shape[1]]
+        zr = resolve_quadrants(z[p], t)
+        if not np.any(zr):
+            raise ScoreError("output polarization %d is all zero" % p)
+        # Regress the output on the transmitted symbols, so the SNR is unbiased
+        a = np.real(np.sum(np.conj(t) * zr)) / np.sum(np.abs(t) ** 2)
+        sig += a * a * np.sum(np.abs(t) ** 2)
+        err += np.sum(np.abs(zr - a * t) ** 2)
+        detail.append({"tx_pol": q, "delay": delay, "quadrant": quadrant, "metric": float(metric)})
+    if used[0] == used[1]:
+        raise ScoreError("both outputs align to transmitted polarization %d" % used[0])
+    if err == 0:
+        return np.inf, detail
+    return 10 * np.log10(sig / err), detail
+
+
+def windows_snr(z, windows, tx, tx_k0):
+    out = []
+    for first, last in windows:
+        lo = SYMS * first
+        hi = SYMS * (last + 1)
+        if lo < 0 or hi > z.shape[1] or hi <= lo:
+            raise ScoreError("window %d..%d outside the run" % (first, last))
+        out.append(window_snr(z[:, lo:hi], lo, tx, tx_k0))
+    return out
+
+
+# ----------------------------------------------------------------------------
+# Dump reading
+# ----------------------------------------------------------------------------
+def read_dump(path, clocks):
+    if not os.path.isfile(path):
+        raise ScoreError("dump %s is missing" % path)
+    x = []
+    y = []
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            text = line.rstrip("\n")
+            if not LINE_RE.match(text):
+                raise ScoreError("dump line %d does not parse" % number)
+            xs, ys = scn.parse_soft_line(text)
+            x.append(xs)
+            y.append(ys)
+    if not x:
+        raise ScoreError("dump %s is empty" % path)
+    if len(x) != clocks:
+        raise ScoreError("dump has %d words, the scenario %d" % (len(x), clocks))
+    return np.stack([np.concatenate(x), np.concatenate(y)])
+
+
+def read_marks(folder):
+    marks = []
+    with open(os.path.join(folder, "pattern.hex")) as f:
+        for number, line in enumerate(f, 1):
+            if not re.match(r"^[0-9a-f]{2}$", line.rstrip("\n")):
+                raise ScoreError("pattern.hex line %d does not parse" % number)
+            marks.append(int(line, 16))
+    return marks
+
+
+def check_pattern(z, folder, clocks, marks=None):
+    if marks is None:
+        marks = read_marks(folder)
+    if len(marks) != clocks:
+        raise ScoreError("pattern.hex has %d lines" % len(marks))
+    bad = 0
+    for j, mark in enumerate(marks):
+        for pol in range(2):
+            for half, sl in enumerate((slice(8, 24), slice(40, 56))):
+                seg = z[pol, SYMS * j:SYMS * j + SYMS][sl]
+                shift = 4 * pol + 2 * half
+                for comp, bit in ((seg.real, (mark >> shift) & 1), (seg.imag, (mark >> (shift + 1)) & 1)):
+                    ok = np.all(comp > 0) if bit == 0 else np.all(comp < 0)
+                    if not ok:
+                        bad += 1
+                        if bad <= 10:
+                            print("pattern mismatch: word %d pol %d half %d" % (j, pol, half))
+    return bad
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+def main(argv):
+    if len(argv) != 3:
+        print("usage: score.py DUMP SCENARIO_FOLDER")
+        return 1
+    dump, folder = argv[1], argv[2]
+    try:
+        cfg = scn.read_keys(os.path.join(folder, "config.txt"))
+        clocks = cfg["clocks"]
+        z = read_dump(dump, clocks)
+        if cfg["pattern"]:
+            bad = check_pattern(z, folder, clocks)
+            print("pattern: %d words, %d mismatching half words" % (clocks, bad))
+            return 0 if bad == 0 else 1
+        tx = np.load(os.path.join(folder, "tx.npz"))
+        model = np.load(os.path.join(folder, "model.npz"))
+        windows = [(cfg["score_first_%d" % k], cfg["score_last_%d" % k])
+                   for k in range(cfg["score_windows"])]
+        if not windows:
+            raise ScoreError("scenario has no scoring window")
+        design = windows_snr(z.astype(complex), windows, tx["tx"], int(tx["tx_k0"]))
+        reference = windows_snr(model["z"], windows, tx["tx"], int(tx["tx_k0"]))
+    except (ScoreError, OSError, KeyError, ValueError) as exc:
+        print("score: FAIL: %s" % exc)
+        return 1
+
+    failed = False
+    for k, ((first, last), (d_snr, d_det), (m_snr, _)) in enumerate(zip(windows, design, reference)):
+        penalty = m_snr - d_snr
+        verdict = "pass" if penalty <= PENALTY_LIMIT_DB else "FAIL"
+        failed |= penalty > PENALTY_LIMIT_DB or not np.isfinite(penalty)
+        print("window %d words %d-%d: model %.2f dB, design %.2f dB, penalty %.2f dB (limit %.1f) %s"
+              % (k, first, last, m_snr, d_snr, penalty, PENALTY_LIMIT_DB, verdict))
+        for p, det in enumerate(d_det):
+            print("  design pol %d: tx pol %d, delay %d, quadrant %d" % (p, det["tx_pol"], det["delay"], det["quadrant"]))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

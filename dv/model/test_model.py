@@ -1,0 +1,424 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_model.py
+# Self-tests of the channel and receiver model
+# ============================================================================
+
+import os
+import sys
+import tempfile
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import channel as ch  # noqa: E402
+import fftref  # noqa: E402
+import gen  # noqa: E402
+import probe  # noqa: E402
+import receiver as rx  # noqa: E402
+import scenario as scn  # noqa: E402
+import score  # noqa: E402
+
+# Register values of the scenarios: faster ADC loops and MIMO steps than the reset values
+SCENARIO_REGISTERS = {"ADC_LOOP": 0x00070868, "MIMO_CTRL": 0x00066600, "MIMO_UPDATES": 0x00300030}
+
+
+def band_limited(rng, n, fraction):
+    spec = np.fft.fft(rng.standard_normal(n) + 1j * rng.standard_normal(n))
+    spec[np.abs(np.fft.fftfreq(n)) >= fraction / 2] = 0
+    return np.fft.ifft(spec)
+
+
+def settings(**regs):
+    r = dict(scn.REGISTER_RESET)
+    r["FFT_SCALE"] = scn.FFT_SCALE_RESET[256]
+    r.update(regs)
+    return rx.decode_registers(r)
+
+
+# ----------------------------------------------------------------------------
+# Transforms
+# ----------------------------------------------------------------------------
+def test_digit_order():
+    for log2n in (4, 8, 10):
+        n = 1 << log2n
+        perm = fftref.perm_bin(np.arange(n), log2n)
+        assert sorted(perm.tolist()) == list(range(n))
+        assert perm[1] == n // 2 and perm[n // 2] == 1
+        # Bins k and k + N/2 sit in adjacent positions 2j and 2j + 1
+        assert np.all(perm[1::2] - perm[0::2] == n // 2)
+
+
+def test_fft_reference():
+    rng = np.random.default_rng(7)
+    for n, fwd_mask, inv_mask in ((256, 0x55, 0xAA), (1024, 0x155, 0x2AA)):
+        x = rng.standard_normal(n) + 1j * rng.standard_normal(n)
+        spec = fftref.forward(x, fwd_mask)
+        log2n = fftref.log2_exact(n)
+        k = fftref.perm_bin(np.arange(n), log2n)
+        direct = np.array([np.sum(x * np.exp(-2j * np.pi * kk * np.arange(n) / n)) for kk in k[:8]])
+        assert np.allclose(spec[:8], direct * 2.0 ** -fftref.shift_count(fwd_mask))
+        back = fftref.inverse(spec, inv_mask)
+        assert np.allclose(back, x), "default schedules must give unity round trip"
+        assert fftref.sqnr_db(x, back) > 200
+
+
+# ----------------------------------------------------------------------------
+# Dispersion compensation round trip
+# ----------------------------------------------------------------------------
+def cd_round_trip(points, disp):
+    rng = np.random.default_rng(points)
+    words = 64
+    n = words * ch.LANES
+    pad = 4096
+    x = band_limited(rng, n + 2 * pad, 0.6)
+    y = band_limited(rng, n + 2 * pad, 0.6)
+    freq = np.fft.fftfreq(x.size, 1.0 / ch.FS)
+    h = ch.cd_response(freq, disp, +1.0)
+    xd = np.fft.ifft(np.fft.fft(x) * h)[pad:pad + n]
+    yd = np.fft.ifft(np.fft.fft(y) * h)[pad:pad + n]
+    s = settings(DISP=disp & 0x3FFFF)
+    fd = rx.FrequencyDomain(s, points, n)
+    for c in range(words):
+        fd.push(xd[c * ch.LANES:(c + 1) * ch.LANES], yd[c * ch.LANES:(c + 1) * ch.LANES])
+        while fd.ready():
+            fd.process()
+    lo, hi = points, n - points
+    ref = x[pad + lo:pad + hi]
+    got = fd.out_x[lo:hi]
+    power = np.abs(fd.out_x[lo:hi]) ** 2 + np.abs(fd.out_y[lo:hi]) ** 2
+    power_in = np.abs(x[pad + lo:pad + hi]) ** 2 + np.abs(y[pad + lo:pad + hi]) ** 2
+    return fftref.sqnr_db(ref, got), fftref.sqnr_db(power_in, power)
+
+
+def test_cd_round_trip():
+    # Where the compensating response fits the discarded quarters, the round trip is exact
+    for points, disp in ((256, 6000), (256, -6000), (1024, 25000), (1024, -25000)):
+        sqnr, power = cd_round_trip(points, disp)
+        assert sqnr > 45, "overlap-save round trip %d points, %d ps/nm: %.1f dB" % (points, disp, sqnr)
+        assert power > 45
+    # At the range ends the full-band coefficient's response outgrows them; report the figure
+    for points, disp in ((256, 12000), (1024, 50000)):
+        sqnr, _ = cd_round_trip(points, disp)
+        print("      round trip at %d ps/nm, %d points: %.1f dB" % (disp, points, sqnr))
+
+
+def test_cd_framing_exact():
+    # Block b holds samples (N/2)b - N/4 on; its middle half is the circular convolution
+    points = 256
+    rng = np.random.default_rng(11)
+    words = 6
+    x = rng.standard_normal(words * ch.LANES) + 1j * rng.standard_normal(words * ch.LANES)
+    s = settings(DISP=12000)
+    fd = rx.FrequencyDomain(s, points, x.size)
+    for c in range(words):
+        fd.push(x[c * ch.LANES:(c + 1) * ch.LANES], x[c * ch.LANES:(c + 1) * ch.LANES])
+        while fd.ready():
+            fd.process()
+    freq = np.where(np.arange(points) < points // 2, np.arange(points), np.arange(points) - points) * ch.FS / points
+    g = np.fft.ifft(ch.cd_response(freq, 12000, -1.0))
+    padded = np.concatenate([np.zeros(points // 4, dtype=complex), x, np.zeros(points, dtype=complex)])
+    for b in range(1, words - 1):
+        block = padded[(points // 2) * b:(points // 2) * b + points]
+        for n in (points // 4, points // 2, 3 * points // 4 - 1):
+            direct = np.sum(block * g[(n - np.arange(points)) % points])
+            assert abs(direct - fd.out_x[(points // 2) * b + n - points // 4]) < 1e-9
+
+
+def test_cd_sign():
+    # The receiver's own coefficient cancels the channel's, the opposite does not
+    freq = np.linspace(-ch.FS / 2, ch.FS / 2, 101)
+    assert np.allclose(ch.cd_response(freq, 9000, +1) * ch.cd_response(freq, 9000, -1), 1)
+    assert not np.allclose(ch.cd_response(freq, 9000, +1) * ch.cd_response(freq, -9000, -1), 1)
+
+
+# ----------------------------------------------------------------------------
+# ADC model
+# ----------------------------------------------------------------------------
+def test_adc_model_matches_fixed_words():
+    p = scn.resolve({"name": "t", "seed": 3, "clocks": 40, "score_windows": [],
+                     "lane_skew": [0, 5, 17, 127], "esn0_db": 20.0, "disp_ps_nm": 2000,
+                     "phi_init": 0.3})
+    chan = ch.generate(p, np.random.default_rng(3))
+    fixed = ch.adc_words_fixed(chan["wave"], p["phi_init_q30"], p["lane_skew"], 40)
+    model = ch.AdcModel(chan["wave"], p["phi_init_q30"], p["lane_skew"])
+    stepped = np.stack([model.next_word(ch.SYNTH_MID) for _ in range(40)])
+    assert np.array_equal(fixed, stepped)
+    # A word above mid-scale moves the phase down, so samples come earlier
+    model = ch.AdcModel(chan["wave"], 0, [0, 0, 0, 0])
+    model.next_word(ch.SYNTH_MID + 1000)
+    assert model.phi_q30 == -128 * 1000
+
+
+def test_adc_files_round_trip():
+    rng = np.random.default_rng(5)
+    codes = rng.integers(-128, 128, size=(3, 4, ch.LANES))
+    wave = rng.integers(-32768, 32768, size=(10, 4)).astype(np.int16)
+    with tempfile.TemporaryDirectory() as tmp:
+        scn.write_adc_hex(os.path.join(tmp, "adc.hex"), codes)
+        scn.write_wave_hex(os.path.join(tmp, "wave.hex"), wave)
+        lines = open(os.path.join(tmp, "adc.hex")).read().split()
+        assert len(lines) == 3 and all(len(line) == 1024 for line in lines)
+        word = int(lines[1], 16)
+        for lane in range(4):
+            for sample in (0, 1, 77, 127):
+                v = (word >> (1024 * lane + 8 * sample)) & 0xFF
+                assert v - 256 * (v >= 128) == codes[1, lane, sample]
+        rows = open(os.path.join(tmp, "wave.hex")).read().split()
+        assert len(rows) == 10
+        for m in (0, 9):
+            v = int(rows[m], 16)
+            for comp in range(4):
+                u = (v >> (16 * comp)) & 0xFFFF
+                assert u - 65536 * (u >= 32768) == wave[m, comp]
+
+
+def test_soft_dump_round_trip():
+    rng = np.random.default_rng(6)
+    re = rng.integers(-127, 128, size=(2, 2 * ch.SYMS))
+    im = rng.integers(-127, 128, size=(2, 2 * ch.SYMS))
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "soft.txt")
+        scn.write_soft(path, re, im)
+        z = score.read_dump(path, 2)
+    assert np.array_equal(z.real, re) and np.array_equal(z.imag, im)
+    # Symbol 63 of X is the first field's first four digits, I then Q
+    line = scn.soft_line(re[0, :64], im[0, :64], re[1, :64], im[1, :64])
+    assert int(line[0:2], 16) == re[0, 63] & 0xFF and int(line[2:4], 16) == im[0, 63] & 0xFF
+
+
+# ----------------------------------------------------------------------------
+# Receiver loops
+# ----------------------------------------------------------------------------
+def run_case(clocks, **kw):
+    regs = dict(SCENARIO_REGISTERS)
+    regs.update(kw.pop("registers", {}))
+    definition = {"name": "t", "clocks": clocks, "score_windows": [[clocks - 600, clocks - 8]],
+                  "registers": regs}
+    definition.update(kw)
+    p = scn.resolve(definition)
+    chan = ch.generate(p, np.random.default_rng(p["seed"] + 1))
+    codes = ch.adc_words_fixed(chan["wave"], 0, p["lane_skew"], clocks)
+    s = rx.decode_registers(p["regs"])
+    res = rx.run(s, p["fft_points"], clocks, adc_words=codes)
+    (snr, detail), = score.windows_snr(res["z"], p["score_windows"], chan["tx"], chan["tx_k0"])
+    return snr, detail, res, p
+
+
+def test_mimo_convergence_and_snr_qpsk():
+    snr, detail, res, p = run_case(2200, seed=21, modulation="qpsk", esn0_db=12.0, disp_ps_nm=8000)
+    assert detail[0]["tx_pol"] != detail[1]["tx_pol"]
+    assert res["mode_trace"][-1] == rx.EQ_DD
+    # Within 0.6 dB of Es/N0 with 15 taps and block updates
+    assert snr > 12.0 - 0.6, "QPSK SNR %.2f dB" % snr
+
+
+def test_mimo_convergence_and_snr_16qam():
+    snr, detail, res, p = run_case(4200, seed=22, modulation="16qam", esn0_db=18.0, disp_ps_nm=-6000,
+                                   registers={"FOE_CTRL": 0x10A, "BPS_CTRL": 0x1C0F})
+    assert detail[0]["tx_pol"] != detail[1]["tx_pol"]
+    assert snr > 18.0 - 1.5, "16QAM SNR %.2f dB" % snr
+
+
+def test_foe_capture():
+    for offset in (2.0e9, -2.0e9):
+        snr, detail, res, p = run_case(2000, seed=23, modulation="qpsk", esn0_db=12.0, disp_ps_nm=0,
+                                       freq_offset_hz=offset, registers={"FOE_CTRL": 0x108})
+        expected = 2 * np.pi * offset / ch.RS
+        got = res["foe_step"][-1]
+        # Within 0.3 degree per symbol of the applied offset
+        assert abs(got - expected) < np.deg2rad(0.3), \
+            "offset %.1f GHz: step %.4f, expected %.4f" % (offset / 1e9, got, expected)
+        assert snr > 11.0
+
+
+# ----------------------------------------------------------------------------
+# Phase search and slip count
+# ----------------------------------------------------------------------------
+def bps_on_symbols(symbols_per_pol, half_window, threshold):
+    clocks = symbols_per_pol.shape[1] // ch.SYMS
+    s = settings(BPS_CTRL=(threshold << 8) | half_window, FOE_CTRL=0x6)
+    be = rx.BackEnd(s, clocks * ch.SYMS, np.zeros(clocks, dtype=np.int8))
+    be.y[:] = symbols_per_pol
+    be.foe_rot[:] = 1.0
+    for c in range(clocks):
+        be.search_word(c)
+    return be
+
+
+def stepped_symbols(rng, clocks, step_deg, step_at, esn0_db=30.0):
+    n = clocks * ch.SYMS
+    pts = ch.constellation(ch.MOD_QPSK)
+    tx = pts[rng.integers(0, 4, size=(2, n))]
+    noise = (rng.standard_normal((2, n)) + 1j * rng.standard_normal((2, n))) * np.sqrt(0.5 * 10 ** (-esn0_db / 10))
+    phase = np.where(np.arange(n) >= step_at, np.deg2rad(step_deg), 0.0) + 0.1
+    return tx * np.exp(1j * phase)[None, :] + noise, tx
+
+
+def test_bps_slip_on_forced_step():
+    rng = np.random.default_rng(31)
+    # A 42 degree step is one ambiguous jump per polarization with a single-symbol window
+    y, _ = stepped_symbols(rng, 8, 42.0, 300)
+    be = bps_on_symbols(y, 0, 0x1C)
+    assert be.slips == 2, "slips %d" % be.slips
+    assert all(s == 300 for s in be.slip_symbols)
+    # A 30 degree step is tracked, not counted
+    y, _ = stepped_symbols(rng, 8, 30.0, 300)
+    assert bps_on_symbols(y, 0, 0x1C).slips == 0
+    # A quarter-turn step is invisible to a four-fold search, so it is never counted
+    y, tx = stepped_symbols(rng, 8, 90.0, 300)
+    be = bps_on_symbols(y, 7, 0x1C)
+    assert be.slips == 0
+    z = be.z
+    before = np.mean(z[:, 100:280] * np.conj(tx[:, 100:280]))
+    after = np.mean(z[:, 320:480] * np.conj(tx[:, 320:480]))
+    assert abs(np.angle(after / before) - np.pi / 2) < 0.1
+
+
+def test_bps_tracks_phase_noise_without_slips():
+    rng = np.random.default_rng(32)
+    clocks = 40
+    n = clocks * ch.SYMS
+    pts = ch.constellation(ch.MOD_16QAM)
+    tx = pts[rng.integers(0, 16, size=(2, n))]
+    walk = np.cumsum(rng.standard_normal(n) * np.sqrt(2 * np.pi * 2e5 / ch.RS))
+    noise = (rng.standard_normal((2, n)) + 1j * rng.standard_normal((2, n))) * np.sqrt(0.5 * 10 ** (-2.2))
+    y = tx * np.exp(1j * walk)[None, :] + noise
+    s = settings(BPS_CTRL=(0x1C << 8) | 15, FOE_CTRL=0x6, MODE=1)
+    be = rx.BackEnd(s, n, np.ones(clocks, dtype=np.int8))
+    be.y[:] = y
+    be.foe_rot[:] = 1.0
+    for c in range(clocks):
+        be.search_word(c)
+    assert be.slips == 0
+    err = be.z * np.exp(1j * np.round(np.angle(np.mean(tx * np.conj(be.z))) / (np.pi / 2)) * np.pi / 2) - tx
+    assert 10 * np.log10(np.mean(np.abs(tx) ** 2) / np.mean(np.abs(err) ** 2)) > 20.0
+
+
+# ----------------------------------------------------------------------------
+# Scoring
+# ----------------------------------------------------------------------------
+def test_score_rejects_bad_dumps():
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "d.txt")
+        for text in ("", "zz\n", ("0" * 256 + " " + "0" * 255 + "\n")):
+            with open(path, "w") as f:
+                f.write(text)
+            try:
+                score.read_dump(path, 1)
+            except score.ScoreError:
+                continue
+            raise AssertionError("dump %r was accepted" % text[:20])
+        try:
+            score.read_dump(os.path.join(tmp, "missing.txt"), 1)
+        except score.ScoreError:
+            pass
+        else:
+            raise AssertionError("missing dump was accepted")
+
+
+def test_score_alignment():
+    rng = np.random.default_rng(41)
+    k0 = -700
+    tx = ch.constellation(ch.MOD_16QAM)[rng.integers(0, 16, size=(2, 6000))]
+    words = 60
+    z = np.zeros((2, words * ch.SYMS), dtype=complex)
+    s = np.arange(words * ch.SYMS)
+    # Output X is transmitted Y delayed by 3 and turned a quarter, output Y is X delayed by 5
+    z[0] = tx[1, s - 3 - k0] * 1j * 0.8
+    z[1] = tx[0, s - 5 - k0] * -1 * 1.3
+    noise = (rng.standard_normal(z.shape) + 1j * rng.standard_normal(z.shape)) * 0.01
+    snr, detail = score.window_snr(z + noise * np.abs(z).mean(), 0, tx, k0)
+    assert detail[0]["tx_pol"] == 1 and detail[0]["delay"] == 3
+    assert detail[1]["tx_pol"] == 0 and detail[1]["delay"] == 5
+    assert 30 < snr < 40
+    # A quarter-turn slip every five words costs nothing but the alignment must hold
+    slips = np.repeat(1j ** rng.integers(0, 4, size=words // 5), 5 * ch.SYMS)
+    snr_slipped, detail = score.window_snr((z + noise * np.abs(z).mean()) * slips[None, :], 0, tx, k0)
+    assert detail[0]["delay"] == 3 and detail[1]["delay"] == 5
+    assert abs(snr_slipped - snr) < 0.01
+
+
+def pack_cpx(values):
+    pairs = np.stack([np.round(values.real), np.round(values.imag)], axis=1)[::-1]
+    return np.clip(pairs, -32768, 32767).astype(">i2").tobytes().hex()
+
+
+def test_probe_check():
+    rng = np.random.default_rng(51)
+    n = 256
+    x = np.round((rng.standard_normal(n) + 1j * rng.standard_normal(n)) * 1000)
+    spec = fftref.forward(x, 0x55)
+    back = fftref.inverse(np.round(spec), 0xAA)
+    good = ["F 85 %s %s" % (pack_cpx(x), pack_cpx(spec)), "I 170 %s %s" % (pack_cpx(np.round(spec)), pack_cpx(back))]
+    bad_out = spec.copy()
+    bad_out[3] += 2000
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "probe.txt")
+        open(path, "w").write("\n".join(good) + "\n")
+        assert probe.main(["probe", path, "60"]) == 0
+        open(path, "w").write("F 85 %s %s\n" % (pack_cpx(x), pack_cpx(bad_out)))
+        assert probe.main(["probe", path, "60"]) == 1
+        # Digit order matters: a natural-order output fails
+        natural = np.fft.fft(x) * 2.0 ** -4
+        open(path, "w").write("F 85 %s %s\n" % (pack_cpx(x), pack_cpx(natural)))
+        assert probe.main(["probe", path, "20"]) == 1
+        open(path, "w").write("")
+        assert probe.main(["probe", path, "60"]) == 1
+        open(path, "w").write("F 85 xyz 00\n")
+        assert probe.main(["probe", path, "60"]) == 1
+
+
+def test_pattern_scenario():
+    cases = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+    definition = scn.load(os.path.join(cases, "pattern.json"))
+    definition["clocks"] = 300
+    results, res = gen.build(definition, None, write_vectors=False)
+    assert results["pattern_mismatches"] == 0
+    # A one-word latency error must be seen
+    z = np.roll(res["z"], ch.SYMS, axis=1)
+    marks = (np.arange(300) % 256)
+    assert score.check_pattern(z, None, 300, marks.tolist()) > 0
+
+
+def test_score_end_to_end():
+    # The model's own 8-bit output scores within a small penalty, and a noisier copy fails
+    definition = {"name": "e2e", "seed": 61, "clocks": 1800, "modulation": "qpsk", "esn0_db": 14.0,
+                  "disp_ps_nm": 4000, "score_windows": [[1200, 1790]], "registers": dict(SCENARIO_REGISTERS)}
+    with tempfile.TemporaryDirectory() as tmp:
+        folder = os.path.join(tmp, "e2e")
+        gen.build(definition, folder)
+        dump = os.path.join(folder, "model_soft.txt")
+        assert score.main(["score", dump, folder]) == 0
+        lines = open(dump).read().split("\n")
+        rng = np.random.default_rng(62)
+        noisy = []
+        for line in lines[:-1]:
+            x, y = scn.parse_soft_line(line)
+            x = x + (rng.standard_normal(64) + 1j * rng.standard_normal(64)) * 12
+            y = y + (rng.standard_normal(64) + 1j * rng.standard_normal(64)) * 12
+            clip = lambda v: np.clip(np.round(v), -128, 127).astype(np.int64)
+            noisy.append(scn.soft_line(clip(x.real), clip(x.imag), clip(y.real), clip(y.imag)))
+        bad = os.path.join(tmp, "noisy.txt")
+        open(bad, "w").write("\n".join(noisy) + "\n")
+        assert score.main(["score", bad, folder]) == 1
+        open(bad, "w").write("\n".join(noisy[:-1]) + "\n")
+        assert score.main(["score", bad, folder]) == 1
+
+
+TESTS = [v for k, v in sorted(globals().items()) if k.startswith("test_") and callable(v)]
+
+
+if __name__ == "__main__":
+    failed = 0
+    for t in TESTS:
+        try:
+            t()
+            print("pass  " + t.__name__)
+        except Exception as exc:  # report every failure, then exit non-zero
+            failed += 1
+            print("FAIL  %s: %s" % (t.__name__, exc))
+    print("%d of %d model tests passed" % (len(TESTS) - failed, len(TESTS)))
+    sys.exit(1 if failed else 0)
