@@ -198,8 +198,8 @@ any change. After release, the first accepted word leaves exactly ``L`` clocks l
 Register access during a channel reset
 --------------------------------------
 
-While a channel is in reset, a read of its status or counter registers and a write to its ``CMD``
-register complete with ``pslverr``, and the write has no effect. Its configuration registers,
+While a channel is in reset, a read of its status, counter or estimator registers and a write to
+its ``CMD`` or ``EST_STATUS`` register complete with ``pslverr``, and the write has no effect. Its configuration registers,
 including ``CTRL``, stay readable and writable. An access in the first clock after the channel's
 reset ends is accepted and acted on.
 
@@ -255,7 +255,7 @@ clock it happens, whether enabled or not. ``irq`` is high while any enabled stat
 4      Cycle slip counted
 5      Soft symbol saturated
 6      Input word not accepted while the channel was out of reset
-7      Reserved, reads zero
+7      Dispersion sweep result written
 =====  =============================================================
 
 The following table lists a channel page. Reset values are those after ``rst_n``. A channel reset
@@ -267,7 +267,7 @@ Offset      Name               Type    Reset         Fields
 ==========  =================  ======  ============  ============================================================
 ``0x00``    ``CTRL``           RW      0             [0] ``SOFT_RESET``, applied at once
 ``0x04``    ``CMD``            WO      0             [0] ``APPLY``, [1] ``COMMIT``, [2] ``SNAPSHOT``, [3] ``CLEAR``,
-                                                     [4] ``MIMO_REINIT``
+                                                     [4] ``MIMO_REINIT``, [5] ``SWEEP_START``
 ``0x08``    ``DISP``           RW      0             [17:0] dispersion in ps/nm, signed, reads sign-extended
 ``0x0C``    ``MODE``           RW      0             [0] ``MODULATION`` (0 QPSK, 1 16QAM)
 ``0x10``    ``DESKEW``         RW      0             [6:0] XI, [14:8] XQ, [22:16] YI, [30:24] YQ, samples
@@ -298,6 +298,12 @@ Offset      Name               Type    Reset         Fields
 ``0x70``    ``WORDS_INVALID``  RO      0             Snapshot of words not accepted out of reset
 ``0x74``    ``CYCLE_SLIPS``    RO      0             Snapshot of cycle slips
 ``0x78``    ``FEC_SATS``       RO      0             Snapshot of saturated soft components
+``0x80``    ``EST_STATUS``     W1C     0             [0] ``BUSY`` (read only), [1] ``START_ERROR`` (write one to clear)
+``0x84``    ``EST_DISP``       RO      0             Dispersion found by the last sweep, ps/nm, signed, sign-extended
+``0x88``    ``EST_COST``       RO      0             Cost at that dispersion
+``0x8C``    ``EST_FREQ``       RO      0             Frequency offset estimate, turns of the sample rate times 2^16,
+                                                     signed, sign-extended
+``0x90``    ``EST_CYCLES``     RO      0             Clocks of the last sweep from grant to result
 ==========  =================  ======  ============  ============================================================
 
 The reset value of ``FFT_SCALE`` puts a shift on the even stages of the forward transform and the
@@ -315,11 +321,14 @@ which follows the rules of section 5.3. ``COMMIT`` copies every shadow configura
 a pending set at once. The pending set is applied whole to the channel at the next block boundary.
 ``SNAPSHOT`` copies every statistics counter of the channel into its snapshot register in one
 clock, and with ``CLEAR`` also clears the counters. ``MIMO_REINIT`` returns the equalizer taps to
-their initial state and its mode to CMA.
+their initial state and its mode to CMA. ``SWEEP_START`` asks the shared dispersion estimator for
+a sweep of the channel (section 5.4).
 
 ``CLEAR`` written without ``SNAPSHOT`` clears the counters without copying them. A write to
-``CMD`` issues its commands one clock after it completes, so ``APPLY`` and ``MIMO_REINIT`` reach
-the channel in the next clock.
+``CMD`` issues its commands one clock after it completes, so ``APPLY``, ``MIMO_REINIT`` and
+``SWEEP_START`` reach the channel and the estimator in the next clock. A command written in the
+last clock before the channel enters reset therefore completes without error but reaches logic
+that is in reset, and is dropped with the rest of the channel's state.
 
 Statistics counters are 32 bits wide and saturate at ``0xFFFFFFFF``. Only their snapshots are
 readable.
@@ -354,6 +363,35 @@ channel's reset. Their outcomes are fixed as follows.
    set.
 7. Channel reset with a COMMIT pending. The pending set becomes the active set (section 4.2).
 8. ``CTRL.SOFT_RESET`` and the pin together. The channel is in reset while either asks for it.
+9. ``SWEEP_START`` while the channel's sweep is pending. It is ignored and sets
+   ``EST_STATUS.START_ERROR``. A write of one to ``START_ERROR`` in the clock that a new error sets
+   it leaves it set.
+10. Several channels request the estimator. The scheduler grants them in round-robin order from
+    the channel after the last one granted. A channel reset while others wait changes no other
+    channel's place.
+
+Dispersion estimator
+--------------------
+
+The estimator is shared by all channels and only reads a snapshot of each channel's corrected
+samples at the ADC interface output. It never writes a coefficient bank or any other datapath
+state. Software applies a result by writing it to ``DISP`` and issuing ``APPLY``.
+
+``SWEEP_START`` makes ``EST_STATUS.BUSY`` read one. The channel's capture controller waits until
+the channel's snapshot memory is free, captures 64 consecutive accepted words (a word that is not
+accepted restarts the capture) and requests the engine. A round-robin scheduler grants the engine
+to one requesting channel for a whole sweep, so no channel waits for more than
+``NUM_CHANNELS - 1`` other sweeps. A sweep is a coarse pass from ``-DISP_MAX`` to ``+DISP_MAX`` in
+steps of 500 ps/nm and a fine pass in steps of 20 ps/nm over plus or minus 500 ps/nm around the
+coarse minimum, clipped to the range. When it ends, the four result registers are written
+together, event 7 is raised and ``BUSY`` falls one clock later. A large-build sweep finishes
+within 333,000 clocks of its grant.
+
+A ``SWEEP_START`` while ``BUSY`` is one is ignored and sets ``EST_STATUS.START_ERROR``, which stays
+set until software writes one to it. A channel reset drops the channel's capture and request. If
+the channel holds the grant, the sweep is aborted, writes no result, and the engine passes the
+grant on within 63 clocks in the small build and 91 in the large build. The result registers keep
+the last completed sweep through a channel reset and are cleared by ``rst_n``.
 
 Block sideband
 ==============

@@ -70,6 +70,7 @@
 #define BMJ_CDE_IRQ_EVT_CYCLE_SLIP            4u
 #define BMJ_CDE_IRQ_EVT_FEC_SAT               5u
 #define BMJ_CDE_IRQ_EVT_WORD_INVALID          6u
+#define BMJ_CDE_IRQ_EVT_SWEEP_DONE            7u
 
 // ----------------------------------------------------------------------------
 // Channel page, offsets from BMJ_CDE_CH_BASE(c)
@@ -93,6 +94,8 @@
 #define BMJ_CDE_CH_CMD_CLEAR_MASK             0x00000008u
 #define BMJ_CDE_CH_CMD_MIMO_REINIT_SHIFT      4u
 #define BMJ_CDE_CH_CMD_MIMO_REINIT_MASK       0x00000010u
+#define BMJ_CDE_CH_CMD_SWEEP_START_SHIFT      5u
+#define BMJ_CDE_CH_CMD_SWEEP_START_MASK       0x00000020u
 
 // Signed, reads sign-extended
 #define BMJ_CDE_CH_DISP_OFFSET                0x08u
@@ -287,5 +290,35 @@
 #define BMJ_CDE_CH_FEC_SATS_OFFSET            0x78u
 #define BMJ_CDE_CH_FEC_SATS_ACCESS            BMJ_CDE_ACCESS_RO
 #define BMJ_CDE_CH_FEC_SATS_RESET             0x00000000u
+
+// ----------------------------------------------------------------------------
+// Dispersion estimator
+// ----------------------------------------------------------------------------
+// BUSY is read only, START_ERROR is cleared by writing one
+#define BMJ_CDE_CH_EST_STATUS_OFFSET          0x80u
+#define BMJ_CDE_CH_EST_STATUS_ACCESS          BMJ_CDE_ACCESS_W1C
+#define BMJ_CDE_CH_EST_STATUS_RESET           0x00000000u
+#define BMJ_CDE_CH_EST_STATUS_BUSY_SHIFT      0u
+#define BMJ_CDE_CH_EST_STATUS_BUSY_MASK       0x00000001u
+#define BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT 1u
+#define BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK  0x00000002u
+
+// Signed ps/nm, sign-extended
+#define BMJ_CDE_CH_EST_DISP_OFFSET            0x84u
+#define BMJ_CDE_CH_EST_DISP_ACCESS            BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_EST_DISP_RESET             0x00000000u
+
+#define BMJ_CDE_CH_EST_COST_OFFSET            0x88u
+#define BMJ_CDE_CH_EST_COST_ACCESS            BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_EST_COST_RESET             0x00000000u
+
+// Signed 16 bits, turns of the sample rate times 2^16, sign-extended
+#define BMJ_CDE_CH_EST_FREQ_OFFSET            0x8Cu
+#define BMJ_CDE_CH_EST_FREQ_ACCESS            BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_EST_FREQ_RESET             0x00000000u
+
+#define BMJ_CDE_CH_EST_CYCLES_OFFSET          0x90u
+#define BMJ_CDE_CH_EST_CYCLES_ACCESS          BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_EST_CYCLES_RESET           0x00000000u
 
 #endif  // BMJ_CDE_REGS_H

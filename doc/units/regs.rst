@@ -19,12 +19,13 @@ Module                        Contents
 ============================  ================================================================
 ``bmj_apb_regs``              Transfer capture, global page, interrupt, response, page select
 ``bmj_apb_regs_page``         One channel page: ``CTRL``, ``DISP``, shadow, pending and active
-                              sets, commands, status read, counters
+                              sets, commands, status read, counters, estimator status
 ``bmj_apb_regs_counter``      One 32-bit saturating counter with its snapshot register
 ============================  ================================================================
 
 The module ports are listed in ``rtl/regs/bmj_apb_regs.sv``. Every output towards a channel
-(``ch_cfg``, ``ch_apply``, ``ch_disp``, ``ch_mimo_reinit``, ``ch_soft_reset``) comes straight from
+(``ch_cfg``, ``ch_apply``, ``ch_disp``, ``ch_mimo_reinit``, ``ch_sweep_start``, ``ch_soft_reset``)
+comes straight from
 a flop, so no APB input reaches the datapath except through a flop. The concurrent assertions are
 in the bound checker ``rtl/chk/bmj_apb_regs_chk.sv``.
 
@@ -84,6 +85,7 @@ Output                Timing
 ``ch_disp``           Loaded with the clamped ``DISP`` at the same edge as ``ch_apply`` rises. Kept
                       through a channel reset and cleared by ``rst_n``.
 ``ch_mimo_reinit``    High for one clock, the clock after the ``CMD`` write completes
+``ch_sweep_start``    High for one clock, the clock after the ``CMD`` write completes
 ``ch_soft_reset``     ``CTRL.SOFT_RESET``, changing at the edge that ends the ``CTRL`` write
 ====================  =================================================================================
 
@@ -108,10 +110,31 @@ of ``IRQ_STATUS`` and ``IRQ_ENABLE``, formed combinationally from those flops, s
 after the event. A write-one-to-clear uses only the bytes that ``pstrb`` selects, and a new event of
 the same bit in the same clock keeps the bit set. A channel reset does not clear ``IRQ_STATUS``.
 
-Only the bits ``8c + e`` of channels that the build has, with ``e`` from 0 to 6, exist in
-``IRQ_STATUS`` and ``IRQ_ENABLE``. The reserved event 7 and the bits of absent channels read zero and
-ignore writes. The small build therefore has ``IRQ_ENABLE`` bits ``0x00007F7F`` and the large build
-``0x7F7F7F7F``.
+Only the bits ``8c + e`` of channels that the build has, with ``e`` from 0 to 7, exist in
+``IRQ_STATUS`` and ``IRQ_ENABLE``. The bits of absent channels read zero and ignore writes. The small
+build therefore has ``IRQ_ENABLE`` bits ``0x0000FFFF`` and the large build ``0xFFFFFFFF``. Event 7
+is the estimator's ``est_done`` pulse.
+
+Estimator status
+================
+
+The shared estimator drives ``ch_stat.est_busy`` and the four results (``est_disp``, ``est_cost``,
+``est_freq``, ``est_cycles``) as live values and holds the results between sweeps. The page reads
+them without a register of its own, so ``EST_STATUS.BUSY`` and the result registers follow the
+estimator in the clock of the read. ``EST_DISP`` and ``EST_FREQ`` are sign-extended from 18 and 16
+bits.
+
+``EST_STATUS.START_ERROR`` is the only state that the page keeps for the estimator. It is a flop
+that is set at the edge that ends a clock with ``ch_evt.est_start_error`` high, and cleared at the
+edge that ends a completed write to ``EST_STATUS`` with ``pstrb[0]`` and bit 1 set. A new error in
+the clock of that write wins, so the bit stays set. The flop is cleared by ``rst_n`` only. A channel
+reset keeps it, and an error reported while the channel is in reset is ignored.
+
+A read of ``EST_STATUS`` returns the flop ORed with an error reported in the same clock. The
+estimator reports a refused start two clocks after the ``CMD`` write completes, which is the access
+phase of the next transfer, so a read issued straight after a refused ``SWEEP_START`` already sees
+``START_ERROR``. ``BUSY`` rises in the same clock, so that read also sees ``BUSY`` after an accepted
+start.
 
 Decisions
 =========
@@ -133,6 +156,11 @@ Read of ``CMD`` of a channel in reset           Zero, no error
 ``FORCE_MODE`` value 3                          Stored and passed on unchanged
 ``CLEAR`` without ``SNAPSHOT``                  Clears the counters
 Event while the channel is in reset             Not counted, no status bit
+Write to ``EST_STATUS`` of a channel in reset   ``pslverr``, ``START_ERROR`` unchanged
+``START_ERROR`` read in the clock of a new      Reads one
+estimator error
+``SWEEP_START`` completing in the last clock    Accepted. The pulse reaches the estimator in
+before the channel enters reset                 the first clock of the reset, which drops it.
 COMMIT in a clock with ``ch_boundary`` high     Pending until the next boundary
 ==============================================  ================================================
 
@@ -149,14 +177,22 @@ a SystemVerilog include, which the testbench uses for every address, reset value
 
 The unit testbench (``dv/unit/regs``) is class based. A model written from the interface
 specification steps once per clock from the sampled inputs and checks every output of the block in
-every clock: ``ch_cfg``, ``ch_disp``, ``ch_apply``, ``ch_mimo_reinit``, ``ch_soft_reset``, ``irq``,
+every clock: ``ch_cfg``, ``ch_disp``, ``ch_apply``, ``ch_mimo_reinit``, ``ch_sweep_start``,
+``ch_soft_reset``, ``irq``,
 ``pready`` in every access phase, and ``pslverr`` and read data of every transfer. The agents emulate
 the channel reset flop (pin request or ``CTRL.SOFT_RESET``), a block counter for ``ch_boundary`` with
 a period of four or one clock, random or fixed events and random status. The directed tests cover
 reset values, access types and byte strobes, every word address of the map, each command and status
 read during a channel reset, accesses in the first clock after a channel reset and after ``rst_n``,
 held COMMITs at every block phase, COMMIT pending or held as the channel enters reset, SNAPSHOT with
-and without CLEAR against an event in every clock, saturation, and the interrupt. Saturation is
+and without CLEAR against an event in every clock, saturation, and the interrupt. An estimator
+stand-in in the agents (busy from a start to its result, an error for a start while busy, each one
+clock after the pulse it answers) drives the estimator test: ``BUSY`` and ``START_ERROR`` on the
+transfer right after each ``SWEEP_START``, event 7 and the four results, a ``START_ERROR`` clear
+meeting an error in its access phase only, ``SWEEP_START`` and ``EST_STATUS`` writes refused during a
+channel reset, ``START_ERROR`` kept through a channel reset, errors and event 7 ignored during one,
+and ``START_ERROR`` cleared by ``rst_n``. ``SWEEP_START`` and the ``EST_STATUS`` and ``EST_DISP``
+reads are also among the accesses in the first clock after a channel reset. Saturation is
 reached by forcing every counter to ``0xFFFFFFFC`` from the testbench and then presenting full-rate
 events. A random sequence of 3000 transfers with channel resets, soft resets and global resets in
 mid-transfer follows. ``run.sh`` runs three seeds in each build. Error responses
@@ -167,16 +203,18 @@ The following table gives the results of ``dv/unit/regs/run.sh``.
 ============  ======  ===========  =========  ===============  =============  ======
 Build         Seed    Checks       Transfers  Error responses  Held clocks    Result
 ============  ======  ===========  =========  ===============  =============  ======
-Large         1       362,430      6,943      3,373            8              Pass
-Large         2       361,807      6,914      3,369            7              Pass
-Large         3       361,298      6,928      3,427            6              Pass
-Small         1       175,049      6,048      3,590            0              Pass
-Small         2       176,123      6,076      3,455            0              Pass
-Small         3       177,799      6,085      3,389            0              Pass
+Large         1       458,437      7,353      3,504            9              Pass
+Large         2       451,350      7,356      3,527            8              Pass
+Large         3       451,764      7,352      3,537            7              Pass
+Small         1       211,873      6,301      3,640            0              Pass
+Small         2       210,020      6,282      3,592            0              Pass
+Small         3       209,749      6,285      3,556            0              Pass
 ============  ======  ===========  =========  ===============  =============  ======
 
 The same testbench passes in the second simulator of the flow (see the tools README), also with a
-random two-state start of the block's flops. A run there with ``+burst=8405100`` presents 511
+random two-state start of the block's flops. With the estimator registers it was run there for the
+large build, seed 1, and for the small build, seed 2, with a random two-state start, and both
+passed with the same counts as above. A run there with ``+burst=8405100`` presents 511
 saturated soft components per clock on every channel for 8,405,100 clocks and reads ``FEC_SATS`` as
 ``0xFFFFFFFF`` with no preload. That run is not part of ``run.sh`` because it takes about two
 minutes in Verilator.
@@ -188,7 +226,17 @@ leaking into the pending set, byte strobes, the out-of-build page error, sign ex
 decode). The large build, seed 1, failed on each. A nineteenth fault, which reloaded the pending set
 from the old shadows on every shadow write, passed. It cannot be observed, because at most one
 transfer completes between a COMMIT and the next boundary and its reload copies the unchanged
-shadows.
+shadows. Those faults were run before the estimator registers were added and have not been
+repeated since.
+
+Twelve further one-line faults in the estimator logic were run the same way: the ``START_ERROR``
+clear winning over a new error, the flag cleared by a channel reset, errors taken during a channel
+reset, the clear on the wrong bit, the same-clock error left out of the read, ``EST_STATUS`` accepted
+during a channel reset, event 7 left unwired, the interrupt masks kept at seven events, a
+``SWEEP_START`` pulse that holds, one issued by a write to any register, and the sign extension of
+``EST_DISP`` and ``EST_FREQ``. Each fails the large build, seed 1. The first of them passed until
+the clear-meets-error test presented the error in the access phase only, and the test was changed
+to do so.
 
 The model and the RTL were written by the same designer, so a misreading of the specification
 that both share would not be found here. The block has not been synthesized or timed.

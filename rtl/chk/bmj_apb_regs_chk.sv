@@ -25,7 +25,8 @@ module bmj_apb_regs_chk #(
     input bmj_pkg::ch_cfg_t [NUM_CHANNELS-1:0]                      ch_cfg,
     input logic             [NUM_CHANNELS-1:0]                      ch_apply,
     input logic signed      [NUM_CHANNELS-1:0][bmj_pkg::DISP_W-1:0] ch_disp,
-    input logic             [NUM_CHANNELS-1:0]                      ch_mimo_reinit
+    input logic             [NUM_CHANNELS-1:0]                      ch_mimo_reinit,
+    input logic             [NUM_CHANNELS-1:0]                      ch_sweep_start
 );
 
   localparam int BLOCK_CLOCKS = bmj_pkg::block_clocks(FFT_POINTS);
@@ -144,6 +145,17 @@ module bmj_apb_regs_chk #(
     a_reinit_one_clock :
     assert property (@(posedge clk) disable iff (!rst_n) ch_mimo_reinit[c] |=> !ch_mimo_reinit[c]);
 
+    a_sweep_one_clock :
+    assert property (@(posedge clk) disable iff (!rst_n) ch_sweep_start[c] |=> !ch_sweep_start[c]);
+
+    a_sweep_out_of_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) ch_sweep_start[c] |-> $past(
+        !ch_in_reset[c]
+    ));
+
+    c_sweep_start :
+    cover property (@(posedge clk) disable iff (!rst_n) ch_sweep_start[c]);
+
     a_apply_out_of_reset :
     assert property (@(posedge clk) disable iff (!rst_n) ch_apply[c] |-> $past(!ch_in_reset[c]));
 
@@ -186,5 +198,6 @@ bind bmj_apb_regs bmj_apb_regs_chk #(
     .ch_cfg        (ch_cfg),
     .ch_apply      (ch_apply),
     .ch_disp       (ch_disp),
-    .ch_mimo_reinit(ch_mimo_reinit)
+    .ch_mimo_reinit(ch_mimo_reinit),
+    .ch_sweep_start(ch_sweep_start)
 );

@@ -164,6 +164,8 @@ package bmj_pkg;
     logic                  word_invalid;   // input word not accepted as valid
     logic [SLIP_CNT_W-1:0] slips;          // cycle slips this clock
     logic [SAT_CNT_W-1:0]  fec_sats;       // saturated soft components this clock
+    logic                  est_done;       // dispersion sweep result written
+    logic                  est_start_error; // sweep start ignored, one was pending
   } ch_evt_t;
 
   // --------------------------------------------------------------------------
@@ -178,6 +180,11 @@ package bmj_pkg;
     eq_mode_e                  mimo_mode;
     logic [15:0]               mimo_updates;
     logic signed [PHASE_W-1:0] foe_step;       // phase step per symbol
+    logic                      est_busy;       // capture, request or sweep pending
+    logic signed [DISP_W-1:0]  est_disp;       // last sweep result, ps/nm
+    logic [31:0]               est_cost;
+    logic signed [15:0]        est_freq;       // offset estimate, turns of Fs * 2**16
+    logic [31:0]               est_cycles;     // sweep clocks from grant to result
   } ch_stat_t;
 
   // --------------------------------------------------------------------------

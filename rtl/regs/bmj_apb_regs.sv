@@ -31,6 +31,7 @@ module bmj_apb_regs #(
     output logic              [NUM_CHANNELS-1:0]                      ch_apply,
     output logic signed       [NUM_CHANNELS-1:0][bmj_pkg::DISP_W-1:0] ch_disp,
     output logic              [NUM_CHANNELS-1:0]                      ch_mimo_reinit,
+    output logic              [NUM_CHANNELS-1:0]                      ch_sweep_start,
     input  bmj_pkg::ch_evt_t  [NUM_CHANNELS-1:0]                      ch_evt,
     input  bmj_pkg::ch_stat_t [NUM_CHANNELS-1:0]                      ch_stat
 );
@@ -42,7 +43,7 @@ module bmj_apb_regs #(
   localparam int OFFSET_W = 8;
   localparam int LOG2_POINTS = $clog2(FFT_POINTS);
   localparam int IRQ_STRIDE = 8;
-  localparam int IRQ_EVENTS = 7;
+  localparam int IRQ_EVENTS = 8;
 
   // ----------------------------------------------------------------------------
   // Global page
@@ -62,7 +63,7 @@ module bmj_apb_regs #(
   localparam logic [DATA_W-1:0] DISP_MAX_VALUE = DATA_W'(DISP_MAX);
   localparam logic [DATA_W-1:0] LATENCY_VALUE = DATA_W'(LATENCY);
 
-  // Status bits of channels that the build has, reserved event excluded
+  // Status bits of channels that the build has
   function automatic logic [DATA_W-1:0] irq_bits_mask();
     logic [DATA_W-1:0] mask;
     mask = '0;
@@ -257,6 +258,7 @@ module bmj_apb_regs #(
         .out_apply       (ch_apply[c]),
         .out_disp        (ch_disp[c]),
         .out_mimo_reinit (ch_mimo_reinit[c]),
+        .out_sweep_start (ch_sweep_start[c]),
         .out_irq_event   (page_irq_event[c])
     );
   end

@@ -30,6 +30,7 @@ module bmj_apb_regs_page #(
     output logic                                    out_apply,
     output logic signed       [bmj_pkg::DISP_W-1:0] out_disp,
     output logic                                    out_mimo_reinit,
+    output logic                                    out_sweep_start,
     output logic              [                7:0] out_irq_event
 );
 
@@ -85,6 +86,11 @@ module bmj_apb_regs_page #(
   localparam logic [OFFSET_W-1:0] OFS_WORDS_INVALID = 8'h70;
   localparam logic [OFFSET_W-1:0] OFS_CYCLE_SLIPS = 8'h74;
   localparam logic [OFFSET_W-1:0] OFS_FEC_SATS = 8'h78;
+  localparam logic [OFFSET_W-1:0] OFS_EST_STATUS = 8'h80;
+  localparam logic [OFFSET_W-1:0] OFS_EST_DISP = 8'h84;
+  localparam logic [OFFSET_W-1:0] OFS_EST_COST = 8'h88;
+  localparam logic [OFFSET_W-1:0] OFS_EST_FREQ = 8'h8C;
+  localparam logic [OFFSET_W-1:0] OFS_EST_CYCLES = 8'h90;
 
   // Command bits
   localparam int CMD_APPLY = 0;
@@ -92,7 +98,13 @@ module bmj_apb_regs_page #(
   localparam int CMD_SNAPSHOT = 2;
   localparam int CMD_CLEAR = 3;
   localparam int CMD_MIMO_REINIT = 4;
-  localparam int CMD_W = 5;
+  localparam int CMD_SWEEP_START = 5;
+  localparam int CMD_W = 6;
+
+  // Estimator status bits
+  localparam int EST_BUSY = 0;
+  localparam int EST_START_ERROR = 1;
+  localparam int EST_FREQ_W = 16;
 
   // Counter order follows the snapshot offsets
   localparam int CNT_BANK_SWAPS = 0;
@@ -115,6 +127,11 @@ module bmj_apb_regs_page #(
   ch_cfg_t                                   active_cfg_q;
   logic                                      cmd_apply_q;
   logic                                      cmd_reinit_q;
+  logic                                      cmd_sweep_q;
+  logic                                      est_error_q;
+  logic                                      est_error_set;
+  logic                                      est_error_clear;
+  logic        [      DATA_W-1:0]            est_status_image;
   logic signed [      DISP_W-1:0]            apply_disp_q;
 
   logic        [      DATA_W-1:0]            reg_image;
@@ -235,6 +252,30 @@ module bmj_apb_regs_page #(
       end
       OFS_MIMO_COUNT: begin
         reg_image = {16'd0, in_stat.mimo_updates};
+        reg_read_only = 1'b1;
+        reg_status = 1'b1;
+      end
+      OFS_EST_STATUS: begin
+        reg_image  = est_status_image;
+        reg_status = 1'b1;
+      end
+      OFS_EST_DISP: begin
+        reg_image = {{(DATA_W - DISP_W) {in_stat.est_disp[DISP_W-1]}}, in_stat.est_disp};
+        reg_read_only = 1'b1;
+        reg_status = 1'b1;
+      end
+      OFS_EST_COST: begin
+        reg_image = in_stat.est_cost;
+        reg_read_only = 1'b1;
+        reg_status = 1'b1;
+      end
+      OFS_EST_FREQ: begin
+        reg_image = {{(DATA_W - EST_FREQ_W) {in_stat.est_freq[EST_FREQ_W-1]}}, in_stat.est_freq};
+        reg_read_only = 1'b1;
+        reg_status = 1'b1;
+      end
+      OFS_EST_CYCLES: begin
+        reg_image = in_stat.est_cycles;
         reg_read_only = 1'b1;
         reg_status = 1'b1;
       end
@@ -374,9 +415,11 @@ module bmj_apb_regs_page #(
     if (!rst_n) begin
       cmd_apply_q  <= 1'b0;
       cmd_reinit_q <= 1'b0;
+      cmd_sweep_q  <= 1'b0;
     end else begin
       cmd_apply_q  <= cmd_issue && cmd_bits[CMD_APPLY];
       cmd_reinit_q <= cmd_issue && cmd_bits[CMD_MIMO_REINIT];
+      cmd_sweep_q  <= cmd_issue && cmd_bits[CMD_SWEEP_START];
     end
   end
 
@@ -449,9 +492,34 @@ module bmj_apb_regs_page #(
     );
   end
 
+  // ----------------------------------------------------------------------------
+  // Estimator status
+  // ----------------------------------------------------------------------------
+  // A new error wins over a clear in the same clock. The error flag is kept
+  // through a channel reset, and errors reported during one are ignored.
+  assign est_error_set = in_evt.est_start_error && !in_channel_reset;
+  assign est_error_clear = reg_write && (in_offset == OFS_EST_STATUS) && in_strb[0]
+      && in_wdata[EST_START_ERROR];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_error_q <= 1'b0;
+    end else if (est_error_set || est_error_clear) begin
+      est_error_q <= est_error_set;
+    end
+  end
+
+  // The read includes an error of this clock, so a read right after the
+  // refused SWEEP_START already sees it
+  always_comb begin
+    est_status_image                  = '0;
+    est_status_image[EST_BUSY]        = in_stat.est_busy;
+    est_status_image[EST_START_ERROR] = est_error_q || est_error_set;
+  end
+
   // Events are ignored while the channel is in reset
   assign out_irq_event = in_channel_reset ? '0 : {
-    1'b0,
+    in_evt.est_done,
     in_evt.word_invalid,
     (in_evt.fec_sats != '0),
     (in_evt.slips != '0),
@@ -469,5 +537,6 @@ module bmj_apb_regs_page #(
   assign out_apply = cmd_apply_q;
   assign out_disp = apply_disp_q;
   assign out_mimo_reinit = cmd_reinit_q;
+  assign out_sweep_start = cmd_sweep_q;
 
 endmodule

@@ -43,6 +43,7 @@ module bmj_regs_tb;
       .ch_apply      (tb_if.ch_apply),
       .ch_disp       (tb_if.ch_disp),
       .ch_mimo_reinit(tb_if.ch_mimo_reinit),
+      .ch_sweep_start(tb_if.ch_sweep_start),
       .ch_evt        (tb_if.ch_evt),
       .ch_stat       (tb_if.ch_stat)
   );
@@ -130,6 +131,7 @@ module bmj_regs_tb;
     env.test_snapshot_events();
     env.test_irq();
     env.test_apply();
+    env.test_estimator();
     env.test_saturation_preload();
     env.test_saturation_burst();
     for (int p = 0; p < 2; p++) begin
@@ -149,6 +151,9 @@ module bmj_regs_tb;
     if (env.model.live_at_reset == 0) env.check(0, "no pending set met a reset");
     if (env.model.snapshot_meets_event == 0) env.check(0, "no SNAPSHOT met an event");
     if (env.model.clear_meets_event == 0) env.check(0, "no status clear met an event");
+    $display("register block test: %0d sweep starts, %0d START_ERROR clears against an error",
+             env.model.sweep_starts, env.model.est_clear_meets_error);
+    if (env.model.est_clear_meets_error == 0) env.check(0, "no START_ERROR clear met an error");
     if (env.model.errors != 0 || env.test_errors != 0) begin
       $fatal(1, "register block test FAILED: %0d model errors, %0d test errors", env.model.errors,
              env.test_errors);

@@ -27,6 +27,22 @@ class tb_env;
   int test_errors;
   longint burst_clocks;
 
+  // Estimator stand-in: busy from a start to its result, and an error for a
+  // start while busy, each one clock after the pulse it answers
+  bit est_emulate[NC];
+  bit est_force_error[NC];
+  bit est_force_done[NC];
+  int est_sweep_clocks;
+  bit est_busy[NC];
+  bit est_seen_start[NC];
+  int est_countdown[NC];
+  bit est_done_now[NC];
+  bit est_error_now[NC];
+  logic signed [DISP_W-1:0] est_result_disp[NC];
+  logic [31:0] est_result_cost[NC];
+  logic signed [15:0] est_result_freq[NC];
+  logic [31:0] est_result_cycles[NC];
+
   localparam int EVT_OFF = 0;
   localparam int EVT_RANDOM = 1;
   localparam int EVT_CONSTANT = 2;
@@ -47,7 +63,20 @@ class tb_env;
       soft_sampled[c] = 1'b0;
       phase[c] = 0;
       evt_mode[c] = EVT_RANDOM;
+      est_emulate[c] = 1'b0;
+      est_force_error[c] = 1'b0;
+      est_force_done[c] = 1'b0;
+      est_busy[c] = 1'b0;
+      est_seen_start[c] = 1'b0;
+      est_countdown[c] = 0;
+      est_done_now[c] = 1'b0;
+      est_error_now[c] = 1'b0;
+      est_result_disp[c] = '0;
+      est_result_cost[c] = '0;
+      est_result_freq[c] = '0;
+      est_result_cycles[c] = '0;
     end
+    est_sweep_clocks = 12;
   endfunction
 
   function void check(bit condition, string message);
@@ -74,6 +103,14 @@ class tb_env;
     evt.word_invalid = rng.chance(evt_percent);
     if (rng.chance(evt_percent)) evt.slips = 8'(rng.word());
     if (rng.chance(evt_percent)) evt.fec_sats = 9'(rng.word());
+    evt.est_done = rng.chance(evt_percent);
+    evt.est_start_error = rng.chance(evt_percent);
+    return evt;
+  endfunction
+
+  function ch_evt_t full_event();
+    ch_evt_t evt;
+    evt = '1;
     return evt;
   endfunction
 
@@ -87,6 +124,11 @@ class tb_env;
     st.mimo_mode = eq_mode_e'(rng.below(3));
     st.mimo_updates = 16'(rng.word());
     st.foe_step = 16'(rng.word());
+    st.est_busy = rng.chance(50);
+    st.est_disp = DISP_W'(rng.word());
+    st.est_cost = rng.word();
+    st.est_freq = 16'(rng.word());
+    st.est_cycles = rng.word();
     return st;
   endfunction
 
@@ -115,13 +157,53 @@ class tb_env;
         case (evt_mode[c])
           EVT_RANDOM: vif.ch_evt[c] = random_event();
           EVT_CONSTANT: vif.ch_evt[c] = evt_constant;
-          EVT_FULL: vif.ch_evt[c] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 8'hFF, 9'h1FF};
+          EVT_FULL: vif.ch_evt[c] = full_event();
           default: vif.ch_evt[c] = '0;
         endcase
         vif.ch_stat[c] = (stat_mode == 1) ? random_stat() : reset_stat();
+        if (est_emulate[c]) emulate_estimator(c, in_reset);
       end
     end
   endtask
+
+  // Called just after an edge: answers the start seen in the clock before
+  function void emulate_estimator(int c, bit in_reset);
+    est_done_now[c]  = 1'b0;
+    est_error_now[c] = 1'b0;
+    if (in_reset) begin
+      est_busy[c]      = 1'b0;
+      est_countdown[c] = 0;
+    end else begin
+      if (est_countdown[c] == 1) begin
+        est_done_now[c]      = 1'b1;
+        est_result_disp[c]   = DISP_W'(rng.word());
+        est_result_cost[c]   = rng.word();
+        est_result_freq[c]   = 16'(rng.word());
+        est_result_cycles[c] = rng.word();
+        est_countdown[c]     = 0;
+      end else if (est_countdown[c] > 1) begin
+        est_countdown[c]--;
+      end else if (est_busy[c]) begin
+        est_busy[c] = 1'b0;
+      end
+      if (est_seen_start[c]) begin
+        if (est_busy[c]) begin
+          est_error_now[c] = 1'b1;
+        end else begin
+          est_busy[c]      = 1'b1;
+          est_countdown[c] = est_sweep_clocks;
+        end
+      end
+    end
+    est_seen_start[c] = vif.ch_sweep_start[c] && !in_reset;
+    vif.ch_evt[c].est_done = est_done_now[c] || est_force_done[c];
+    vif.ch_evt[c].est_start_error = est_error_now[c] || est_force_error[c];
+    vif.ch_stat[c].est_busy = est_busy[c];
+    vif.ch_stat[c].est_disp = est_result_disp[c];
+    vif.ch_stat[c].est_cost = est_result_cost[c];
+    vif.ch_stat[c].est_freq = est_result_freq[c];
+    vif.ch_stat[c].est_cycles = est_result_cycles[c];
+  endfunction
 
   task run_monitor();
     tb_sample s;
@@ -148,6 +230,7 @@ class tb_env;
         s.soft_reset[c] = vif.ch_soft_reset[c];
         s.apply[c] = vif.ch_apply[c];
         s.reinit[c] = vif.ch_mimo_reinit[c];
+        s.sweep[c] = vif.ch_sweep_start[c];
         s.cfg[c] = vif.ch_cfg[c];
         s.disp[c] = vif.ch_disp[c];
         s.evt[c] = vif.ch_evt[c];

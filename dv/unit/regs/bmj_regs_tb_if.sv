@@ -30,6 +30,7 @@ interface bmj_regs_tb_if #(
   logic              [NUM_CHANNELS-1:0]                      ch_apply;
   logic signed       [NUM_CHANNELS-1:0][bmj_pkg::DISP_W-1:0] ch_disp;
   logic              [NUM_CHANNELS-1:0]                      ch_mimo_reinit;
+  logic              [NUM_CHANNELS-1:0]                      ch_sweep_start;
   bmj_pkg::ch_evt_t  [NUM_CHANNELS-1:0]                      ch_evt;
   bmj_pkg::ch_stat_t [NUM_CHANNELS-1:0]                      ch_stat;
 

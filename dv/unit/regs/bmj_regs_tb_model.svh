@@ -24,6 +24,7 @@ class tb_sample;
   bit                       soft_reset[NC];
   bit                       apply     [NC];
   bit                       reinit    [NC];
+  bit                       sweep     [NC];
   ch_cfg_t                  cfg       [NC];
   logic signed [DISP_W-1:0] disp      [NC];
   ch_evt_t                  evt       [NC];
@@ -39,29 +40,31 @@ class tb_model;
   logic            [31:0] irq_enable;
   logic            [31:0] scratch;
   // Channel pages
-  bit                     soft_reset_bit       [          NC];
-  logic            [31:0] disp_reg             [          NC];
-  logic            [31:0] shadow               [          NC] [ NUM_SHADOWS];
-  logic            [31:0] pending              [          NC] [ NUM_SHADOWS];
-  logic            [31:0] active               [          NC] [ NUM_SHADOWS];
-  bit                     pending_valid        [          NC];
-  bit                     apply_out            [          NC];
-  bit                     reinit_out           [          NC];
-  int                     disp_out             [          NC];
-  longint unsigned        count                [          NC] [NUM_COUNTERS];
-  longint unsigned        snap                 [          NC] [NUM_COUNTERS];
+  bit                     soft_reset_bit        [          NC];
+  logic            [31:0] disp_reg              [          NC];
+  logic            [31:0] shadow                [          NC] [ NUM_SHADOWS];
+  logic            [31:0] pending               [          NC] [ NUM_SHADOWS];
+  logic            [31:0] active                [          NC] [ NUM_SHADOWS];
+  bit                     pending_valid         [          NC];
+  bit                     apply_out             [          NC];
+  bit                     reinit_out            [          NC];
+  bit                     sweep_out             [          NC];
+  bit                     est_error             [          NC];
+  int                     disp_out              [          NC];
+  longint unsigned        count                 [          NC] [NUM_COUNTERS];
+  longint unsigned        snap                  [          NC] [NUM_COUNTERS];
   // Tables
-  logic            [31:0] shadow_offset        [ NUM_SHADOWS];
-  logic            [31:0] shadow_reset         [ NUM_SHADOWS];
-  logic            [31:0] shadow_wmask         [ NUM_SHADOWS];
-  logic            [31:0] counter_offset       [NUM_COUNTERS];
+  logic            [31:0] shadow_offset         [ NUM_SHADOWS];
+  logic            [31:0] shadow_reset          [ NUM_SHADOWS];
+  logic            [31:0] shadow_wmask          [ NUM_SHADOWS];
+  logic            [31:0] counter_offset        [NUM_COUNTERS];
   logic            [31:0] irq_mask;
   // Decoded register lookup, filled in new()
-  kind_e                  global_kind          [          64];
-  logic            [31:0] global_access        [          64];
-  kind_e                  channel_kind         [          64];
-  logic            [31:0] channel_access       [          64];
-  int                     channel_index        [          64];
+  kind_e                  global_kind           [          64];
+  logic            [31:0] global_access         [          64];
+  kind_e                  channel_kind          [          64];
+  logic            [31:0] channel_access        [          64];
+  int                     channel_index         [          64];
   // Results
   int                     errors;
   longint                 checks;
@@ -73,6 +76,8 @@ class tb_model;
   longint                 live_at_reset;
   longint                 snapshot_meets_event;
   longint                 clear_meets_event;
+  longint                 sweep_starts;
+  longint                 est_clear_meets_error;
 
   function new();
     shadow_offset = '{
@@ -172,6 +177,7 @@ class tb_model;
       irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_CYCLE_SLIP)]   = 1'b1;
       irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_FEC_SAT)]      = 1'b1;
       irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_WORD_INVALID)] = 1'b1;
+      irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_SWEEP_DONE)]   = 1'b1;
     end
 
     foreach (global_kind[i]) begin
@@ -215,6 +221,11 @@ class tb_model;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       add_channel(counter_offset[i], BMJ_CDE_CH_BANK_SWAPS_ACCESS, K_COUNTER, i);
     end
+    add_channel(BMJ_CDE_CH_EST_STATUS_OFFSET, BMJ_CDE_CH_EST_STATUS_ACCESS, K_EST_STATUS, 0);
+    add_channel(BMJ_CDE_CH_EST_DISP_OFFSET, BMJ_CDE_CH_EST_DISP_ACCESS, K_EST_DISP, 0);
+    add_channel(BMJ_CDE_CH_EST_COST_OFFSET, BMJ_CDE_CH_EST_COST_ACCESS, K_EST_COST, 0);
+    add_channel(BMJ_CDE_CH_EST_FREQ_OFFSET, BMJ_CDE_CH_EST_FREQ_ACCESS, K_EST_FREQ, 0);
+    add_channel(BMJ_CDE_CH_EST_CYCLES_OFFSET, BMJ_CDE_CH_EST_CYCLES_ACCESS, K_EST_CYCLES, 0);
     reset();
   endfunction
 
@@ -243,6 +254,8 @@ class tb_model;
       pending_valid[c]  = 1'b0;
       apply_out[c]      = 1'b0;
       reinit_out[c]     = 1'b0;
+      sweep_out[c]      = 1'b0;
+      est_error[c]      = 1'b0;
       disp_out[c]       = 0;
       for (int r = 0; r < NUM_SHADOWS; r++) begin
         shadow[c][r]  = shadow_reset[r];
@@ -417,6 +430,15 @@ class tb_model;
       K_FOE_STEP: return sign_extend(32'(st.foe_step), 16);
       K_MIMO_COUNT: return 32'(st.mimo_updates) & BMJ_CDE_CH_MIMO_COUNT_VALUE_MASK;
       K_COUNTER: return snap[c][index][31:0];
+      // A START_ERROR reported in the clock of the read already reads one
+      K_EST_STATUS:
+      return ((32'(st.est_busy) << BMJ_CDE_CH_EST_STATUS_BUSY_SHIFT)
+              | (32'(est_error[c] || (s.evt[c].est_start_error && !s.in_reset[c]))
+                 << BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT));
+      K_EST_DISP: return sign_extend(32'(st.est_disp), DISP_W);
+      K_EST_COST: return st.est_cost;
+      K_EST_FREQ: return sign_extend(32'(st.est_freq), 16);
+      K_EST_CYCLES: return st.est_cycles;
       default: return '0;
     endcase
   endfunction
@@ -427,6 +449,7 @@ class tb_model;
     if (write && access == BMJ_CDE_ACCESS_RO) return 1'b1;
     if (c >= 0 && s.in_reset[c]) begin
       if (access == BMJ_CDE_ACCESS_RO) return 1'b1;
+      if (access == BMJ_CDE_ACCESS_W1C) return 1'b1;
       if (write && access == BMJ_CDE_ACCESS_WO) return 1'b1;
     end
     return 1'b0;
@@ -446,23 +469,25 @@ class tb_model;
       expect_word(s, 32'(s.disp[c]), 32'(disp_out[c]), $sformatf("ch%0d disp", c));
       expect_bit(s, s.apply[c], apply_out[c], $sformatf("ch%0d apply", c));
       expect_bit(s, s.reinit[c], reinit_out[c], $sformatf("ch%0d mimo_reinit", c));
+      expect_bit(s, s.sweep[c], sweep_out[c], $sformatf("ch%0d sweep_start", c));
       expect_bit(s, s.soft_reset[c], soft_reset_bit[c], $sformatf("ch%0d soft_reset", c));
     end
     expect_bit(s, s.irq, |(irq_status & irq_enable), "irq");
   endfunction
 
   function void step(tb_sample s);
-    kind_e        kind;
-    logic  [31:0] access;
-    logic  [31:0] want_data;
-    logic  [31:0] bytes;
-    logic  [31:0] irq_clear;
-    logic  [31:0] irq_set;
-    logic  [ 4:0] cmd        [NC];
-    bit           hold;
-    bit           want_error;
-    int           c;
-    int           index;
+    kind_e             kind;
+    logic  [     31:0] access;
+    logic  [     31:0] want_data;
+    logic  [     31:0] bytes;
+    logic  [     31:0] irq_clear;
+    logic  [     31:0] irq_set;
+    logic  [CMD_W-1:0] cmd        [NC];
+    bit                est_clear  [NC];
+    bit                hold;
+    bit                want_error;
+    int                c;
+    int                index;
 
     if (!s.rst_n) begin
       reset();
@@ -474,6 +499,7 @@ class tb_model;
 
     irq_clear = '0;
     foreach (cmd[i]) cmd[i] = '0;
+    foreach (est_clear[i]) est_clear[i] = 1'b0;
 
     // Transfer
     if (s.psel && s.penable) begin
@@ -502,7 +528,10 @@ class tb_model;
             K_CTRL: begin
               if (s.pstrb[0]) soft_reset_bit[c] = s.pwdata[BMJ_CDE_CH_CTRL_SOFT_RESET_SHIFT];
             end
-            K_CMD: cmd[c] = 5'(s.pwdata & bytes);
+            K_CMD: cmd[c] = CMD_W'(s.pwdata & bytes);
+            K_EST_STATUS: begin
+              est_clear[c] = s.pstrb[0] && s.pwdata[BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT];
+            end
             K_DISP: begin
               disp_reg[c] = ((disp_reg[c] & ~bytes) | (s.pwdata & bytes))
                   & BMJ_CDE_CH_DISP_VALUE_MASK;
@@ -538,6 +567,16 @@ class tb_model;
 
       apply_out[ch] = cmd[ch][BMJ_CDE_CH_CMD_APPLY_SHIFT];
       reinit_out[ch] = cmd[ch][BMJ_CDE_CH_CMD_MIMO_REINIT_SHIFT];
+      sweep_out[ch] = cmd[ch][BMJ_CDE_CH_CMD_SWEEP_START_SHIFT];
+      if (sweep_out[ch]) sweep_starts++;
+
+      // START_ERROR: a new error wins over a clear, errors in reset are ignored
+      if (evt.est_start_error && !s.in_reset[ch]) begin
+        if (est_clear[ch]) est_clear_meets_error++;
+        est_error[ch] = 1'b1;
+      end else if (est_clear[ch]) begin
+        est_error[ch] = 1'b0;
+      end
       if (apply_out[ch]) begin
         int value;
         value = int'(signed'(sign_extend(disp_reg[ch], DISP_W)));
@@ -587,6 +626,7 @@ class tb_model;
         if (evt.slips != 0) irq_set[irq_bit(ch, BMJ_CDE_IRQ_EVT_CYCLE_SLIP)] = 1'b1;
         if (evt.fec_sats != 0) irq_set[irq_bit(ch, BMJ_CDE_IRQ_EVT_FEC_SAT)] = 1'b1;
         if (evt.word_invalid) irq_set[irq_bit(ch, BMJ_CDE_IRQ_EVT_WORD_INVALID)] = 1'b1;
+        if (evt.est_done) irq_set[irq_bit(ch, BMJ_CDE_IRQ_EVT_SWEEP_DONE)] = 1'b1;
       end
     end
     if ((irq_clear & irq_set & irq_mask) != 0) clear_meets_event++;

@@ -61,7 +61,12 @@ package bmj_regs_tb_pkg;
     K_SYNTH,
     K_FOE_STEP,
     K_MIMO_COUNT,
-    K_COUNTER
+    K_COUNTER,
+    K_EST_STATUS,
+    K_EST_DISP,
+    K_EST_COST,
+    K_EST_FREQ,
+    K_EST_CYCLES
   } kind_e;
 
   // Shadow register order
@@ -86,6 +91,8 @@ package bmj_regs_tb_pkg;
   localparam int C_WORDS_INVALID = 4;
   localparam int C_CYCLE_SLIPS = 5;
   localparam int C_FEC_SATS = 6;
+
+  localparam int CMD_W = 6;
 
   function automatic logic [31:0] field(logic [31:0] word, logic [31:0] shift, logic [31:0] mask);
     return (word & mask) >> shift;

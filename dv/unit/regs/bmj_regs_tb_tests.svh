@@ -68,6 +68,16 @@ class tb_tests extends tb_env;
       check(!error && data == BMJ_CDE_CH_FOE_STEP_RESET, "FOE_STEP reset");
       read(ch_addr(c, BMJ_CDE_CH_MIMO_COUNT_OFFSET), data, error);
       check(!error && data == BMJ_CDE_CH_MIMO_COUNT_RESET, "MIMO_COUNT reset");
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(!error && data == BMJ_CDE_CH_EST_STATUS_RESET, "EST_STATUS reset");
+      read(ch_addr(c, BMJ_CDE_CH_EST_DISP_OFFSET), data, error);
+      check(!error && data == BMJ_CDE_CH_EST_DISP_RESET, "EST_DISP reset");
+      read(ch_addr(c, BMJ_CDE_CH_EST_COST_OFFSET), data, error);
+      check(!error && data == BMJ_CDE_CH_EST_COST_RESET, "EST_COST reset");
+      read(ch_addr(c, BMJ_CDE_CH_EST_FREQ_OFFSET), data, error);
+      check(!error && data == BMJ_CDE_CH_EST_FREQ_RESET, "EST_FREQ reset");
+      read(ch_addr(c, BMJ_CDE_CH_EST_CYCLES_OFFSET), data, error);
+      check(!error && data == BMJ_CDE_CH_EST_CYCLES_RESET, "EST_CYCLES reset");
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         read(ch_addr(c, model.counter_offset[i]), data, error);
         check(!error && data == 0, "counter reset");
@@ -105,7 +115,8 @@ class tb_tests extends tb_env;
           check(!error, $sformatf("read error at %03h", addr));
           if (access == BMJ_CDE_ACCESS_RO && kind != K_STATUS && kind != K_DISP_ACTIVE
               && kind != K_TED_TAU && kind != K_SYNTH && kind != K_FOE_STEP
-              && kind != K_MIMO_COUNT && kind != K_IRQ_STATUS) begin
+              && kind != K_MIMO_COUNT && kind != K_IRQ_STATUS && kind != K_EST_DISP
+              && kind != K_EST_COST && kind != K_EST_FREQ && kind != K_EST_CYCLES) begin
             check(data == value_before, $sformatf("read-only %03h changed", addr));
           end
         end
@@ -168,7 +179,7 @@ class tb_tests extends tb_env;
         set_reset_request(c, 1'b1);
       end
       wait_in_reset(c, 1'b1);
-      for (int bit_index = 0; bit_index < 5; bit_index++) begin
+      for (int bit_index = 0; bit_index < CMD_W; bit_index++) begin
         write(ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), 32'h1 << bit_index, error);
         check(error, $sformatf("command bit %0d in reset accepted", bit_index));
       end
@@ -186,6 +197,13 @@ class tb_tests extends tb_env;
         read(ch_addr(c, model.counter_offset[i]), data, error);
         check(error, "counter read in reset accepted");
       end
+      for (int o = 'h80; o <= 'h90; o += 4) begin
+        read(ch_addr(c, o), data, error);
+        check(error, $sformatf("estimator %02h read in reset accepted", o));
+      end
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK,
+            error);
+      check(error, "EST_STATUS clear in reset accepted");
       // Configuration stays readable and writable
       write(ch_addr(c, BMJ_CDE_CH_FEC_SCALE_OFFSET), 32'h0000_0123, error);
       check(!error, "shadow write in reset refused");
@@ -217,7 +235,7 @@ class tb_tests extends tb_env;
     int waits;
     longint done;
     for (int c = 0; c < NC; c++) begin
-      for (int op = 0; op < 8; op++) begin
+      for (int op = 0; op < 11; op++) begin
         set_reset_request(c, 1'b1);
         wait_in_reset(c, 1'b1);
         idle(2);
@@ -244,9 +262,23 @@ class tb_tests extends tb_env;
           5: transfer(1'b0, ch_addr(c, BMJ_CDE_CH_STATUS_OFFSET), '0, '0, data, error, waits, done);
           6:
           transfer(1'b0, ch_addr(c, BMJ_CDE_CH_FEC_SATS_OFFSET), '0, '0, data, error, waits, done);
+          7: transfer(1'b0, ch_addr(c, BMJ_CDE_CH_SYNTH_OFFSET), '0, '0, data, error, waits, done);
+          8:
+          transfer(1'b1, ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), BMJ_CDE_CH_CMD_SWEEP_START_MASK, 4'hF,
+                   data, error, waits, done);
+          9:
+          transfer(1'b0, ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), '0, '0, data, error, waits,
+                   done);
           default:
-          transfer(1'b0, ch_addr(c, BMJ_CDE_CH_SYNTH_OFFSET), '0, '0, data, error, waits, done);
+          transfer(1'b0, ch_addr(c, BMJ_CDE_CH_EST_DISP_OFFSET), '0, '0, data, error, waits, done);
         endcase
+        // The pulse follows the accepted SWEEP_START by one clock
+        if (op == 8) begin
+          check(vif.ch_sweep_start[c] == 1'b1, "SWEEP_START in first clock not issued");
+          @(posedge vif.clk);
+          #1;
+          check(vif.ch_sweep_start[c] == 1'b0, "ch_sweep_start longer than one clock");
+        end
         check(!error && waits == 0, $sformatf("ch%0d op %0d in first clock: error %0b", c, op, error
               ));
         idle(6);
@@ -437,7 +469,13 @@ class tb_tests extends tb_env;
     longint unsigned k[NUM_COUNTERS];
     int c;
     c = NC - 1;
-    evt_constant = '{1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 8'd3, 9'd5};
+    evt_constant = '0;
+    evt_constant.bank_swap = 1'b1;
+    evt_constant.ifft_ovf = 1'b1;
+    evt_constant.farrow_clamp = 1'b1;
+    evt_constant.word_invalid = 1'b1;
+    evt_constant.slips = 8'd3;
+    evt_constant.fec_sats = 9'd5;
     k = '{1, 0, 1, 1, 1, 3, 5};
     evt_mode[c] = EVT_CONSTANT;
     idle(5);
@@ -566,13 +604,148 @@ class tb_tests extends tb_env;
     write(ch_addr(0, BMJ_CDE_CH_CMD_OFFSET), 32'h1F, error, 4'hE);
   endtask
 
+  // Estimator status against a stand-in estimator: BUSY, START_ERROR set,
+  // clear and their meeting, event 7, results, and the channel reset rules
+  task automatic test_estimator();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    longint done;
+    int guard;
+    foreach (evt_mode[i]) evt_mode[i] = EVT_OFF;
+    stat_mode = 0;
+    idle(2);
+    write(BMJ_CDE_IRQ_STATUS_OFFSET, 32'hFFFF_FFFF, error);
+    for (int c = 0; c < NC; c++) begin
+      logic [31:0] irq_bit_mask;
+      irq_bit_mask   = 32'h1 << (8 * c + int'(BMJ_CDE_IRQ_EVT_SWEEP_DONE));
+      est_emulate[c] = 1'b1;
+      idle(1);
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK,
+            error);
+      // First start is taken, the next transfer already reads BUSY
+      write(ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), BMJ_CDE_CH_CMD_SWEEP_START_MASK, error);
+      check(!error, "SWEEP_START refused");
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(!error && data == BMJ_CDE_CH_EST_STATUS_BUSY_MASK, $sformatf(
+            "ch%0d EST_STATUS after start %08h", c, data));
+      // A second start while busy is refused by the estimator, and the
+      // next transfer reads START_ERROR
+      write(ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), BMJ_CDE_CH_CMD_SWEEP_START_MASK, error);
+      check(!error, "second SWEEP_START got an error response");
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(!error && data[BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT], $sformatf(
+            "ch%0d START_ERROR not set: %08h", c, data));
+      // Writes of zero and to BUSY change nothing
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_BUSY_MASK, error);
+      check(!error, "EST_STATUS write refused");
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK, error,
+            4'hE);
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(data[BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT], "START_ERROR not sticky");
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK,
+            error);
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(!data[BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT], "START_ERROR not cleared");
+      // Result, event 7 and BUSY falling
+      guard = 0;
+      do begin
+        read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+        guard++;
+      end while (data[BMJ_CDE_CH_EST_STATUS_BUSY_SHIFT] && guard < 100);
+      check(guard < 100, "sweep never finished");
+      read(BMJ_CDE_IRQ_STATUS_OFFSET, data, error);
+      check((data & irq_bit_mask) != 0, $sformatf("ch%0d sweep event not recorded %08h", c, data));
+      check((data & ~irq_bit_mask) == 0, $sformatf("other status bits set %08h", data));
+      read(ch_addr(c, BMJ_CDE_CH_EST_DISP_OFFSET), data, error);
+      check(!error && data == sign_extend(32'(est_result_disp[c]), DISP_W), "EST_DISP");
+      read(ch_addr(c, BMJ_CDE_CH_EST_COST_OFFSET), data, error);
+      check(!error && data == est_result_cost[c], "EST_COST");
+      read(ch_addr(c, BMJ_CDE_CH_EST_FREQ_OFFSET), data, error);
+      check(!error && data == sign_extend(32'(est_result_freq[c]), 16), "EST_FREQ");
+      read(ch_addr(c, BMJ_CDE_CH_EST_CYCLES_OFFSET), data, error);
+      check(!error && data == est_result_cycles[c], "EST_CYCLES");
+      write(BMJ_CDE_IRQ_STATUS_OFFSET, irq_bit_mask, error);
+
+      // Clear in the clock of a new error: the bit stays set. The error is
+      // presented in the access phase only, so nothing sets it again later.
+      fork
+        write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK,
+              error);
+        begin
+          est_force_error[c] = 1'b1;
+          idle(1);
+          est_force_error[c] = 1'b0;
+        end
+      join
+      idle(1);
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(data[BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT], "START_ERROR cleared against an error");
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK,
+            error);
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(!data[BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT], "START_ERROR not cleared after meet");
+      // A refused start was kept, so set the error again for the reset check
+      est_force_error[c] = 1'b1;
+      idle(1);
+      est_force_error[c] = 1'b0;
+
+      // Channel reset keeps START_ERROR and ignores errors and commands
+      set_reset_request(c, 1'b1);
+      wait_in_reset(c, 1'b1);
+      write(ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), BMJ_CDE_CH_CMD_SWEEP_START_MASK, error);
+      check(error, "SWEEP_START in reset accepted");
+      check(vif.ch_sweep_start[c] == 1'b0, "SWEEP_START in reset issued");
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK,
+            error);
+      check(error, "START_ERROR clear in reset accepted");
+      set_reset_request(c, 1'b0);
+      wait_in_reset(c, 1'b0);
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(!error && data == BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK, $sformatf(
+            "EST_STATUS after channel reset %08h", data));
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK,
+            error);
+      set_reset_request(c, 1'b1);
+      wait_in_reset(c, 1'b1);
+      est_force_error[c] = 1'b1;
+      est_force_done[c]  = 1'b1;
+      idle(3);
+      est_force_error[c] = 1'b0;
+      est_force_done[c]  = 1'b0;
+      set_reset_request(c, 1'b0);
+      wait_in_reset(c, 1'b0);
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(!error && data == 0, $sformatf("error during channel reset recorded %08h", data));
+      read(BMJ_CDE_IRQ_STATUS_OFFSET, data, error);
+      check((data & irq_bit_mask) == 0, "sweep event during channel reset recorded");
+      est_emulate[c] = 1'b0;
+    end
+
+    // rst_n clears START_ERROR
+    est_emulate[0] = 1'b1;
+    est_force_error[0] = 1'b1;
+    idle(2);
+    est_force_error[0] = 1'b0;
+    idle(1);
+    read(ch_addr(0, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+    check(data[BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT], "START_ERROR not set for reset test");
+    est_emulate[0] = 1'b0;
+    global_reset(3);
+    idle(1);
+    read(ch_addr(0, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+    check(!error && data == 0, $sformatf("EST_STATUS after rst_n %08h", data));
+    stat_mode = 1;
+    foreach (evt_mode[i]) evt_mode[i] = EVT_RANDOM;
+  endtask
+
   // Counter saturation from a preloaded count. The testbench forces every
   // counter of the channel near full, then full-rate events run past the top.
   task automatic test_saturation_preload();
     logic [31:0] data;
     bit error;
     ch_evt_t full;
-    full = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 8'hFF, 9'h1FF};
+    full = full_event();
     foreach (evt_mode[c]) evt_mode[c] = EVT_OFF;
     idle(2);
     for (int c = 0; c < NC; c++) begin
@@ -622,7 +795,7 @@ class tb_tests extends tb_env;
     bit error;
     longint clocks;
     ch_evt_t full;
-    full = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 8'hFF, 9'h1FF};
+    full = full_event();
     foreach (evt_mode[c]) evt_mode[c] = EVT_OFF;
     idle(1);
     for (int c = 0; c < NC; c++) begin
@@ -640,6 +813,7 @@ class tb_tests extends tb_env;
     idle(2);
     for (int c = 0; c < NC; c++) model.add_events(c, full, clocks);
     model.irq_status = model.irq_status | model.irq_mask;
+    foreach (model.est_error[c]) model.est_error[c] = 1'b1;
     monitor_on = 1'b1;
     idle(1);
     for (int c = 0; c < NC; c++) begin
@@ -671,14 +845,14 @@ class tb_tests extends tb_env;
       if (rng.chance(20)) idle(rng.below(6));
       if (rng.chance(3)) evt_percent = rng.below(60);
       if (choice < 30) begin
-        addr = 12'((rng.below(NC + 1) << 8) + (rng.below(32) << 2));
+        addr = 12'((rng.below(NC + 1) << 8) + (rng.below(40) << 2));
         transfer(1'b0, addr, '0, '0, data, error, waits, done);
       end else if (choice < 50) begin
         addr = ch_addr(c, 32'(rng.below(15) << 2) + 32'h8);
         transfer(1'b1, addr, rng.word(), 4'(rng.word()), data, error, waits, done);
       end else if (choice < 72) begin
         logic [31:0] bits;
-        bits = rng.word() & 32'h1F;
+        bits = rng.word() & 32'h3F;
         if (rng.chance(50)) bits = BMJ_CDE_CH_CMD_COMMIT_MASK;
         transfer(1'b1, ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), bits, rng.chance(90
                  ) ? 4'hF : 4'(rng.word()), data, error, waits, done);
@@ -694,9 +868,12 @@ class tb_tests extends tb_env;
       end else if (choice < 93) begin
         addr = 12'((rng.below(16) << 8) + (rng.below(64) << 2));
         transfer(rng.chance(50), addr, rng.word(), 4'(rng.word()), data, error, waits, done);
-      end else if (choice < 99) begin
+      end else if (choice < 96) begin
         transfer(1'b1, BMJ_CDE_IRQ_STATUS_OFFSET + 32'(rng.below(3) << 2), rng.word(),
                  4'(rng.word()), data, error, waits, done);
+      end else if (choice < 99) begin
+        transfer(1'b1, ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), rng.word(), 4'(rng.word()), data,
+                 error, waits, done);
       end else begin
         // Global reset in the middle of a transfer
         fork

@@ -11,6 +11,9 @@ root="$(cd "$here/../../.." && pwd)"
 build="$(mkdir -p "${1:?build folder}" && cd "$1" && pwd)"
 cd "$root"
 
+# Coverage options when BMJ_COVERAGE is set
+source "$root/dv/coverage/hooks.sh"
+
 # Header against the specification, then its constants for the testbench
 python3 "$here/check_header.py" --svh "$build/bmj_cde_regs.svh"
 
@@ -29,9 +32,10 @@ compile() {
   local name=$1
   shift
   verilator --binary --timing --assert -j 8 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/100ps \
-    --top-module bmj_regs_tb -I"$build" -I"$here" --Mdir "$build/obj_$name" -o sim "$@" \
+    --top-module bmj_regs_tb -I"$build" -I"$here" --Mdir "$build/obj_$name" -o sim "$@" "${cov_opts[@]}" \
     "${sources[@]}" > "$build/compile_$name.log" 2>&1 ||
     { cat "$build/compile_$name.log"; echo "compile of $name failed"; return 1; }
+  cov_wrap "$build/obj_$name/sim"
 }
 
 compile large &
