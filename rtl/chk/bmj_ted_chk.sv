@@ -29,9 +29,11 @@ module bmj_ted_chk
     end
   end
 
-  // The word is mid-scale in reset and in the first clock after it
+  // The word is mid-scale in reset. It is checked from the second clock of a
+  // reset, because at power-up the flops hold random values until the first
+  // clock edge inside reset.
   synth_mid_in_reset :
-  assert property (@(posedge clk) (cycles_q == 0) |-> (out_synth_word == SYNTH_MID))
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> (out_synth_word == SYNTH_MID))
   else $error("synthesizer word not mid-scale around reset");
 
   mu_at_boundary :

@@ -1,0 +1,115 @@
+// ============================================================================
+// bmj_channel_chk.sv
+// Bound assertions for one channel's datapath marks
+// ============================================================================
+
+module bmj_channel_chk
+  import bmj_pkg::*;
+#(
+    parameter int FFT_POINTS = 1024
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input side_t pin_adcif_side,
+    input side_t fft_mult_side_s0,
+    input logic  fft_mult_valid_x,
+    input logic  fft_mult_first_x,
+    input logic  fft_mult_valid_y,
+    input logic  fft_mult_first_y,
+    input side_t mult_side_s0,
+    input logic  mult_ifft_valid,
+    input logic  mult_ifft_first,
+    input side_t ifft_discard_side_s0,
+    input logic  ifft_discard_valid_x,
+    input logic  ifft_discard_first_x,
+    input logic  ifft_discard_valid_y,
+    input logic  ifft_discard_first_y,
+    input side_t farrow_mimo_side_s0,
+    input logic  out_frame_valid
+);
+
+  localparam int LATENCY      = bmj_build_pkg::latency(FFT_POINTS);
+  localparam int BLOCK_CLOCKS = block_clocks(FFT_POINTS);
+
+  // ----------------------------------------------------------------------------
+  // Input marks delayed by the channel latency
+  // ----------------------------------------------------------------------------
+  logic [LATENCY-1:0] chk_valid_line_q;
+  int unsigned        chk_filled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid_line_q <= '0;
+      chk_filled_q     <= 0;
+    end else begin
+      chk_valid_line_q <= {chk_valid_line_q[LATENCY-2:0], pin_adcif_side.valid};
+      if (chk_filled_q < LATENCY) chk_filled_q <= chk_filled_q + 1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Properties
+  // ----------------------------------------------------------------------------
+  // Every accepted word leaves exactly LATENCY clocks later, and no other
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_frame_valid == chk_valid_line_q[LATENCY-1])
+  else $error("frame-valid differs from the input valid mark %0d clocks earlier", LATENCY);
+
+  // Transform marks agree with the sideband carried around them
+  a_fft_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fft_mult_valid_x == fft_mult_side_s0.valid && fft_mult_first_x == fft_mult_side_s0.first &&
+    fft_mult_valid_y == fft_mult_side_s0.valid && fft_mult_first_y == fft_mult_side_s0.first)
+  else $error("forward FFT marks differ from the sideband");
+
+  a_mult_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mult_ifft_valid == mult_side_s0.valid && mult_ifft_first == mult_side_s0.first)
+  else $error("multiplier marks differ from the sideband");
+
+  a_ifft_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ifft_discard_valid_x == ifft_discard_side_s0.valid &&
+    ifft_discard_first_x == ifft_discard_side_s0.first &&
+    ifft_discard_valid_y == ifft_discard_side_s0.valid &&
+    ifft_discard_first_y == ifft_discard_side_s0.first)
+  else $error("inverse FFT marks differ from the sideband");
+
+  // One Farrow delay per block
+  a_mu_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (chk_filled_q >= LATENCY && !farrow_mimo_side_s0.first && BLOCK_CLOCKS > 1)
+    |-> farrow_mimo_side_s0.mu == $past(farrow_mimo_side_s0.mu))
+  else $error("Farrow delay changed inside a block");
+
+  // Blocks start every BLOCK_CLOCKS words at the input
+  a_input_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pin_adcif_side.first |-> ##BLOCK_CLOCKS pin_adcif_side.first)
+  else $error("input block spacing broken");
+
+endmodule
+
+bind bmj_channel bmj_channel_chk #(
+    .FFT_POINTS(FFT_POINTS)
+) u_channel_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .pin_adcif_side      (pin_adcif_side),
+    .fft_mult_side_s0    (fft_mult_side_s0),
+    .fft_mult_valid_x    (fft_mult_valid_x),
+    .fft_mult_first_x    (fft_mult_first_x),
+    .fft_mult_valid_y    (fft_mult_valid_y),
+    .fft_mult_first_y    (fft_mult_first_y),
+    .mult_side_s0        (mult_side_s0),
+    .mult_ifft_valid     (mult_ifft_valid),
+    .mult_ifft_first     (mult_ifft_first),
+    .ifft_discard_side_s0(ifft_discard_side_s0),
+    .ifft_discard_valid_x(ifft_discard_valid_x),
+    .ifft_discard_first_x(ifft_discard_first_x),
+    .ifft_discard_valid_y(ifft_discard_valid_y),
+    .ifft_discard_first_y(ifft_discard_first_y),
+    .farrow_mimo_side_s0 (farrow_mimo_side_s0),
+    .out_frame_valid     (out_frame_valid)
+);

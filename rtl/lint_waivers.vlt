@@ -1,0 +1,21 @@
+// ============================================================================
+// lint_waivers.vlt
+// Lint waivers, each with its reason
+// ============================================================================
+`verilator_config
+
+// Package constants serve software, tests and the other build
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+
+// Each unit reads only its own fields of the shared configuration and sideband
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*Bits of signal are not used: 'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*Bits of signal are not used: 'in_side'*"
+
+// The reset synchronizer's output is the asynchronous reset of the block
+lint_off -rule SYNCASYNCNET -file "*bmj_rst_sync.sv"
+
+// Bound checkers sample reset in disable iff, which Verilator reads as a synchronous use
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
+
+// Checkers take whole sideband structs and read only the fields they check
+lint_off -rule UNUSEDSIGNAL -file "*_chk.sv"
