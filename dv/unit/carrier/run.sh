@@ -17,6 +17,9 @@ build="$(cd "$1" && pwd)"
 here="$root/dv/unit/carrier"
 jobs="${CARRIER_JOBS:-2}"
 
+# Coverage options when BMJ_COVERAGE is set
+source "$root/dv/coverage/hooks.sh"
+
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
@@ -29,12 +32,13 @@ build_tb() {
     -I"$here" "$here/carrier.vlt" -f rtl/carrier.f rtl/chk/bmj_foe_chk.sv rtl/chk/bmj_bps_chk.sv \
     rtl/chk/bmj_fec_framer_chk.sv "$here/tb_carrier_$unit.sv" \
     --top-module "tb_carrier_$unit" -Mdir "$build/obj_$unit" -o "tb_$unit" \
-    --unroll-count 2 --unroll-stmts 30 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "$@") \
+    --unroll-count 2 --unroll-stmts 30 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "$@" "${cov_opts[@]}") \
     > "$build/build_$unit.log" 2>&1 || {
       tail -40 "$build/build_$unit.log" >&2
       echo "build of tb_carrier_$unit failed" >&2
       return 1
     }
+  cov_wrap "$build/obj_$unit/tb_$unit"
 }
 
 status=0

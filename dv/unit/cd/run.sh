@@ -15,6 +15,9 @@ root=$(cd "$here/../../.." && pwd)
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=${JOBS:-1}
 
+# Coverage options when BMJ_COVERAGE is set
+source "$root/dv/coverage/hooks.sh"
+
 build_one() {
   local points=$1 disp_max=$2 seed=$3
   local dir="$build/n$points"
@@ -25,7 +28,8 @@ build_one() {
   (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --top-module tb_cd -Mdir "$dir/obj" -o tb_cd \
     -GPOINTS="$points" -GDISP_MAX="$disp_max" -GSEED="$seed" \
-    -f rtl/cd.f rtl/chk/bmj_cd_chk.sv dv/unit/cd/tb_cd.sv) > "$dir/build.log" 2>&1
+    -f rtl/cd.f rtl/chk/bmj_cd_chk.sv dv/unit/cd/tb_cd.sv "${cov_opts[@]}") > "$dir/build.log" 2>&1
+  cov_wrap "$dir/obj/tb_cd"
 }
 
 run_one() {

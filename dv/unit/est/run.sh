@@ -17,6 +17,9 @@ jobs=${JOBS:-2}
 dir="$build/small"
 mkdir -p "$dir"
 
+# Coverage options when BMJ_COVERAGE is set
+source "$root/dv/coverage/hooks.sh"
+
 # Directed accuracy cases with the model's expectations
 python3 "$here/est_test.py" gen --dir "$dir" --points 256 --disp-max 12000 --seed 11 --with-model
 
@@ -24,11 +27,12 @@ if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -
   -fno-inline --unroll-count 4 --x-assign unique --x-initial unique \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000 --top-module tb_est -Mdir "$dir/obj" -o tb_est \
-  -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv) > "$dir/build.log" 2>&1; then
+  -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv "${cov_opts[@]}") > "$dir/build.log" 2>&1; then
   tail -40 "$dir/build.log"
   echo "unit est: FAIL (build)"
   exit 1
 fi
+cov_wrap "$dir/obj/tb_est"
 
 # Five accuracy sweeps, then the scheduler sequence: three more results and
 # one aborted sweep

@@ -19,6 +19,9 @@ status=0
 
 cd "$ROOT" || exit 2
 
+# Coverage options when BMJ_COVERAGE is set
+source "$ROOT/dv/coverage/hooks.sh"
+
 # ----------------------------------------------------------------------------
 # Vectors
 # ----------------------------------------------------------------------------
@@ -37,11 +40,12 @@ fi
 if ! verilator --binary --timing --assert -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
   -fno-inline --unroll-count 4 --x-assign unique --x-initial unique \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-  -f rtl/fft.f -f dv/unit/fft/tb.f --top-module bmj_fft_tb \
+  -f rtl/fft.f -f dv/unit/fft/tb.f --top-module bmj_fft_tb "${cov_opts[@]}" \
   -Mdir "$BUILD/obj" -o bmj_fft_tb > "$BUILD/build.log" 2>&1; then
   echo "FAIL fft build: see $BUILD/build.log"
   exit 1
 fi
+cov_wrap "$BUILD/obj/bmj_fft_tb" || exit 1
 
 # ----------------------------------------------------------------------------
 # Simulation and checks

@@ -18,15 +18,19 @@ jobs=${JOBS:-2}
 # Keep bytecode out of the source tree
 export PYTHONDONTWRITEBYTECODE=1
 
+# Coverage options when BMJ_COVERAGE is set
+source "$root/dv/coverage/hooks.sh"
+
 # build NAME TOP CHECKER [verilator options]
 build_tb() {
   local name=$1 top=$2 checker=$3
   shift 3
   mkdir -p "$build/$name"
   (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-    -O2 --top-module "$top" -Mdir "$build/$name/obj" -o "$top" "$@" \
+    -O2 --top-module "$top" -Mdir "$build/$name/obj" -o "$top" "$@" "${cov_opts[@]}" \
     -f rtl/front.f "rtl/chk/$checker" "dv/unit/front/$top.sv") > "$build/$name/build.log" 2>&1 \
     || { tail -40 "$build/$name/build.log"; echo "FAIL: build $name"; return 1; }
+  cov_wrap "$build/$name/obj/$top"
 }
 
 # The simulator exits non-zero on a failed assertion or $fatal

@@ -12,16 +12,20 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 cd "$root"
 
+# Coverage options when BMJ_COVERAGE is set
+source "$root/dv/coverage/hooks.sh"
+
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  -f rtl/mimo.f rtl/chk/bmj_mimo_chk.sv "$here/tb_mimo.sv" --top-module tb_mimo \
+  -f rtl/mimo.f rtl/chk/bmj_mimo_chk.sv "$here/tb_mimo.sv" --top-module tb_mimo "${cov_opts[@]}" \
   --Mdir "$build/obj" -o tb_mimo > "$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"
   echo "mimo: build FAILED"
   exit 1
 }
+cov_wrap "$build/obj/tb_mimo"
 
 # ----------------------------------------------------------------------------
 # Scenarios, two at a time
