@@ -33,12 +33,29 @@ done
 # ----------------------------------------------------------------------------
 # Unit tests with coverage
 # ----------------------------------------------------------------------------
-# Every run starts from an empty folder, so no data of an earlier run is kept
-rm -rf "$build/unit" "$build/data" "$build/annotate" "$build/logs" "$build/merged.dat"
+# Every run starts from an empty folder, so no data of an earlier run is kept.
+# With BMJ_COVERAGE_REUSE=1 the data that the unit tests of this same build
+# folder wrote under data/ are merged instead, and a unit without data fails.
+reuse=${BMJ_COVERAGE_REUSE:-0}
+if [ "$reuse" = 1 ]; then
+  rm -rf "$build/annotate" "$build/merged.dat"
+else
+  rm -rf "$build/unit" "$build/data" "$build/annotate" "$build/logs" "$build/merged.dat"
+fi
 mkdir -p "$build/logs" "$build/data"
 status=0
 inputs=()
 for unit in $units; do
+  if [ "$reuse" = 1 ]; then
+    if [ -s "$build/data/$unit/runs.txt" ]; then
+      echo "unit $unit: data of the unit test run"
+    else
+      echo "unit $unit: FAIL, no coverage data from the unit test run"
+      status=1
+    fi
+    inputs+=(--unit "$unit=$build/data/$unit")
+    continue
+  fi
   start=$(date +%s)
   if BMJ_COVERAGE="$build/data/$unit" bash "dv/unit/$unit/run.sh" "$build/unit/$unit" \
     > "$build/logs/$unit.log" 2>&1; then

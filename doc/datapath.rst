@@ -1,0 +1,54 @@
+=====================================
+Bermejo-CDE datapath specification
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+Each channel of Bermejo-CDE runs its own live datapath, a free-running pipeline with no stall
+input, from the ADC lanes to the soft symbols. The interface specification gives what is seen at
+the ports and registers. This document gives the algorithms, formats and accuracy of the units,
+one section document per group of units, and the channel-level rules that tie them together.
+
+Units
+=====
+
+The following table lists the unit documents in datapath order, with the latency of each unit in
+clocks. The frequency-domain latencies are those of the small and the large build.
+
+=====================================================  ======================================================  ============
+Document                                               Units                                                   Latency
+=====================================================  ======================================================  ============
+Front end: ADC interface, timing recovery and Farrow   ``bmj_adc_if``                                          10
+interpolator
+FFT, overlap-save framer and discard                   ``bmj_os_framer``, ``bmj_fft``, ``bmj_os_discard``      see below
+Dispersion compensation unit                           ``bmj_cd_coef``, ``bmj_cd_mult``                        5
+Front end: ADC interface, timing recovery and Farrow   ``bmj_ted`` (beside the path), ``bmj_farrow``           8
+interpolator
+MIMO equalizer                                         ``bmj_mimo``                                            14
+Carrier recovery and FEC output units                  ``bmj_foe``, ``bmj_bps``, ``bmj_fec_framer``            12, 32, 3
+Register block                                         ``bmj_apb_regs``                                        none
+=====================================================  ======================================================  ============
+
+The frequency-domain path (framer, forward FFT, dispersion multiplier, inverse FFT and discard)
+takes 36 clocks in the small build and 52 in the large build, from the functions of
+``bmj_fft_pkg``. The channel latency ``L`` is the sum, given by ``bmj_build_pkg::latency``.
+
+Channel rules
+=============
+
+The block counter of a channel starts at zero in the first clock out of reset. The first word of
+each block is tagged at the ADC interface input with the committed scaling schedules and
+modulation, and every unit delays this sideband with its data. The sideband around the two
+transforms and the dispersion multiplier is carried by the channel in delay lines of the same
+length as the units.
+
+The timing-error detector measures the compensated bins at the dispersion multiplier output. The
+channel writes the detector's delay ``mu`` into the sideband of each block as it enters the
+inverse FFT, taking the value that the detector shows in the block's first clock and holding it
+for the whole block, so the Farrow interpolator applies one delay to each block.
+
+The phase search returns decisions and the total carrier phase of the MIMO's gradient symbols
+``LAT_FOE + LAT_BPS`` clocks after those symbols leave the MIMO.
