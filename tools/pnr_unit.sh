@@ -1,0 +1,112 @@
+#!/usr/bin/env bash
+# ============================================================================
+# pnr_unit.sh
+# Layout of one unit and equivalence of its routed netlist
+# ============================================================================
+# Usage: tools/pnr_unit.sh UNIT BUILD_DIR
+# gatesyn builds the netlist, laypnr runs the stock OpenROAD-flow-scripts
+# from floorplan to GDS with syn/config.mk, and eqcheck proves the routed
+# netlist against the RTL. Exits 1 on any failed step or check.
+set -euo pipefail
+unit=$1
+build=$2
+out=$build/$unit
+root=$PWD
+export TMPDIR=/tmp
+
+read -r _ top list params < <(awk -v u="$unit" '$1 == u' syn/units.txt)
+
+# ----------------------------------------------------------------------------
+# Synthesis with stages for the equivalence check
+# ----------------------------------------------------------------------------
+start=$(date +%s)
+SYNTH_STAGES=1 tools/synth_unit.sh "$unit" "$build"
+synth_secs=$(( $(date +%s) - start ))
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# The netlist and constraints stand in for the flow's own synthesis, which
+# make must then leave alone (-o). The flow's make gets none of the caller's
+# make variables.
+work=$root/$out/flow
+results=$work/results/asap7/$top/base
+reports=$work/reports/asap7/$top/base
+rm -rf "$work"
+mkdir -p "$results"
+cp "$out/netlist.v" "$results/1_2_yosys.v"
+cp syn/constraints.sdc "$results/1_2_yosys.sdc"
+
+start=$(date +%s)
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$work" -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+  DESIGN_NAME="$top" VERILOG_FILES="$root/$out/netlist.v" \
+  OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$(nproc)" \
+  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
+  finish >"$out/flow.log" 2>&1
+pnr_secs=$(( $(date +%s) - start ))
+
+# Wiring, design rules and both corners on the extracted parasitics
+RESULTS=$results OUT=$root/$out laypnr -exit tools/signoff.tcl >"$out/signoff.log" 2>&1
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed netlist
+# ----------------------------------------------------------------------------
+# eqcheck wants its inputs one folder below the folder it runs in.
+eq=$root/$out/eq
+rm -rf "$eq"
+mkdir -p "$eq/in"
+ref_words=(--top "$top" --ignore-assertions -o "$eq/in/ref.v" --findings "$eq/in/ref.findings")
+for param in ${params:-}; do ref_words+=(-G "$param"); done
+for lib in $WC_LIBS; do ref_words+=(--lib "$lib"); done
+gatesyn ref "${ref_words[@]}" $(grep -v '^\s*$' "$list") 2>"$eq/ref.log"
+cp "$results/6_final.v" "$eq/in/net.v"
+liberty=$(printf "'%s', " $WC_LIBS)
+cat >"$eq/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${liberty%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
+budget_wall_s: 1800
+report_json: 'report.json'
+JOB
+cp -r "$out/stages" "$eq/in/stages"
+start=$(date +%s)
+eq_status=0
+(cd "$eq" && eqcheck --config job.yaml >eqcheck.log 2>&1) || eq_status=$?
+eq_secs=$(( $(date +%s) - start ))
+
+# ----------------------------------------------------------------------------
+# Results
+# ----------------------------------------------------------------------------
+cells=$(awk '$1 == "cells" {print $2}' "$out/results.txt")
+{
+  echo "unit $unit"
+  echo "top $top"
+  echo "parameters ${params:-none}"
+  echo "cells_synthesized $cells"
+  cat "$out/signoff.txt"
+  echo "eqcheck_exit $eq_status"
+  grep -o 'Verdict: [A-Z-]*' "$eq/eqcheck.log" | head -1 | sed 's/Verdict: /eqcheck_verdict /'
+  echo "synth_s $synth_secs"
+  echo "layout_s $pnr_secs"
+  echo "eqcheck_s $eq_secs"
+} | tee "$out/pnr_summary.txt"
+
+# Every check must hold: no wiring or rule fault, no negative slack at
+# either corner, and a proof of equivalence
+awk '
+  $1 ~ /_faults$/ && $2 != 0 { bad = 1 }
+  $1 ~ /_ps$/ && $2 < 0     { bad = 1 }
+  $1 == "eqcheck_exit" && $2 != 0 { bad = 1 }
+  $1 ~ /_faults$|_ps$/ { seen++ }
+  END { exit (bad || seen != 6) }
+' "$out/pnr_summary.txt"

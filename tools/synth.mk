@@ -1,0 +1,48 @@
+# ============================================================================
+# synth.mk
+# Unit synthesis, timing and layout on ASAP7
+# ============================================================================
+# Included from tools.mk. Needs FLOW_HOME (OpenROAD-flow-scripts) in the
+# environment.
+
+SYN_BUILD ?= $(BUILD)/syn
+SYN_UNITS ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/units.txt)
+PNR_UNITS ?= regs cd_coef fec_framer
+
+# ----------------------------------------------------------------------------
+# Libraries
+# ----------------------------------------------------------------------------
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB := $(ASAP7_DIR)/lib/NLDM
+ASAP7_SET := SEQ_RVT_%_nldm_220123.lib AO_RVT_%_nldm_211120.lib.gz \
+             INVBUF_RVT_%_nldm_220122.lib.gz OA_RVT_%_nldm_211120.lib.gz \
+             SIMPLE_RVT_%_nldm_211120.lib.gz
+
+export WC_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,SS,$(ASAP7_SET)))
+export BC_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,FF,$(ASAP7_SET)))
+export LEFS    := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+                  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+
+.PHONY: synth pnr
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing, unit by unit at large-build size
+# ----------------------------------------------------------------------------
+synth:
+	@mkdir -p $(SYN_BUILD)
+	@status=0; \
+	for unit in $(SYN_UNITS); do \
+	  $(CHECK) synth-$$unit tools/synth_unit.sh $$unit $(SYN_BUILD) || status=1; \
+	done; \
+	tools/synth_table.sh $(SYN_BUILD) $(SYN_UNITS) | tee $(SYN_BUILD)/synth_table.txt; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Layout of the small units, then equivalence of the routed netlist
+# ----------------------------------------------------------------------------
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(CHECK) pnr-$$unit tools/pnr_unit.sh $$unit $(SYN_BUILD)/pnr || status=1; \
+	done; \
+	exit $$status

@@ -1,0 +1,90 @@
+# ============================================================================
+# synth.tcl
+# gatesyn script for one unit at the slow corner
+# ============================================================================
+# Words: top=T list=F.f out=DIR sdc=C.sdc lib=L.. lef=L.. param=N=V..
+#        box=MODULE.. [stages=1]
+
+# ----------------------------------------------------------------------------
+# Arguments
+# ----------------------------------------------------------------------------
+set libs   {}
+set lefs   {}
+set params {}
+set boxes  {}
+set stages 0
+foreach word $argv {
+  regexp {^([a-z]+)=(.*)$} $word -> key value
+  switch -- $key {
+    top    { set top $value }
+    list   { set file_list $value }
+    out    { set out $value }
+    sdc    { set sdc $value }
+    lib    { lappend libs $value }
+    lef    { lappend lefs $value }
+    param  { lappend params $value }
+    box    { lappend boxes $value }
+    stages { set stages $value }
+    default { error "synth.tcl: unknown word $word" }
+  }
+}
+file mkdir $out
+
+# Sources in list order, package first
+set sources {}
+set handle [open $file_list r]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+    lappend sources $line
+  }
+}
+close $handle
+
+# ----------------------------------------------------------------------------
+# Libraries and settings
+# ----------------------------------------------------------------------------
+foreach lib $libs {
+  read_liberty $lib
+}
+foreach lef $lefs {
+  read_lef $lef
+}
+# Same barred cells as the platform's own flow
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+set_thread_count 8
+set_design_rules -same_polarity
+
+set rtl_options [list -top $top -ignore_assertions]
+foreach param $params {
+  lappend rtl_options -parameter $param
+}
+# A box is written without parameters, which netlist readers refuse
+foreach box $boxes {
+  lappend rtl_options -blackbox $box
+}
+if {[llength $boxes]} {
+  lappend rtl_options -boxes_by_parameters
+}
+read_rtl {*}$rtl_options {*}$sources
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+read_sdc $sdc
+if {$stages} {
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
+
+# ----------------------------------------------------------------------------
+# Results
+# ----------------------------------------------------------------------------
+write_netlist $out/netlist.v
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_checks -path_count 40 -format end > $out/setup_ends.txt
+report_checks > $out/setup_path.txt

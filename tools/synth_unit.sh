@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# ============================================================================
+# synth_unit.sh
+# Synthesize and time one unit of syn/units.txt
+# ============================================================================
+# Usage: tools/synth_unit.sh UNIT BUILD_DIR
+# A word box=MODULE among the parameters keeps that module a black box.
+# Needs WC_LIBS, BC_LIBS and LEFS in the environment (tools/synth.mk).
+# Exits 1 if a tool fails or any slack is negative.
+set -euo pipefail
+unit=$1
+out=$2/$unit
+export TMPDIR=/tmp
+
+read -r _ top list params < <(awk -v u="$unit" '$1 == u' syn/units.txt)
+if [ -z "${top:-}" ]; then
+  echo "synth_unit.sh: no unit $unit in syn/units.txt" >&2
+  exit 1
+fi
+rm -rf "$out"
+mkdir -p "$out"
+
+# ----------------------------------------------------------------------------
+# Synthesis at the slow corner
+# ----------------------------------------------------------------------------
+words=(top="$top" list="$list" out="$out" sdc=syn/constraints.sdc)
+for lib in $WC_LIBS; do words+=(lib="$lib"); done
+for lef in $LEFS; do words+=(lef="$lef"); done
+for param in ${params:-}; do
+  case $param in
+    box=*) words+=("$param") ;;
+    *) words+=(param="$param") ;;
+  esac
+done
+[ "${SYNTH_STAGES:-0}" = 1 ] && words+=(stages=1)
+
+start=$(date +%s)
+( ulimit -v $(( ${SYNTH_MAX_GB:-14} * 1024 * 1024 ))
+  /usr/bin/time -f "%M" -o "$out/synth_rss_kb.txt" \
+    gatesyn tools/synth.tcl "${words[@]}" 2>"$out/synth.log" )
+synth_secs=$(( $(date +%s) - start ))
+
+# ----------------------------------------------------------------------------
+# Hold at the fast corner, setup at the slow corner
+# ----------------------------------------------------------------------------
+# gatesyn times setup only. laypnr runs the OpenROAD timing script on the
+# netlist, one corner a run, under a memory limit.
+cells=$(awk '$1 == "cells" {print $2}' "$out/results.txt")
+sta_corner() {
+  ( ulimit -v $(( ${STA_MAX_GB:-12} * 1024 * 1024 ))
+    STA_NETLIST=$out/netlist.v STA_TOP=$top STA_SDC=syn/constraints.sdc STA_OUT=$out \
+      STA_CORNER=$1 STA_LIBS=$2 laypnr -no_init -exit syn/sta.tcl >"$out/sta_$1.log" 2>&1 )
+}
+start=$(date +%s)
+sta_corner fast "$BC_LIBS" || echo "timing of the fast corner failed" >>"$out/sta_fast.log"
+sta_corner slow "$WC_LIBS" || echo "timing of the slow corner failed" >>"$out/sta_slow.log"
+sta_secs=$(( $(date +%s) - start ))
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+estimate=$(grep -o 'FLOW-040.*' "$out/synth.log" | head -1)
+registers=$(awk '$1 == "registers" {print $2}' "$out/results.txt")
+area=$(awk '$1 == "area" {print $2}' "$out/results.txt")
+est_slack=$(sed -n 's/.*met with \([0-9.]*\) ps to spare.*/\1/p; s/.*missed by \([0-9.]*\) ps.*/-\1/p' \
+  <<<"$estimate")
+gs_setup=$(awk '$1 == "worst" && $2 == "slack" {print $3}' "$out/results.txt")
+setup=$(awk '$1 == "worst_max_ps" {print $2}' "$out/sta_slow.txt" 2>/dev/null || true)
+hold=$(awk '$1 == "worst_min_ps" {print $2}' "$out/sta_fast.txt" 2>/dev/null || true)
+rss_mb=$(( $(cat "$out/synth_rss_kb.txt") / 1024 ))
+
+printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s\n' \
+  "$unit" "$top" "$cells" "$registers" "$area" "${est_slack:-?}" "${gs_setup:-?}" \
+  "${setup:-?}" "${hold:-?}" "$synth_secs" "$sta_secs" "$rss_mb" | tee "$out/summary.txt"
+echo "$estimate" >>"$out/summary.txt"
+
+# A slack that could not be read fails, as does a negative one
+awk -v e="${est_slack:-x}" -v s="${setup:-x}" -v h="${hold:-x}" 'BEGIN {
+  number = "^-?[0-9.]+$"
+  ok = (e ~ number) && (h ~ number) && (s ~ number)
+  exit !(ok && e >= 0 && h >= 0 && s >= 0)
+}'
