@@ -1,0 +1,207 @@
+==============================
+Bermejo-CDE formal verification
+==============================
+
+.. sectnum::
+
+Design
+======
+
+Three SymbiYosys harnesses prove, at small sizes, the properties that simulation misses most
+easily: that a coefficient bank swaps only at a block boundary, that no sample is dropped or
+duplicated across a swap, and that an estimator grant arrives within its bound. Each harness sits
+in its own folder under ``dv/formal`` with a ``.sby`` file and a ``run.sh BUILD_DIR``.
+``dv/formal/run.sh BUILD_DIR`` runs every harness, prints one line per task with its kind and run
+time, and exits non-zero if any task fails, is undecided or does not finish. ``make formal`` calls
+it.
+
+The Yosys front end reads SystemVerilog through its built-in slang reader. Its proofs take
+immediate assertions only, so the harnesses state their properties as immediate assertions on
+registered observers. The same properties are kept as concurrent SVA in the unit's bound checker
+in ``rtl/chk``, which is bound in every simulation.
+
+A proof is unbounded unless its kind says otherwise. PDR is property-directed reachability. A
+k-induction proof passes only if the base case to depth k and the induction step both pass. A
+cover task shows that the assumptions still allow the behaviour that the proof is about. A task
+that ends undecided or by time-out is reported as a failure.
+
+Proofs
+======
+
+The following table lists every task that ``make formal`` runs.
+
+==========  ==========  ==========================================  ===========  ===================================
+Harness     Task        Property                                    Size         Kind
+==========  ==========  ==========================================  ===========  ===================================
+cd          prove       Swap only at a block boundary, bank         256 points   Unbounded (PDR)
+                        ownership
+cd          cover       A swap is reached                           256 points   Cover, depth 40
+cd_swap     prove256    No word dropped, repeated, reordered or     256 points   Unbounded (k-induction, k = 8)
+                        late across a swap
+cd_swap     prove1024   The same, blocks of four clock words        1024 points  Unbounded (k-induction, k = 8)
+cd_swap     cover256    A swap block right behind a checked word    256 points   Cover, depth 25
+cd_swap     cover1024   The same                                    1024 points  Cover, depth 72
+est         prove2      Scheduler grant bound                       2 channels   Unbounded (PDR)
+est         prove3      Scheduler grant bound                       3 channels   Unbounded (PDR)
+est         cover       A full wait and a full drain are reached    3 channels   Cover, depth 40
+==========  ==========  ==========================================  ===========  ===================================
+
+Bank swap at a block boundary
+=============================
+
+The harness drives ``bmj_cd_coef`` and ``bmj_cd_mult`` of the small build together, with APPLY,
+the dispersion value, the valid and first marks and the reset free after a first clock in reset.
+It proves that ``out_taken`` only follows a sampled ``in_first``, that ``out_bank_swap`` only
+comes with ``out_first``, that no write goes to the bank being read (the active bank is tracked
+from ``out_taken``), that no write is made while ``out_ready`` is high, that ``out_ready`` stays
+high until it is taken, and that a take only happens while it is high. The data lanes are tied to
+zero. The large build is not proved.
+
+Word conservation across a swap
+===============================
+
+Formulation
+-----------
+
+The harness drives ``bmj_cd_mult`` alone. Four lanes of each polarization (0, 1, 2 and 255, which
+read the first and the last write step) carry a free 2-bit signed tag in both I and Q on every
+clock, and the other lanes are held at zero. The bank write port is free under the assumptions of
+section 4.2, and each written entry is a free choice of the four units 1, -j, -1 and j. A unit
+multiplies exactly under the unit's rounding, so the expected output of a word is its own tag
+rotated by the unit of the bank entry that its block must read.
+
+A reference written from the unit's specification runs beside the multiplier. It tracks the block
+position of each input word, swaps its own bank pair when a first word finds a complete bank
+waiting, keeps a copy of every tagged entry as written, and delays its expected words by
+``LAT_CD_MULT`` (5) clocks. Its marks are reset with the multiplier, so words in flight at a reset
+are expected to leave unmarked. The harness asserts, on every clock out of reset, that:
+
+* ``out_taken`` is high exactly when a first word finds a complete bank waiting;
+* ``out_valid``, ``out_first`` and ``out_bank_swap`` equal the reference's, 5 clocks after the
+  word entered, and ``out_bank_valid`` says whether the leaving block uses a generated bank;
+* every tagged sample of a word inside a block equals its own tag times the unit of the bank and
+  entry that its block must read.
+
+The tags are free on every clock, so any output other than the input word of exactly 5 clocks
+earlier differs from the reference on some trace. A dropped, repeated, reordered or late word
+therefore fails the proof, and so does a word of the swap block that reads the old bank, or a
+word that reads another entry. Both block sizes are proved, so a swap request that arrives in
+mid-block is covered by the 1024-point task.
+
+Helper assertions tie the reference to the multiplier's state so that the proof closes by
+induction: the active bank and its valid flag equal the reference's, the block position equals
+the multiplier's clock counter, and each tagged bank entry that has been written equals the
+reference's copy. They are proved with the rest.
+
+Assumptions
+-----------
+
+The following table lists the assumptions on the inputs.
+
+======================================================  ===============================================
+Assumption                                              Source
+======================================================  ===============================================
+The first clock is in reset, the reset is free after   Every reset sequence is allowed
+No write and no offer (``in_ready``) during reset       Generator reset
+Writes come in step order from step 0, and a restart    Generator, section 5 of the unit specification
+may begin at step 0 at any time
+A bank is offered only after its last step has been     ``out_ready`` rises the clock after the last
+written since the last swap or reset                    write
+No write while the bank is offered                      Bank write port rules
+The offer holds until it is taken                       Bank write port rules
+``in_valid`` and ``in_first`` are free                  Blocks may be cut short or spaced by idle words
+======================================================  ===============================================
+
+The first and the last two rows of the generator's behaviour are proved on ``bmj_cd_coef`` by the
+bank swap harness. Writing in step order and offering only a complete bank are not proved
+formally. The unit testbench checks them, because every bank it dumps equals the model bit for
+bit.
+
+What it leaves out
+------------------
+
+The data of the 504 untagged lanes and of words outside a block (more than ``BLOCK_CLOCKS``
+words after the last first mark) is not compared. General coefficients, the rounding and the
+saturation of the product are not proved, and neither is ``out_disp_active``. These are checked
+by the unit testbench and by the bound checker in simulation.
+
+Scheduler grant bound
+=====================
+
+The harness proves ``bmj_est_sched`` with two and with three channels, a drain of 4 clocks and
+sweeps of at most 6 clocks, with requests, channel resets and early sweep ends free. It proves one
+grant at a time, a grant only to a requesting channel out of reset, at most ``NUM_CHANNELS - 1``
+other grants while a channel waits, the clock bound
+``(NUM_CHANNELS - 1) * (S + DRAIN_CLOCKS + 2) + 1`` for sweeps of at most ``S`` clocks, and the
+release of the grant within ``DRAIN_CLOCKS + 1`` clocks of an abort. The full drain of the builds
+(61 and 89 clocks) and four channels are not proved.
+
+Concurrent assertions
+=====================
+
+The following table lists the bound-checker assertions that carry the swap properties in
+simulation. The scheduler's properties are in the estimator's bound checker.
+
+==============================  ===========================================================
+Assertion (``bmj_cd_chk``)      Property
+==============================  ===========================================================
+``swap_at_boundary``            A swap only with a sampled first mark
+``active_changes_at_boundary``  The active bank changes only after a first mark
+``one_bank_per_block``          Every word of a block reads one bank
+``swap_event_at_boundary``      ``out_bank_swap`` only with ``out_first``
+``write_not_read_bank``         No write to the bank being read
+``no_write_while_ready``        No write while a bank is offered
+``ready_held_until_taken``      The offer holds until it is taken
+``taken_only_when_ready``       A take only while a bank is offered
+``waiting_bank_taken``          A first mark that finds a bank offered takes it
+``word_marks_kept``             ``out_valid`` and ``out_first`` equal the input marks 5
+                                clocks earlier
+``flight_discarded_at_reset``   No mark and no swap pulse leaves in the 5 clocks after a
+                                reset
+``swap_leaves_with_block``      ``out_bank_swap`` leaves 4 clocks after ``out_taken``
+``word_samples_kept``           Every sample of every lane equals its input of 5 clocks
+                                earlier times the coefficient it read, rounded and
+                                saturated as specified
+==============================  ===========================================================
+
+``word_samples_kept`` checks all 256 lanes of both polarizations with the coefficients of the
+run, so it covers the lanes that the formal task leaves out. Which coefficient a word reads is
+checked by the other assertions and the unit testbench, not by this one.
+
+Results
+=======
+
+The following table gives the run times of one ``make formal`` run on the machine's SymbiYosys
+and Yosys, with at most two solver processes at a time. The harnesses run one after another, and
+the four word-conservation tasks run two at a time.
+
+==========  ==========  ======  ==========
+Harness     Task        Result  Time (s)
+==========  ==========  ======  ==========
+cd          prove       PASS    5
+cd          cover       PASS    13
+cd_swap     prove256    PASS    52
+cd_swap     prove1024   PASS    33
+cd_swap     cover256    PASS    45
+cd_swap     cover1024   PASS    72
+est         prove2      PASS    0
+est         prove3      PASS    14
+est         cover       PASS    1
+==========  ==========  ======  ==========
+
+The whole run took 1 min 52 s of wall time and 235 s of task time. A run with the time limit
+set to 15 s reported every unfinished task as a failure and exited with status 1.
+
+The word-conservation proof was checked against faults put by hand into copies of the
+multiplier. In the small build, a swap block that reads the old bank, a cleared valid mark on the
+swap word and a held data register on the swap word each gave a counterexample at clock 22 in a
+bounded run to depth 30. In the 1024-point build, a first mark that leaves one clock early failed
+in the base case at clock 5, and a swap allowed on the second word of a block and a coefficient
+read with the wrong clock of the block failed the induction step, which was not replayed to a
+trace. A fault that stopped the block counter from wrapping passed, because a two-bit counter
+wraps by itself.
+
+The new bound-checker assertions were run in the unit testbench of the dispersion unit in both
+builds, and in the small build on the second simulator, with no failure. The cleared valid mark
+fired ``word_marks_kept`` on both simulators, and the held data register fired
+``word_samples_kept``.
