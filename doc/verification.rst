@@ -1,0 +1,297 @@
+==========================================
+Bermejo-CDE top-level verification plan
+==========================================
+
+.. sectnum::
+
+Testbench
+=========
+
+The top-level testbench (``bmj_tb``) is a class-based, constrained-random SystemVerilog
+testbench of ``bmj_cde_top``. It is written from the interface specification and the datapath
+specification, and it reads no RTL body. One clock loop in the environment samples every port
+through clocking blocks, advances the reset and register models by one edge, checks the edge and
+then drives the next ADC word. Tests run beside that loop and talk to the block through the APB
+agent and the reset pins. Expected values come from the models of the testbench, from the
+channel and receiver model in ``dv/model`` and from NumPy, never from the design.
+
+The following table lists the parts of the testbench, all in ``dv/tb``.
+
+==============================  ====================================================================
+File                            Content
+==============================  ====================================================================
+``bmj_tb.sv``                   Top module: clock, interfaces, design, test selection, time-out
+``bmj_tb_port_if.sv``           ADC, soft-symbol, synthesizer and reset ports with a clocking block
+``bmj_tb_apb_if.sv``            APB4 ports with a clocking block
+``bmj_tb_pkg.sv``               Package of all classes below
+``bmj_tb_cfg.svh``              Build constants and plusargs
+``bmj_tb_regmap.svh``           Register map, masks and reset values of the interface specification
+``bmj_tb_reset_model.svh``      Global and channel reset synchronizers, edge by edge
+``bmj_tb_reg_model.svh``        Register mirror and expected ``pslverr`` of every transfer
+``bmj_tb_apb_agent.svh``        APB4 master (write, read, expect_error, access at a given edge)
+``bmj_tb_scenario.svh``         Reader of the model's scenario folders
+``bmj_tb_adc_model.svh``        ADC model, clock synthesizer model, lane-valid gaps
+``bmj_tb_scoreboard.svh``       Conservation, exact latency, latency measurement, pattern, dump
+``bmj_tb_probe_hub.svh``        Blocks at the probe points, unity round trip, transform dump
+``bmj_tb_coverage.svh``         Cover groups
+``bmj_tb_env.svh``              Environment and clock loop
+``bmj_tb_tests.svh``            Test classes
+``bmj_tb_probe.sv``             Probe bound into every ``bmj_channel`` by module name
+``bmj_tb_top_chk.sv``           Port assertions, bound into ``bmj_cde_top``
+``run.sh``, ``tests.mk``        Build and test list
+==============================  ====================================================================
+
+Timing conventions
+==================
+
+Sample ``s`` is the value of a signal just before rising edge ``s``, which is what the design
+captures at that edge. A word accepted at sample ``s`` must leave with ``fec_frame_valid`` at
+sample ``s + L``. The reset model follows the reset section of the interface specification, as
+shown in the following table.
+
+=============================================  ==========================================
+Event                                          First sample with the new state
+=============================================  ==========================================
+``rst_n`` asserted inside the clock before     ``s`` (asynchronous)
+edge ``s``
+``rst_n`` released in the clock before edge    ``s + 2``
+``s``
+``ch_rst_n[c]`` changed in the clock before    ``s + 3``
+edge ``s``
+``CTRL`` write completing at edge ``w``        ``w + 2``
+=============================================  ==========================================
+
+The specification does not say when a channel whose pin stayed high leaves reset after a global
+reset. The testbench therefore treats the first eight samples after a global release as open,
+keeps every word invalid over them and does not decide a command's ``pslverr`` there. The block
+phase of a channel is counted from its last channel release.
+
+Checks
+======
+
+Conservation and latency
+------------------------
+
+On every sample of every channel, ``fec_frame_valid`` must equal the acceptance of the word of
+sample ``s - L``, where ``L`` is ``bmj_build_pkg::latency(FFT_POINTS)``, and must be low if the
+channel was in reset at any sample from ``s - L + 1`` to ``s``. A word is accepted when all four
+lane-valid bits are high and the channel is out of reset. The ADC model drops lane-valid bits at
+random on fixed seeds (one word in four or five, all lanes, one lane or a random subset), so the
+valid pattern tags the words. At the end of a test the scoreboard searches every lag from 0 to
+twice the target for the one at which every sample agrees, without using ``L``. That lag must be
+unique, equal ``L`` and the ``LATENCY`` register, and be at most the target (150 clocks small,
+200 large). The valid mark is also checked at two probe points, ``LAT_ADC_IF`` clocks after the
+port at the ADC interface output and ``L - LAT_MIMO - LAT_FOE - LAT_BPS - LAT_FEC`` clocks after
+the port at the Farrow output, with the unit latencies of the shared package.
+
+Registers
+---------
+
+Every completed APB transfer is checked against a register mirror. The mirror gives the reset
+value, the defined bits of every register, the byte strobes, sign extension of ``DISP``, the
+constant registers (``ID``, ``VERSION``, ``BUILD``, ``DISP_MAX``, ``LATENCY``) and
+``pslverr`` for unmapped addresses, addresses off the word grid, absent channel pages, writes to
+read-only registers, and, while the channel is in reset, reads of status, counter and estimator
+registers and writes to ``CMD`` and ``EST_STATUS``. Status registers are checked for
+undefined bits and sign extension only. The APB agent requires zero wait states on every
+transfer except a COMMIT, which may wait two clocks at most in the large build and never in
+the small build.
+
+Committed settings
+------------------
+
+With this check on, every valid word at the ADC interface output must carry the forward and
+inverse scaling schedules and the modulation of one whole committed set. A COMMIT is issued one
+clock after its transfer completes, so that set is the newest COMMIT completed at least a block
+and a clock before the word, or a newer one completed at least two clocks before it. In the small
+build this leaves exactly one set for every word.
+A set may change only on a first word of a block. The modulation change of a scenario is checked
+exactly: on the last channel the COMMIT completes two clocks before the edge that samples word
+``m``, and words ``m - 1`` and ``m`` must carry the old and the new modulation. The other
+channels commit two clocks apart before it and are checked at the word that follows from the
+same rule.
+
+Dispersion coefficients
+-----------------------
+
+After a storm of APPLY commands the last value written, clamped to the dispersion range, must
+be the active bank (``STATUS.BANK_VALID`` set, ``APPLY_BUSY`` and ``COMMIT_PENDING`` clear,
+``DISP_ACTIVE`` equal to it).
+
+Pattern
+-------
+
+In the model's pattern scenario every input word carries an 8-bit mark in the signs of its
+half-words. With zero dispersion and every loop frozen, the output word at sample ``s + L`` must
+carry the mark of the word accepted at sample ``s`` in symbols 8 to 23 and 40 to 55 of both
+polarizations, with no lag search. The check is made at the soft-symbol ports. During the run an
+APPLY of the unchanged dispersion is written every 37 clocks, and the bank swap counter must
+have advanced, so the marks are also checked across bank swaps.
+
+Transforms and unity filter
+---------------------------
+
+The probe captures whole blocks at the forward FFT input and output and at the inverse FFT input
+and output, and pairs them in block order. ``dv/model/probe.py`` compares each polarization of
+each block with the unnormalized NumPy DFT scaled by the block's shift schedule. The limit is
+50 dB for each transform, and the unity round trip from the ADC interface output to the middle
+half of the inverse FFT output is held to 47 dB, for the samples and for ``|x|^2+|y|^2``. Both
+limits are those of the FFT section of the datapath specification (quantization limits). The
+test drives random codes that the gain loop brings to the ADC interface's output level, close to
+the Gaussian input at which the limits are stated.
+
+Soft-symbol SNR
+---------------
+
+For a scenario with scoring windows, the testbench writes the soft symbols of every valid output
+word to a dump per channel, which must have exactly one line per input word, and runs
+``dv/model/score.py`` on it. The script fails when any window's penalty against the model
+exceeds 0.3 dB. The cycle slip counter is compared with the model's count when the model counts
+zero or one slips.
+
+Assertions
+----------
+
+The checker bound into ``bmj_cde_top`` holds the following concurrent assertions: setup phase
+followed by access phase, stable address and data while ``pready`` is low, ``pslverr`` only with
+``pready`` in an access phase, ``pready`` low during the global reset, known read data and known
+outputs out of reset, ``fec_frame_valid`` only ``L`` clocks after an accepted word, no
+``fec_frame_valid`` and a mid-scale ``synth_word`` while a channel is in reset. The reset-state
+assertions start at the third edge, because resets that come from flops act only at the first
+edge in simulation.
+
+Tests
+=====
+
+The following table lists the tests of ``dv/tb/run.sh``. Each is run as ``vsim +TEST=name
++SEED=n`` with the plusargs given.
+
+=================  ======  ====  ===========================================================================
+Test               Build   Seed  Content
+=================  ======  ====  ===========================================================================
+latency            small   1     Tagged traffic on every channel, latency measurement, ``LATENCY`` register
+apb_regs           small   2     Reset values of every register, 200 random writes with random strobes and
+                                 read-back, writes to read-only registers, unmapped offsets, absent
+                                 channel pages, soft-reset bit, interrupt status
+random_a, _b       small   3, 4  Traffic with gaps; random shadow writes, COMMIT pairs with shadow writes in
+                                 between, MODE changes, APPLY storms on consecutive transfers at random
+                                 block phases, SNAPSHOT and CLEAR, zero-strobe commands; committed-set
+                                 check; last APPLY active; latency measurement
+channel_reset_a,   small   5, 6  Eight channel resets by pin, soft-reset bit or both under traffic on every
+_b                               channel; a command at the last edge before reset (accepted) or the first
+                                 edge in reset (``pslverr``); commands and status reads in reset refused,
+                                 configuration writable; a command at the last edge in reset (refused) and
+                                 at the first edge after release (accepted, an APPLY lands in the bank)
+global_reset       small   7     Two asynchronous global resets in mid-traffic, an access completing in the
+                                 first clock after each, every register back at its reset value
+random_xinit       small   8     random with every flop and memory starting from a random value
+                                 (``+verilator+rand+reset+2 +verilator+seed+8``)
+unity              small   9     Zero dispersion, all words valid; probe dump checked by ``probe.py`` at
+                                 50 dB, round trip and ``|x|^2+|y|^2`` at 47 dB
+pattern            small   10    The model's pattern scenario with APPLYs during the run
+latency_large      large   1     Tagged traffic, latency measurement against 200 clocks
+=================  ======  ====  ===========================================================================
+
+Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``.
+
+Cover points
+============
+
+The following table lists the cover groups. They are collected with ``--coverage-user`` and
+printed at the end of every test.
+
+===============  ==============================================================================
+Group            Points
+===============  ==============================================================================
+``apb_cg``       Region (global, configuration, command, status, unmapped, absent channel) by
+                 direction and ``pslverr``, region by channel in reset, wait states
+``command_cg``   Each command bit, block phase of APPLY and COMMIT, command in reset, command in
+                 the first clock after release
+``reset_cg``     Pin, soft-reset bit, both, global, with and without traffic
+``word_cg``      All lanes valid, none, partial, each in and out of reset
+===============  ==============================================================================
+
+The port assertion checker also covers an accepted word followed ``L`` clocks later by
+``fec_frame_valid`` on every channel.
+
+Running
+=======
+
+``dv/tb/run.sh BUILD_DIR [small|large|long|all] [TEST ...]`` compiles each build once into
+``BUILD_DIR/<build>/obj``, writes the scenarios it needs with ``dv/model/gen.py`` into
+``BUILD_DIR/scenarios`` and runs the tests, each into its own folder. It prints one line per
+test and a final ``N passed, M failed`` line, and exits non-zero on any failure, a failed
+build or a missing scenario. The make fragment ``dv/tb/tests.mk`` wraps it. With
+``BMJ_TB_SIM`` set to a command, each test runs through that command instead of the Verilator
+binary, called as ``$BMJ_TB_SIM FFT_POINTS SEED PLUSARGS``.
+
+Results
+=======
+
+The following table gives the runs against the design with the seeds of the test list, small
+build unless stated. Runs marked "simulator" used the event-driven simulator of the tool flow
+with the same testbench and seeds, and were made with the final testbench. The Verilator runs
+used the testbench before the estimator registers entered the register map.
+
+===================  ==========  =======  ================================================================
+Test                 Simulator   Result   Measured
+===================  ==========  =======  ================================================================
+latency              Verilator   pass     ``L`` = 115 on both channels, unique lag, equal to ``LATENCY``;
+                                          target 150
+random_a, _b         Verilator   pass     ``L`` = 115 measured, every word against the committed sets
+channel_reset_a, _b  Verilator   pass     Commands at the edges around every reset as specified
+global_reset         Verilator   pass     Access in the first clock after both resets
+random_xinit         Verilator   pass     From random initial state
+unity                Verilator   pass     Round trip 57.8 dB and 57.9 dB, ``|x|^2+|y|^2`` 58.5 dB and
+                                          58.7 dB (limit 47 dB); transforms 58.0 dB minimum, 60.5 dB mean
+                                          over 384 blocks (limit 50 dB)
+pattern              Verilator   pass     600 words per channel, every mark exactly ``L`` clocks later,
+                                          15 bank swaps during the run
+apb_regs             simulator   pass     About 770 transfers against the register model, estimator
+                                          registers included
+random_a,            simulator   pass     Same results as with Verilator
+channel_reset_a, _b,
+global_reset, unity,
+pattern
+timing_drift         simulator   pass     ADC model from the waveform in closed loop, equal to ``adc.hex``
+                                          at a fixed phase; SNR 13.66 dB against 13.66 dB of the model
+mod_change           simulator   pass     Modulation changes exactly with word 3000 on the last channel;
+                                          SNR penalty 0.01 dB and 0.00 dB in the two windows
+latency_large        simulator   pass     ``L`` = 131 on all four channels, target 200
+random (large,       simulator   pass     ``L`` = 131 measured on four channels, longest COMMIT wait 2
+seed 3, 600 clocks)                       clocks
+===================  ==========  =======  ================================================================
+
+The Verilator build of the small top takes about 25 minutes of C++ compilation on a loaded
+8-core machine, and the large build did not finish (the compiler was killed). The simulator
+compiles and starts the small top in about 20 seconds. A small-build test runs for 10 to 40
+seconds in Verilator and 1 to 4 minutes in the simulator on a loaded machine, and a scenario of
+6,000 words about 7 minutes in the simulator.
+
+Known issues
+============
+
+No test of the list fails against the design at the time of writing.
+
+Not yet checked
+===============
+
+The following items are not covered by the tests above.
+
+* Back-to-back APPLY commands one clock apart cannot be made on one APB, because consecutive
+  transfers complete two clocks apart. The storms use consecutive transfers.
+* The equalizer and carrier outputs are checked only through ``score.py`` on scenario runs,
+  which are in the ``long`` group of ``run.sh`` and not in the CI set, because one scenario takes
+  several minutes. ``qam16_cd`` and the frequency-offset, phase-noise and dispersion-limit
+  scenarios have not been run yet.
+* The cover group percentages that Verilator reports are far below those of the simulator for
+  the same run, so the Verilator coverage figures are not yet trusted.
+* The large build has run only the latency test, and only in the simulator.
+* A COMMIT pending while its channel enters reset is covered only where a channel reset meets a
+  pending set by chance. No directed case times it.
+* Estimator requests and the sweep registers are not in the register map of the interface
+  specification, so no test drives them.
+* The interrupt line is checked only for known values, and ``IRQ_STATUS`` only for undefined
+  bits. Event counters are read but their counts are not predicted.
+* The cover groups are printed, and no cover goal is enforced.
+* ``SYNTH`` and the other status registers are checked for form, not value.

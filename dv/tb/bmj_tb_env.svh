@@ -1,0 +1,352 @@
+// ============================================================================
+// bmj_tb_env.svh
+// Agents, models and checks wired to the top's ports
+// ============================================================================
+
+// A committed set as the sideband shows it
+typedef struct {
+  longint               edge_done;
+  logic [LOG2N_MAX-1:0] fft_shift;
+  logic [LOG2N_MAX-1:0] ifft_shift;
+  bit                   modulation;
+} commit_t;
+
+class bmj_tb_env;
+  bmj_tb_cfg             cfg;
+  virtual bmj_tb_port_if port_vif;
+  virtual bmj_tb_apb_if  apb_vif;
+  bmj_tb_apb_agent       apb;
+  bmj_tb_reset_model     resets;
+  bmj_tb_reg_model       regs;
+  bmj_tb_coverage        coverage;
+  bmj_tb_adc_model       adc                 [NUM_CHANNELS_MAX];
+  bmj_tb_scoreboard      scoreboard          [NUM_CHANNELS_MAX];
+
+  // Committed sets per channel in order, and checks of the sideband
+  commit_t               commits             [NUM_CHANNELS_MAX]          [$];
+  int                    commit_checked_words[NUM_CHANNELS_MAX];
+  bit                    commit_check_on;
+  side_t                 last_adcif_side     [NUM_CHANNELS_MAX];
+  int                    probe_valid_errors  [NUM_CHANNELS_MAX];
+  int                    probe_valid_checked [NUM_CHANNELS_MAX];
+  int                    farrow_offset;
+  int                    modulation_expect   [NUM_CHANNELS_MAX][longint];
+  int                    modulation_checked;
+
+  longint                sample;
+  bit                    running;
+
+  function new(bmj_tb_cfg cfg, virtual bmj_tb_port_if port_vif, virtual bmj_tb_apb_if apb_vif);
+    this.cfg      = cfg;
+    this.port_vif = port_vif;
+    this.apb_vif  = apb_vif;
+    apb           = new(apb_vif, cfg);
+    resets        = new(cfg.num_channels);
+    regs          = new(cfg);
+    coverage      = new();
+    for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
+      adc[c]        = new(c, cfg);
+      scoreboard[c] = new(c, cfg);
+    end
+    farrow_offset = cfg.latency - LAT_MIMO - LAT_FOE - LAT_BPS - LAT_FEC;
+    bmj_tb_probe_hub::start(cfg.fft_points);
+    reset_commits();
+  endfunction
+
+  function void reset_commits();
+    for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
+      commit_t initial_set;
+      bit [31:0] scale;
+      scale                  = ch_reset_value(CH_FFT_SCALE, cfg.fft_points);
+      initial_set.edge_done  = -1;
+      initial_set.fft_shift  = scale[9:0];
+      initial_set.ifft_shift = scale[25:16];
+      initial_set.modulation = 0;
+      commits[c].delete();
+      commits[c].push_back(initial_set);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Clock loop: sample, model, check, then drive the next clock
+  // --------------------------------------------------------------------------
+  task run();
+    running = 1;
+    forever begin
+      @(port_vif.cb);
+      tick();
+    end
+  endtask
+
+  function void tick();
+    bit [NUM_CHANNELS_MAX-1:0] ctrl_write;
+    bit [NUM_CHANNELS_MAX-1:0] ctrl_value;
+    bit                        apb_done;
+    bit                        write;
+    bit [                11:0] address;
+    bit [                31:0] wdata;
+    bit [                 3:0] strobe;
+    int                        page;
+
+    sample     = edge_now();
+    ctrl_write = 0;
+    ctrl_value = 0;
+    apb_done   = apb_vif.cb.psel_mon && apb_vif.cb.penable_mon && apb_vif.cb.pready;
+    write      = apb_vif.cb.pwrite_mon;
+    address    = apb_vif.cb.paddr_mon;
+    wdata      = apb_vif.cb.pwdata_mon;
+    strobe     = apb_vif.cb.pstrb_mon;
+    page       = regs.page_of(address);
+    if (apb_done && write && page >= 0 && address[7:0] == CH_CTRL && strobe[0] && !apb_vif.cb.pslverr) begin
+      ctrl_write[page] = 1;
+      ctrl_value[page] = wdata[0];
+    end
+
+    // Reset state of this sample
+    resets.step(sample, port_vif.cb.rst_n_mon, port_vif.cb.ch_rst_n_mon, ctrl_write, ctrl_value);
+    if (!port_vif.cb.rst_n_mon) begin
+      regs.reset();
+      reset_commits();
+    end
+
+    // Register transfers
+    if (apb_done && !resets.global_in_reset) observe_apb(write, address, wdata, strobe);
+
+    // Datapath
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      bit [3:0] valid;
+      bit       accepted;
+      valid    = port_vif.cb.adc_valid_mon[c];
+      accepted = (&valid) && !resets.in_reset[c];
+      coverage.word_cg.sample(valid, resets.in_reset[c]);
+      scoreboard[c].step(sample, accepted, resets.in_reset[c], port_vif.cb.fec_frame_valid[c],
+                         port_vif.cb.fec_x[c], port_vif.cb.fec_y[c], adc[c].presented_word);
+      if (adc[c].presented_word >= 0) adc[c].synth.advance(port_vif.cb.synth_word[c]);
+      check_probes(c, sample - 1);
+    end
+
+    // Next clock
+    for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
+      logic [3:0][127:0][7:0] data;
+      logic [3:0]             valid;
+      bit                     hold;
+      hold = resets.global_in_reset || (sample + 1 <= resets.unknown_until);
+      if (c < cfg.num_channels) adc[c].next_word(sample + 1, hold, data, valid);
+      else begin
+        data  = '0;
+        valid = '0;
+      end
+      port_vif.cb.adc_data[c]  <= data;
+      port_vif.cb.adc_valid[c] <= valid;
+    end
+  endfunction
+
+  function void observe_apb(bit write, bit [11:0] address, bit [31:0] wdata, bit [3:0] strobe);
+    string   message;
+    int      page;
+    region_e region;
+    bit      error;
+    bit      in_reset;
+    error = apb_vif.cb.pslverr;
+    message = regs.observe(write, address, wdata, strobe, apb_vif.cb.prdata, error, resets.in_reset,
+                           resets.unknown);
+    if (message != "") tb_error(message);
+    page     = regs.page_of(address);
+    in_reset = page >= 0 ? resets.in_reset[page] : 0;
+    if (page == -2)
+      region = int'(address[11:8]) <= NUM_CHANNELS_MAX ? REGION_ABSENT : REGION_UNMAPPED;
+    else if (regs.access_of(address) == ACC_NONE) region = REGION_UNMAPPED;
+    else if (page == -1) region = REGION_GLOBAL;
+    else if (address[7:0] == CH_CMD) region = REGION_COMMAND;
+    else if (ch_access(address[7:0]) == ACC_RO) region = REGION_STATUS;
+    else region = REGION_CONFIG;
+    coverage.apb_cg.sample(region, write, error, 0, in_reset);
+
+    // Commands
+    if (page >= 0 && write && address[7:0] == CH_CMD && strobe[0]) begin
+      int phase;
+      bit first_after;
+      phase = resets.release_sample[page] >= 0 ?
+          resets.block_phase(page, sample, cfg.block_clocks) : 0;
+      first_after = !in_reset && sample == resets.release_sample[page];
+      coverage.command_cg.sample(wdata[4:0], phase, in_reset, first_after);
+      if (!error && wdata[1]) begin
+        commit_t set;
+        bit [31:0] scale;
+        scale          = regs.channel_regs[page][CH_FFT_SCALE];
+        set.edge_done  = sample;
+        set.fft_shift  = scale[9:0];
+        set.ifft_shift = scale[25:16];
+        set.modulation = regs.channel_regs[page][CH_MODE][0];
+        commits[page].push_back(set);
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Probe sideband: valid marks at the ADC interface and Farrow outputs, and
+  // whole committed sets per block
+  // --------------------------------------------------------------------------
+  function void check_probes(int c, longint at);
+    side_t side;
+    side_t farrow;
+    bit    expected;
+    if (!bmj_tb_probe_hub::adcif_side[c].exists(at)) return;
+    side   = bmj_tb_probe_hub::adcif_side[c][at];
+    farrow = bmj_tb_probe_hub::farrow_side[c][at];
+    bmj_tb_probe_hub::adcif_side[c].delete(at);
+    bmj_tb_probe_hub::farrow_side[c].delete(at);
+    if (at - scoreboard[c].first_sample < cfg.latency + 2) return;
+    probe_valid_checked[c]++;
+    expected = scoreboard[c].expected_valid(at, LAT_ADC_IF);
+    if (side.valid !== expected) begin
+      probe_valid_errors[c]++;
+      if (probe_valid_errors[c] <= 5) begin
+        tb_error($sformatf(
+                 "channel %0d: ADC interface output valid %0d at %0d, expected %0d (%0d clocks after the port)",
+                 c,
+                 side.valid,
+                 at,
+                 expected,
+                 LAT_ADC_IF
+                 ));
+      end
+    end
+    expected = scoreboard[c].expected_valid(at, farrow_offset);
+    if (farrow.valid !== expected) begin
+      probe_valid_errors[c]++;
+      if (probe_valid_errors[c] <= 5) begin
+        tb_error($sformatf(
+                 "channel %0d: Farrow output valid %0d at %0d, expected %0d (%0d clocks after the port)",
+                 c,
+                 farrow.valid,
+                 at,
+                 expected,
+                 farrow_offset
+                 ));
+      end
+    end
+    if (side.valid && last_adcif_side[c].valid && side.modulation != last_adcif_side[c].modulation) begin
+      tb_info($sformatf(
+              "channel %0d: modulation %0d from the word entered at %0d",
+              c,
+              side.modulation,
+              at - LAT_ADC_IF
+              ));
+    end
+    if (commit_check_on && side.valid) check_commit(c, at - LAT_ADC_IF, side);
+    if (modulation_expect[c].exists(at - LAT_ADC_IF)) begin
+      modulation_checked++;
+      if (int'(side.modulation) != modulation_expect[c][at-LAT_ADC_IF]) begin
+        tb_error($sformatf(
+                 "channel %0d: word entered at %0d has modulation %0d, expected %0d",
+                 c,
+                 at - LAT_ADC_IF,
+                 side.modulation,
+                 modulation_expect[c][at-LAT_ADC_IF]
+                 ));
+      end
+    end
+    last_adcif_side[c] = side;
+  endfunction
+
+  // The word that entered at edge entered carries one whole committed set:
+  // the newest one completed at least a block and a clock before it, or a
+  // newer one completed at least two clocks before it, because a COMMIT is
+  // issued one clock after it completes.
+  function void check_commit(int c, longint entered, side_t side);
+    int newest_sure;
+    int newest_possible;
+    bit found;
+    newest_sure     = 0;
+    newest_possible = 0;
+    for (int k = 0; k < commits[c].size(); k++) begin
+      if (commits[c][k].edge_done <= entered - cfg.block_clocks - 1) newest_sure = k;
+      if (commits[c][k].edge_done <= entered - 2) newest_possible = k;
+    end
+    found = 0;
+    for (int k = newest_sure; k <= newest_possible; k++) begin
+      if (side.fft_shift == commits[c][k].fft_shift && side.ifft_shift == commits[c][k].ifft_shift &&
+          side.modulation == mod_e'(commits[c][k].modulation))
+        found = 1;
+    end
+    commit_checked_words[c]++;
+    if (!found) begin
+      tb_error($sformatf(
+               "channel %0d: word entered at %0d carries fft 0x%03h ifft 0x%03h mod %0d, not commit %0d..%0d",
+               c,
+               entered,
+               side.fft_shift,
+               side.ifft_shift,
+               side.modulation,
+               newest_sure,
+               newest_possible
+               ));
+    end
+    if (!side.first && last_adcif_side[c].valid &&
+        (side.fft_shift != last_adcif_side[c].fft_shift || side.ifft_shift != last_adcif_side[c].ifft_shift ||
+         side.modulation != last_adcif_side[c].modulation)) begin
+      tb_error($sformatf(
+               "channel %0d: settings changed inside a block at word entered at %0d", c, entered));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Helpers for tests
+  // --------------------------------------------------------------------------
+  task clocks(int count);
+    repeat (count) @(port_vif.cb);
+  endtask
+
+  task wait_out_of_reset(int c);
+    int guard;
+    guard = 0;
+    while (resets.in_reset[c] || resets.global_in_reset) begin
+      @(port_vif.cb);
+      guard++;
+      if (guard > 10000) begin
+        tb_error($sformatf("channel %0d never left reset", c));
+        break;
+      end
+    end
+  endtask
+
+  // Global reset with every channel pin low, then release; the first access
+  // completes in the first clock after the block leaves reset.
+  task startup();
+    bit     [31:0] rdata;
+    bit            error;
+    longint        release_edge;
+    port_vif.cb.rst_n    <= 0;
+    port_vif.cb.ch_rst_n <= '0;
+    apb.idle();
+    clocks(5);
+    port_vif.cb.rst_n <= 1;
+    release_edge = edge_now();
+    apb.access_at(release_edge + 3, 0, REG_ID, 0, EXP_OK, rdata, error);
+    if (rdata != ID_VALUE)
+      tb_error($sformatf("ID read in the first clock after reset: 0x%08h", rdata));
+    coverage.reset_cg.sample(RESET_GLOBAL, 0);
+    port_vif.cb.ch_rst_n <= '1;
+    for (int c = 0; c < cfg.num_channels; c++) wait_out_of_reset(c);
+  endtask
+
+  function void report();
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      scoreboard[c].report();
+      tb_info($sformatf(
+              "channel %0d: probe valid marks checked on %0d clocks, %0d wrong; %0d words checked against commits",
+              c,
+              probe_valid_checked[c],
+              probe_valid_errors[c],
+              commit_checked_words[c]
+              ));
+    end
+    tb_info($sformatf(
+            "APB: %0d transfers checked against the register model, longest COMMIT wait %0d",
+            regs.transfers_checked,
+            apb.max_commit_wait
+            ));
+    coverage.report();
+  endfunction
+endclass

@@ -1,0 +1,187 @@
+// ============================================================================
+// bmj_tb_regmap.svh
+// Register map of the interface specification
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Global page
+// ----------------------------------------------------------------------------
+localparam bit [11:0] REG_ID = 12'h000;
+localparam bit [11:0] REG_VERSION = 12'h004;
+localparam bit [11:0] REG_BUILD = 12'h008;
+localparam bit [11:0] REG_DISP_MAX = 12'h00C;
+localparam bit [11:0] REG_LATENCY = 12'h010;
+localparam bit [11:0] REG_IRQ_STATUS = 12'h014;
+localparam bit [11:0] REG_IRQ_ENABLE = 12'h018;
+localparam bit [11:0] REG_SCRATCH = 12'h01C;
+
+localparam bit [31:0] ID_VALUE = 32'h424D_4A43;
+localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+
+// ----------------------------------------------------------------------------
+// Channel page offsets
+// ----------------------------------------------------------------------------
+localparam bit [7:0] CH_CTRL = 8'h00;
+localparam bit [7:0] CH_CMD = 8'h04;
+localparam bit [7:0] CH_DISP = 8'h08;
+localparam bit [7:0] CH_MODE = 8'h0C;
+localparam bit [7:0] CH_DESKEW = 8'h10;
+localparam bit [7:0] CH_ADC_LOOP = 8'h14;
+localparam bit [7:0] CH_GAIN_TARGET = 8'h18;
+localparam bit [7:0] CH_FFT_SCALE = 8'h1C;
+localparam bit [7:0] CH_TED_CTRL = 8'h20;
+localparam bit [7:0] CH_FARROW_CTRL = 8'h24;
+localparam bit [7:0] CH_MIMO_CTRL = 8'h28;
+localparam bit [7:0] CH_MIMO_UPDATES = 8'h2C;
+localparam bit [7:0] CH_FOE_CTRL = 8'h30;
+localparam bit [7:0] CH_BPS_CTRL = 8'h34;
+localparam bit [7:0] CH_FEC_SCALE = 8'h38;
+localparam bit [7:0] CH_STATUS = 8'h40;
+localparam bit [7:0] CH_DISP_ACTIVE = 8'h44;
+localparam bit [7:0] CH_TED_TAU = 8'h48;
+localparam bit [7:0] CH_SYNTH = 8'h4C;
+localparam bit [7:0] CH_FOE_STEP = 8'h50;
+localparam bit [7:0] CH_MIMO_COUNT = 8'h54;
+localparam bit [7:0] CH_BANK_SWAPS = 8'h60;
+localparam bit [7:0] CH_FFT_OVF = 8'h64;
+localparam bit [7:0] CH_IFFT_OVF = 8'h68;
+localparam bit [7:0] CH_FARROW_CLAMPS = 8'h6C;
+localparam bit [7:0] CH_WORDS_INVALID = 8'h70;
+localparam bit [7:0] CH_CYCLE_SLIPS = 8'h74;
+localparam bit [7:0] CH_FEC_SATS = 8'h78;
+localparam bit [7:0] CH_EST_STATUS = 8'h80;
+localparam bit [7:0] CH_EST_DISP = 8'h84;
+localparam bit [7:0] CH_EST_COST = 8'h88;
+localparam bit [7:0] CH_EST_FREQ = 8'h8C;
+localparam bit [7:0] CH_EST_CYCLES = 8'h90;
+
+localparam bit [31:0] CMD_APPLY = 32'h01;
+localparam bit [31:0] CMD_COMMIT = 32'h02;
+localparam bit [31:0] CMD_SNAPSHOT = 32'h04;
+localparam bit [31:0] CMD_CLEAR = 32'h08;
+localparam bit [31:0] CMD_MIMO_REINIT = 32'h10;
+localparam bit [31:0] CMD_SWEEP_START = 32'h20;
+
+localparam bit [31:0] STATUS_BANK_VALID = 32'h01;
+localparam bit [31:0] STATUS_APPLY_BUSY = 32'h02;
+localparam bit [31:0] STATUS_COMMIT_PENDING = 32'h04;
+
+typedef enum int {
+  ACC_NONE,
+  ACC_RW,
+  ACC_RO,
+  ACC_WO,
+  ACC_W1C
+} acc_e;
+
+// Configuration shadows, in map order, for random writes
+localparam bit [7:0] CH_CFG_OFFSETS[13] = '{
+    CH_DISP,
+    CH_MODE,
+    CH_DESKEW,
+    CH_ADC_LOOP,
+    CH_GAIN_TARGET,
+    CH_FFT_SCALE,
+    CH_TED_CTRL,
+    CH_FARROW_CTRL,
+    CH_MIMO_CTRL,
+    CH_MIMO_UPDATES,
+    CH_FOE_CTRL,
+    CH_BPS_CTRL,
+    CH_FEC_SCALE
+};
+
+// Read-only registers of a channel page
+localparam bit [7:0] CH_STATUS_OFFSETS[17] = '{
+    CH_STATUS,
+    CH_DISP_ACTIVE,
+    CH_TED_TAU,
+    CH_SYNTH,
+    CH_FOE_STEP,
+    CH_MIMO_COUNT,
+    CH_BANK_SWAPS,
+    CH_FFT_OVF,
+    CH_IFFT_OVF,
+    CH_FARROW_CLAMPS,
+    CH_WORDS_INVALID,
+    CH_CYCLE_SLIPS,
+    CH_FEC_SATS,
+    CH_EST_DISP,
+    CH_EST_COST,
+    CH_EST_FREQ,
+    CH_EST_CYCLES
+};
+
+function automatic acc_e ch_access(bit [7:0] offset);
+  case (offset)
+    CH_CTRL, CH_DISP, CH_MODE, CH_DESKEW, CH_ADC_LOOP, CH_GAIN_TARGET, CH_FFT_SCALE, CH_TED_CTRL,
+    CH_FARROW_CTRL, CH_MIMO_CTRL, CH_MIMO_UPDATES, CH_FOE_CTRL, CH_BPS_CTRL, CH_FEC_SCALE:
+    return ACC_RW;
+    CH_CMD: return ACC_WO;
+    CH_STATUS, CH_DISP_ACTIVE, CH_TED_TAU, CH_SYNTH, CH_FOE_STEP, CH_MIMO_COUNT, CH_BANK_SWAPS,
+    CH_FFT_OVF, CH_IFFT_OVF, CH_FARROW_CLAMPS, CH_WORDS_INVALID, CH_CYCLE_SLIPS, CH_FEC_SATS,
+    CH_EST_DISP, CH_EST_COST, CH_EST_FREQ, CH_EST_CYCLES:
+    return ACC_RO;
+    CH_EST_STATUS: return ACC_W1C;
+    default: return ACC_NONE;
+  endcase
+endfunction
+
+// Defined bits of a channel register (DISP is stored as 18 bits)
+function automatic bit [31:0] ch_mask(bit [7:0] offset);
+  case (offset)
+    CH_CTRL:         return 32'h0000_0001;
+    CH_CMD:          return 32'h0000_003F;
+    CH_DISP:         return 32'h0003_FFFF;
+    CH_MODE:         return 32'h0000_0001;
+    CH_DESKEW:       return 32'h7F7F_7F7F;
+    CH_ADC_LOOP:     return 32'h0007_0FFF;
+    CH_GAIN_TARGET:  return 32'h0000_FFFF;
+    CH_FFT_SCALE:    return 32'h03FF_03FF;
+    CH_TED_CTRL:     return 32'h030F_FFFF;
+    CH_FARROW_CTRL:  return 32'h0001_0FFF;
+    CH_MIMO_CTRL:    return 32'h000F_FF33;
+    CH_MIMO_UPDATES: return 32'hFFFF_FFFF;
+    CH_FOE_CTRL:     return 32'h0000_010F;
+    CH_BPS_CTRL:     return 32'h0000_FF0F;
+    CH_FEC_SCALE:    return 32'h0000_FFFF;
+    default:         return 32'hFFFF_FFFF;
+  endcase
+endfunction
+
+function automatic bit [31:0] ch_reset_value(bit [7:0] offset, int fft_points);
+  case (offset)
+    CH_ADC_LOOP:     return 32'h0007_0AAA;
+    CH_GAIN_TARGET:  return 32'h0000_0800;
+    CH_FFT_SCALE:    return (fft_points == LARGE_FFT_POINTS) ? 32'h02AA_0155 : 32'h00AA_0055;
+    CH_TED_CTRL:     return 32'h030A_4410;
+    CH_MIMO_CTRL:    return 32'h000A_AA00;
+    CH_MIMO_UPDATES: return 32'h0100_0100;
+    CH_FOE_CTRL:     return 32'h0000_0106;
+    CH_BPS_CTRL:     return 32'h0000_1C07;
+    CH_FEC_SCALE:    return 32'h0000_0060;
+    CH_SYNTH:        return 32'h0000_8000;
+    default:         return 32'h0;
+  endcase
+endfunction
+
+function automatic acc_e global_access(bit [7:0] offset);
+  case (offset)
+    REG_ID[7:0], REG_VERSION[7:0], REG_BUILD[7:0], REG_DISP_MAX[7:0], REG_LATENCY[7:0]:
+    return ACC_RO;
+    REG_IRQ_STATUS[7:0]: return ACC_W1C;
+    REG_IRQ_ENABLE[7:0], REG_SCRATCH[7:0]: return ACC_RW;
+    default: return ACC_NONE;
+  endcase
+endfunction
+
+function automatic bit [11:0] ch_addr(int channel, bit [7:0] offset);
+  return 12'(256 * (channel + 1)) + 12'(offset);
+endfunction
+
+function automatic int log2_int(int value);
+  int result;
+  result = 0;
+  while ((1 << result) < value) result++;
+  return result;
+endfunction

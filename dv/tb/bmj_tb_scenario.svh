@@ -1,0 +1,158 @@
+// ============================================================================
+// bmj_tb_scenario.svh
+// Scenario folder reader of the model's vector format
+// ============================================================================
+
+class bmj_tb_scenario;
+  string folder;
+  int values[string];
+  string reg_keys[$];  // register keys in file order
+  logic [4095:0] adc_words[int];
+  logic [63:0] wave[int];
+  logic [7:0] marks[int];
+  int score_first[$];
+  int score_last[$];
+
+  // Keys of the format, in their order
+  static
+  string
+  known_keys[$] = '{
+      "fft_points",
+      "clocks",
+      "adc_source",
+      "phi_init_q30",
+      "wave_os",
+      "wave_pad",
+      "wave_points",
+      "skew_0",
+      "skew_1",
+      "skew_2",
+      "skew_3",
+      "mod_change_clock",
+      "mod_after",
+      "score_windows",
+      "expect_slips_run",
+      "pattern"
+  };
+  static
+  string
+  reg_names[$] = '{
+      "reg_DISP",
+      "reg_MODE",
+      "reg_DESKEW",
+      "reg_ADC_LOOP",
+      "reg_GAIN_TARGET",
+      "reg_FFT_SCALE",
+      "reg_TED_CTRL",
+      "reg_FARROW_CTRL",
+      "reg_MIMO_CTRL",
+      "reg_MIMO_UPDATES",
+      "reg_FOE_CTRL",
+      "reg_BPS_CTRL",
+      "reg_FEC_SCALE"
+  };
+
+  static function bit [7:0] reg_offset(string key);
+    foreach (reg_names[i]) if (reg_names[i] == key) return CH_CFG_OFFSETS[i];
+    return 8'hFF;
+  endfunction
+
+  function bit is_known(string key);
+    foreach (known_keys[i]) if (known_keys[i] == key) return 1;
+    if (key.len() > 12 && key.substr(0, 11) == "score_first_") return 1;
+    if (key.len() > 11 && key.substr(0, 10) == "score_last_") return 1;
+    if (key.len() > 13 && key.substr(0, 12) == "expect_slips_") return 1;
+    foreach (reg_names[i]) if (reg_names[i] == key) return 1;
+    return 0;
+  endfunction
+
+  function bit has(string key);
+    return values.exists(key);
+  endfunction
+
+  function int get(string key);
+    if (!values.exists(key)) begin
+      tb_error($sformatf("scenario %s: key %s missing", folder, key));
+      return 0;
+    end
+    return values[key];
+  endfunction
+
+  // Returns 0 when the folder cannot be read completely
+  function bit load(string folder, int fft_points);
+    int    fd;
+    string key;
+    int    value;
+    int    count;
+    this.folder = folder;
+    fd = $fopen({folder, "/config.txt"}, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("scenario %s: no config.txt", folder));
+      return 0;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(fd, "%s %d\n", key, value);
+      if (count <= 0) break;
+      if (count != 2) begin
+        tb_error($sformatf("scenario %s: unparsed line after key %s", folder, key));
+        $fclose(fd);
+        return 0;
+      end
+      if (!is_known(key)) begin
+        tb_error($sformatf("scenario %s: unknown key %s", folder, key));
+        $fclose(fd);
+        return 0;
+      end
+      values[key] = value;
+      if (key.len() > 4 && key.substr(0, 3) == "reg_") reg_keys.push_back(key);
+    end
+    $fclose(fd);
+    if (get("fft_points") != fft_points) begin
+      tb_error($sformatf(
+               "scenario %s is for %0d points, build has %0d", folder, get("fft_points"), fft_points
+               ));
+      return 0;
+    end
+    for (int k = 0; k < get("score_windows"); k++) begin
+      score_first.push_back(get($sformatf("score_first_%0d", k)));
+      score_last.push_back(get($sformatf("score_last_%0d", k)));
+    end
+
+    // Vectors
+    $readmemh({folder, "/adc.hex"}, adc_words);
+    if (adc_words.num() != get("clocks")) begin
+      tb_error($sformatf("scenario %s: adc.hex missing or short", folder));
+      return 0;
+    end
+    if (get("adc_source") == 1) begin
+      $readmemh({folder, "/wave.hex"}, wave);
+      if (wave.num() != get("wave_points")) begin
+        tb_error($sformatf("scenario %s: wave.hex missing or short", folder));
+        return 0;
+      end
+    end
+    if (get("pattern") == 1) begin
+      $readmemh({folder, "/pattern.hex"}, marks);
+      if (marks.num() != get("clocks")) begin
+        tb_error($sformatf("scenario %s: pattern.hex missing or short", folder));
+        return 0;
+      end
+    end
+    tb_info($sformatf(
+            "scenario %s: %0d words, source %0d, pattern %0d",
+            folder,
+            get(
+                "clocks"
+            ),
+            get(
+                "adc_source"
+            ),
+            get(
+                "pattern"
+            )
+            ));
+    return 1;
+  endfunction
+endclass

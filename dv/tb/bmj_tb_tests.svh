@@ -1,0 +1,805 @@
+// ============================================================================
+// bmj_tb_tests.svh
+// Top-level tests, chosen by +TEST
+// ============================================================================
+
+virtual class bmj_tb_test;
+  bmj_tb_env env;
+  bmj_tb_cfg cfg;
+  bmj_tb_rng rng;
+
+  function new(bmj_tb_env env);
+    this.env = env;
+    this.cfg = env.cfg;
+    rng      = new(64'(cfg.seed) * 64'd6364136223846793005 + 64'd1442695040888963407);
+  endfunction
+
+  pure virtual task body();
+
+  task run();
+    fork
+      env.run();
+    join_none
+    env.startup();
+    body();
+    for (int c = 0; c < NUM_CHANNELS_MAX; c++) env.adc[c].source = SRC_IDLE;
+    env.clocks(cfg.latency + 8);
+    finish();
+  endtask
+
+  virtual task finish();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Shared steps
+  // --------------------------------------------------------------------------
+  function void traffic(real gap_probability, int amplitude);
+    for (int c = 0; c < cfg.num_channels; c++) env.adc[c].start_random(gap_probability, amplitude);
+  endfunction
+
+  function int clamp_disp(int value);
+    if (value > cfg.disp_max) return cfg.disp_max;
+    if (value < -cfg.disp_max) return -cfg.disp_max;
+    return value;
+  endfunction
+
+  // Waits until the bank holds value, the generator is idle and no commit is pending
+  task wait_bank(int c, int value, int limit_clocks = 20000);
+    bit [31:0] status;
+    bit [31:0] active;
+    int        waited;
+    waited = 0;
+    forever begin
+      env.apb.read(ch_addr(c, CH_STATUS), status);
+      env.apb.read(ch_addr(c, CH_DISP_ACTIVE), active);
+      if (status[0] && !status[1] && !status[2] && int'($signed(active)) == value) break;
+      env.clocks(8);
+      waited += 12;
+      if (waited > limit_clocks) begin
+        tb_error($sformatf(
+                 "channel %0d: bank not valid with %0d after %0d clocks (STATUS 0x%0h, DISP_ACTIVE %0d)",
+                 c,
+                 value,
+                 waited,
+                 status,
+                 int'($signed(
+                     active
+                 ))
+                 ));
+        break;
+      end
+    end
+  endtask
+
+  task check_latency_register();
+    bit [31:0] latency;
+    env.apb.read(REG_LATENCY, latency);
+    if (latency != 32'(cfg.latency))
+      tb_error($sformatf("LATENCY register %0d, build function %0d", latency, cfg.latency));
+  endtask
+
+  // Independent latency from the lane-valid tags on every channel
+  function void measure_latency();
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      int measured;
+      int candidates;
+      int words;
+      measured = env.scoreboard[c].measure_latency(2 * cfg.latency_target, candidates, words);
+      tb_info($sformatf(
+              "channel %0d: measured latency %0d clocks over %0d tagged words (%0d lags fit), build %0d, target %0d or fewer",
+              c,
+              measured,
+              words,
+              candidates,
+              cfg.latency,
+              cfg.latency_target
+              ));
+      if (measured < 0) tb_error($sformatf("channel %0d: no lag fits the tagged words", c));
+      else begin
+        if (candidates != 1)
+          tb_error($sformatf("channel %0d: %0d lags fit, tags too weak", c, candidates));
+        if (measured != cfg.latency)
+          tb_error($sformatf(
+                   "channel %0d: measured latency %0d, build says %0d", c, measured, cfg.latency));
+        if (measured > cfg.latency_target)
+          tb_error($sformatf(
+                   "channel %0d: latency %0d above the target %0d", c, measured, cfg.latency_target
+                   ));
+      end
+    end
+  endfunction
+
+  // Random shadow value for one configuration register
+  function bit [31:0] random_config(bit [7:0] offset);
+    bit [31:0] value;
+    value = 32'(rng.next());
+    if (offset == CH_DISP) value = 32'(rng.range(-cfg.disp_max - 3000, cfg.disp_max + 3000));
+    return value;
+  endfunction
+
+  task command(int c, bit [31:0] bits, expect_e expectation = EXP_OK);
+    env.apb.write(ch_addr(c, CH_CMD), bits, 4'hF, expectation);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Latency and conservation with tagged gaps
+// ----------------------------------------------------------------------------
+class bmj_tb_test_latency extends bmj_tb_test;
+  function new(bmj_tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int length;
+    length = cfg.clocks > 0 ? cfg.clocks : 3 * cfg.latency_target;
+    check_latency_register();
+    traffic(0.3, 100);
+    env.clocks(length);
+  endtask
+
+  task finish();
+    measure_latency();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Register map: reset values, masks, strobes, errors
+// ----------------------------------------------------------------------------
+class bmj_tb_test_apb_regs extends bmj_tb_test;
+  function new(bmj_tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] value;
+    traffic(0.1, 60);
+
+    // Global page, then every channel page at reset
+    for (int offset = 0; offset < 32; offset += 4) env.apb.read(12'(offset), value);
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      env.apb.read(ch_addr(c, CH_CTRL), value);
+      env.apb.read(ch_addr(c, CH_CMD), value);
+      foreach (CH_CFG_OFFSETS[i]) env.apb.read(ch_addr(c, CH_CFG_OFFSETS[i]), value);
+      foreach (CH_STATUS_OFFSETS[i]) env.apb.read(ch_addr(c, CH_STATUS_OFFSETS[i]), value);
+      env.apb.read(ch_addr(c, CH_EST_STATUS), value);
+      env.apb.write(ch_addr(c, CH_EST_STATUS), 32'h2);
+      env.apb.read(ch_addr(c, CH_SYNTH), value);
+      if (value[31:16] != 0) tb_error("SYNTH upper half set");
+    end
+
+    // Read-write registers with random data and strobes
+    repeat (200) begin
+      int       c;
+      bit [7:0] offset;
+      bit [3:0] strobe;
+      c      = rng.range(0, cfg.num_channels - 1);
+      offset = CH_CFG_OFFSETS[rng.range(0, 12)];
+      strobe = 4'(rng.range(0, 15));
+      env.apb.write(ch_addr(c, offset), 32'(rng.next()), strobe);
+      env.apb.read(ch_addr(c, offset), value);
+      if (rng.chance(0.2)) begin
+        env.apb.write(REG_SCRATCH, 32'(rng.next()), 4'(rng.range(0, 15)));
+        env.apb.read(REG_SCRATCH, value);
+        env.apb.write(REG_IRQ_ENABLE, 32'(rng.next()), 4'(rng.range(0, 15)));
+        env.apb.read(REG_IRQ_ENABLE, value);
+      end
+    end
+
+    // Read-only registers refuse writes and keep their value
+    foreach (CH_STATUS_OFFSETS[i])
+      env.apb.expect_error(1, ch_addr(rng.range(0, cfg.num_channels - 1), CH_STATUS_OFFSETS[i]),
+                           32'(rng.next()));
+    for (int offset = 0; offset <= 16; offset += 4) begin
+      env.apb.expect_error(1, 12'(offset), 32'(rng.next()));
+      env.apb.read(12'(offset), value);
+    end
+
+    // Addresses off the word grid
+    for (int offset = 1; offset < 4; offset++) begin
+      env.apb.expect_error(0, 12'(offset));
+      env.apb.expect_error(1, ch_addr(0, 8'(CH_MODE + offset)), 32'(rng.next()));
+    end
+
+    // Unmapped addresses and pages of absent channels
+    for (int offset = 'h20; offset < 'h100; offset += 4) begin
+      if (rng.chance(0.3)) env.apb.expect_error(rng.chance(0.5), 12'(offset), 32'(rng.next()));
+    end
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      bit [7:0] holes[7];
+      holes = '{8'h3C, 8'h58, 8'h5C, 8'h7C, 8'h94, 8'hC0, 8'hFC};
+      foreach (holes[i]) begin
+        env.apb.expect_error(0, ch_addr(c, holes[i]));
+        env.apb.expect_error(1, ch_addr(c, holes[i]), 32'(rng.next()));
+      end
+    end
+    for (int page = cfg.num_channels + 1; page < 16; page++) begin
+      env.apb.expect_error(0, 12'(256 * page));
+      env.apb.expect_error(1, 12'(256 * page + 4 * rng.range(0, 15)), 32'(rng.next()));
+    end
+
+    // Soft reset bit reads back and releases the channel again
+    env.apb.write(ch_addr(0, CH_CTRL), 32'h1);
+    env.apb.read(ch_addr(0, CH_CTRL), value);
+    env.apb.read(ch_addr(0, CH_STATUS), value, EXP_ERR);
+    env.apb.write(ch_addr(0, CH_CTRL), 32'h0);
+    env.apb.read(ch_addr(0, CH_STATUS), value, EXP_OK);
+
+    // Interrupt status clears by writing ones
+    env.apb.read(REG_IRQ_STATUS, value);
+    env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    env.clocks(4);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Random reprogramming, APPLY and COMMIT storms under traffic
+// ----------------------------------------------------------------------------
+class bmj_tb_test_random extends bmj_tb_test;
+  function new(bmj_tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int operations;
+    int last_disp  [NUM_CHANNELS_MAX];
+    operations = cfg.clocks > 0 ? cfg.clocks / 8 : 120;
+    env.commit_check_on = 1;
+    traffic(0.2, 90);
+    for (int c = 0; c < NUM_CHANNELS_MAX; c++) last_disp[c] = 0;
+    repeat (operations) begin
+      int        c;
+      int        choice;
+      bit [ 7:0] offset;
+      bit [31:0] value;
+      c      = rng.range(0, cfg.num_channels - 1);
+      choice = rng.range(0, 9);
+      case (choice)
+        0, 1: begin
+          offset = CH_CFG_OFFSETS[rng.range(1, 12)];
+          env.apb.write(ch_addr(c, offset), random_config(offset), 4'(rng.range(0, 15)));
+        end
+        2: begin
+          // Shadow write, COMMIT, shadow write, COMMIT back to back
+          env.apb.write(ch_addr(c, CH_FFT_SCALE), 32'(rng.next()));
+          command(c, CMD_COMMIT);
+          env.apb.write(ch_addr(c, CH_FFT_SCALE), 32'(rng.next()));
+          env.apb.write(ch_addr(c, CH_MODE), 32'(rng.range(0, 1)));
+          command(c, CMD_COMMIT);
+          command(c, CMD_COMMIT);
+        end
+        3: begin
+          env.apb.write(ch_addr(c, CH_MODE), 32'(rng.range(0, 1)));
+          command(c, CMD_COMMIT);
+        end
+        4, 5: begin
+          // APPLY storms: consecutive transfers, the closest the bus allows
+          int count;
+          count = rng.range(1, 4);
+          repeat (count) begin
+            last_disp[c] = rng.range(-cfg.disp_max - 3000, cfg.disp_max + 3000);
+            env.apb.write(ch_addr(c, CH_DISP), 32'(last_disp[c]));
+            command(c, CMD_APPLY);
+            if (rng.chance(0.5)) command(c, CMD_APPLY);
+          end
+        end
+        6: command(c, rng.chance(0.5) ? CMD_SNAPSHOT : (CMD_SNAPSHOT | CMD_CLEAR));
+        7: begin
+          offset = CH_STATUS_OFFSETS[rng.range(0, $size(CH_STATUS_OFFSETS)-1)];
+          env.apb.read(ch_addr(c, offset), value);
+        end
+        8: command(c, CMD_APPLY | CMD_COMMIT);
+        default: env.apb.write(ch_addr(c, CH_CMD), 32'(rng.range(0, 31)), 4'h0);
+      endcase
+      env.clocks(rng.range(0, 2 * cfg.block_clocks + 1));
+    end
+
+    // The last value applied ends up active
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      env.apb.write(ch_addr(c, CH_DISP), 32'(last_disp[c]));
+      command(c, CMD_APPLY);
+    end
+    for (int c = 0; c < cfg.num_channels; c++) wait_bank(c, clamp_disp(last_disp[c]));
+  endtask
+
+  task finish();
+    measure_latency();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Channel resets under traffic, commands around them
+// ----------------------------------------------------------------------------
+class bmj_tb_test_channel_reset extends bmj_tb_test;
+  int applied[NUM_CHANNELS_MAX];
+
+  function new(bmj_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Command with a visible effect: APPLY of a new value or COMMIT of a new mode
+  function bit [31:0] pick_command(int c);
+    case (rng.range(
+        0, 2
+    ))
+      0: return CMD_APPLY;
+      1: return CMD_COMMIT;
+      default: return CMD_SNAPSHOT;
+    endcase
+  endfunction
+
+  task body();
+    int rounds;
+    rounds = cfg.clocks > 0 ? cfg.clocks / 100 : 8;
+    env.commit_check_on = 1;
+    traffic(0.2, 90);
+    for (int c = 0; c < NUM_CHANNELS_MAX; c++) applied[c] = 0;
+    env.clocks(20);
+    repeat (rounds) begin
+      int                 c;
+      reset_kind_e        kind;
+      longint             start;
+      bit          [31:0] rdata;
+      bit                 error;
+      bit          [31:0] cmd;
+      int                 hold;
+      c    = rng.range(0, cfg.num_channels - 1);
+      kind = reset_kind_e'(rng.range(0, 2));
+      hold = rng.range(6, 40);
+      env.coverage.reset_cg.sample(kind, 1);
+
+      // A new mode and dispersion wait in the shadows for the commands
+      env.apb.write(ch_addr(c, CH_MODE), 32'(rng.range(0, 1)));
+      env.apb.write(ch_addr(c, CH_DISP), 32'(rng.range(-cfg.disp_max, cfg.disp_max)));
+
+      // Entry: the last edge before reset accepts, the first refuses
+      if (kind == RESET_SOFT) begin
+        env.apb.write(ch_addr(c, CH_CTRL), 32'h1);
+        start = edge_now();
+        env.apb.access_at(start + 2, 1, ch_addr(c, CH_CMD), pick_command(c), EXP_ERR, rdata, error);
+      end else begin
+        env.port_vif.cb.ch_rst_n[c] <= 1'b0;
+        start = edge_now();
+        if (rng.chance(0.5)) begin
+          env.apb.access_at(start + 3, 1, ch_addr(c, CH_CMD), CMD_SNAPSHOT, EXP_OK, rdata, error);
+        end else begin
+          env.apb.access_at(start + 4, 1, ch_addr(c, CH_CMD), pick_command(c), EXP_ERR, rdata,
+                            error);
+        end
+        if (kind == RESET_BOTH) env.apb.write(ch_addr(c, CH_CTRL), 32'h1);
+      end
+
+      // In reset: commands and status refused, configuration writable
+      env.apb.write(ch_addr(c, CH_CMD), CMD_APPLY | CMD_COMMIT, 4'hF, EXP_ERR);
+      env.apb.read(ch_addr(c, CH_STATUS_OFFSETS[rng.range(0, $size(CH_STATUS_OFFSETS)-1)]), rdata,
+                   EXP_ERR);
+      env.apb.write(ch_addr(c, CH_FEC_SCALE), 32'(rng.range(64, 128)));
+      env.apb.read(ch_addr(c, CH_FEC_SCALE), rdata, EXP_OK);
+      env.apb.read(ch_addr(c, CH_CTRL), rdata, EXP_OK);
+      env.clocks(hold);
+
+      // Release: the last edge in reset refuses, the first after accepts
+      if (kind == RESET_BOTH) begin
+        env.port_vif.cb.ch_rst_n[c] <= 1'b1;
+        env.clocks(6);
+      end
+      cmd = pick_command(c);
+      if (kind == RESET_PIN) begin
+        env.port_vif.cb.ch_rst_n[c] <= 1'b1;
+        start = edge_now();
+        if (rng.chance(0.5)) begin
+          env.apb.access_at(start + 3, 1, ch_addr(c, CH_CMD), cmd, EXP_ERR, rdata, error);
+          env.apb.access_at(start + 5, 1, ch_addr(c, CH_CMD), cmd, EXP_OK, rdata, error);
+        end else begin
+          env.apb.access_at(start + 4, 1, ch_addr(c, CH_CMD), cmd, EXP_OK, rdata, error);
+        end
+      end else begin
+        env.apb.write(ch_addr(c, CH_CTRL), 32'h0);
+        start = edge_now();
+        env.apb.access_at(start + 2, 1, ch_addr(c, CH_CMD), cmd, EXP_OK, rdata, error);
+      end
+
+      // Acted on: an APPLY lands in the bank
+      if (cmd == CMD_APPLY) begin
+        bit [31:0] disp;
+        env.apb.read(ch_addr(c, CH_DISP), disp);
+        wait_bank(c, clamp_disp(int'($signed(disp))));
+      end
+      env.clocks(rng.range(2, 30));
+    end
+  endtask
+
+  task finish();
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      if (env.resets.resets_seen[c] < 1 && cfg.num_channels == 1)
+        tb_error("no channel reset happened");
+    end
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Global reset in mid-traffic
+// ----------------------------------------------------------------------------
+class bmj_tb_test_global_reset extends bmj_tb_test;
+  function new(bmj_tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit     [31:0] value;
+    bit            error;
+    longint        release_edge;
+    traffic(0.2, 90);
+    repeat (2) begin
+      // Configuration that the reset must clear
+      for (int c = 0; c < cfg.num_channels; c++) begin
+        env.apb.write(ch_addr(c, CH_FEC_SCALE), 32'(rng.range(1, 255)));
+        env.apb.write(ch_addr(c, CH_MODE), 32'h1);
+        command(c, CMD_COMMIT);
+      end
+      env.apb.write(REG_SCRATCH, 32'(rng.next()));
+      env.clocks(rng.range(cfg.latency / 2, cfg.latency + 20));
+
+      // Asynchronous assertion inside a clock, synchronous release
+      env.apb.bus.get(1);
+      #(rng.range(100, CLK_PERIOD_PS - 100));
+      env.port_vif.rst_n = 1'b0;
+      env.coverage.reset_cg.sample(RESET_GLOBAL, 1);
+      env.clocks(rng.range(2, 10));
+      release_edge = edge_now();
+      #(CLK_PERIOD_PS / 2);
+      env.port_vif.rst_n = 1'b1;
+      @(env.port_vif.cb);
+      env.apb.bus.put(1);
+      env.apb.access_at(release_edge + 3, 0, REG_SCRATCH, 0, EXP_OK, value, error);
+
+      // Every register is back at its reset value
+      for (int offset = 0; offset < 32; offset += 4) env.apb.read(12'(offset), value);
+      for (int c = 0; c < cfg.num_channels; c++) begin
+        foreach (CH_CFG_OFFSETS[i]) env.apb.read(ch_addr(c, CH_CFG_OFFSETS[i]), value);
+        env.apb.read(ch_addr(c, CH_CTRL), value);
+      end
+      env.clocks(cfg.latency + 20);
+    end
+  endtask
+
+  task finish();
+    measure_latency();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Unity filter: FFT and IFFT at the probes, round trip
+// ----------------------------------------------------------------------------
+class bmj_tb_test_unity extends bmj_tb_test;
+  string dump_path;
+
+  function new(bmj_tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int blocks;
+    blocks    = cfg.clocks > 0 ? cfg.clocks : 48 * cfg.block_clocks + cfg.latency;
+    dump_path = {cfg.out_dir, "/probe_dump.txt"};
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      env.apb.write(ch_addr(c, CH_DISP), 32'h0);
+      command(c, CMD_APPLY);
+    end
+    for (int c = 0; c < cfg.num_channels; c++) wait_bank(c, 0);
+    bmj_tb_probe_hub::dump_fd = $fopen(dump_path, "w");
+    if (bmj_tb_probe_hub::dump_fd == 0) tb_error($sformatf("cannot open %s", dump_path));
+    bmj_tb_probe_hub::dump_on      = 1;
+    bmj_tb_probe_hub::roundtrip_on = 1;
+    traffic(0.0, 100);
+    env.clocks(blocks);
+  endtask
+
+  task finish();
+    int    status;
+    string command_line;
+    $fclose(bmj_tb_probe_hub::dump_fd);
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      real sqnr;
+      real p_sqnr;
+      sqnr =
+          bmj_tb_probe_hub::db(bmj_tb_probe_hub::signal_power[c], bmj_tb_probe_hub::error_power[c]);
+      p_sqnr = bmj_tb_probe_hub::db(bmj_tb_probe_hub::p_signal[c], bmj_tb_probe_hub::p_error[c]);
+      tb_info($sformatf(
+              "channel %0d: unity round trip over %0d blocks, SQNR %0.1f dB, |x|^2+|y|^2 %0.1f dB, bound %0.1f dB",
+              c,
+              bmj_tb_probe_hub::roundtrip_blocks[c],
+              sqnr,
+              p_sqnr,
+              cfg.min_roundtrip_db
+              ));
+      if (bmj_tb_probe_hub::roundtrip_blocks[c] < 8)
+        tb_error($sformatf(
+                 "channel %0d: only %0d round-trip blocks", c, bmj_tb_probe_hub::roundtrip_blocks[c]
+                 ));
+      if (sqnr < cfg.min_roundtrip_db)
+        tb_error($sformatf(
+                 "channel %0d: round trip SQNR %0.1f dB below %0.1f", c, sqnr, cfg.min_roundtrip_db
+                 ));
+      if (p_sqnr < cfg.min_roundtrip_db)
+        tb_error($sformatf(
+                 "channel %0d: power SQNR %0.1f dB below %0.1f", c, p_sqnr, cfg.min_roundtrip_db));
+    end
+    command_line =
+        $sformatf("python3 %s/dv/model/probe.py %s %0.2f", cfg.root, dump_path, cfg.min_sqnr_db);
+    tb_info(command_line);
+    status = $system(command_line);
+    if (status != 0) tb_error($sformatf("probe check exited with %0d", status));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Scenario of the model, pattern or soft-symbol SNR
+// ----------------------------------------------------------------------------
+typedef struct {
+  longint at;
+  int     channel;
+  int     kind;
+} timed_event_t;
+
+class bmj_tb_test_scenario extends bmj_tb_test;
+  bmj_tb_scenario scenario;
+  string          dump_paths  [NUM_CHANNELS_MAX];
+  int             swaps_before[NUM_CHANNELS_MAX];
+  timed_event_t   events      [               $];
+
+  localparam int EVENT_MODE = 0;
+  localparam int EVENT_COMMIT = 1;
+  localparam int EVENT_SLIPS_START = 2;
+  localparam int EVENT_SLIPS_END = 3;  // plus the window number
+
+  function new(bmj_tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    longint start;
+    int     words;
+    int     change;
+    bit     pattern;
+    scenario = new();
+    if (cfg.scenario == "" || !scenario.load(cfg.scenario, cfg.fft_points)) begin
+      tb_error("scenario could not be loaded");
+      return;
+    end
+    words   = scenario.get("clocks");
+    change  = scenario.get("mod_change_clock");
+    pattern = scenario.get("pattern") == 1;
+
+    // Reset every channel, program it, wait for its bank
+    env.port_vif.cb.ch_rst_n <= '0;
+    env.clocks(4);
+    env.port_vif.cb.ch_rst_n <= '1;
+    for (int c = 0; c < cfg.num_channels; c++) env.wait_out_of_reset(c);
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      foreach (scenario.reg_keys[i]) begin
+        env.apb.write(ch_addr(c, bmj_tb_scenario::reg_offset(scenario.reg_keys[i])),
+                      32'(scenario.values[scenario.reg_keys[i]]));
+      end
+      command(c, CMD_COMMIT | CMD_APPLY);
+    end
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      wait_bank(c, clamp_disp(int'($signed(18'(scenario.get("reg_DISP"))))));
+      command(c, CMD_SNAPSHOT);
+      env.apb.read(ch_addr(c, CH_BANK_SWAPS), swaps_before[c]);
+    end
+
+    // Word 0 on the first word of a block
+    start = edge_now() + 4;
+    while ((start - env.resets.release_sample[0]) % cfg.block_clocks != 0) start++;
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      env.adc[c].start_sample = start;
+      env.adc[c].start_scenario(scenario);
+      if (c == 0 && scenario.get("adc_source") == 1) env.adc[c].check_against_adc_hex(4);
+      env.scoreboard[c].scenario   = scenario;
+      env.scoreboard[c].pattern_on = pattern;
+      if (!pattern) begin
+        dump_paths[c] = $sformatf("%s/soft_ch%0d.txt", cfg.out_dir, c);
+        env.scoreboard[c].open_dump(dump_paths[c]);
+      end
+    end
+
+    // Timed commands: the modulation change, and the slip snapshots as the
+    // window edges leave. A COMMIT is issued one clock after it completes,
+    // so on the last channel it completes two clocks before word m, and two
+    // clocks earlier on each channel before it.
+    events.delete();
+    if (change >= 0) begin
+      for (int c = 0; c < cfg.num_channels; c++) begin
+        longint commit_edge;
+        longint first_new;
+        commit_edge = start + change - 2 - 2 * (cfg.num_channels - 1 - c);
+        first_new   = commit_edge + 2 - start;
+        while (first_new % cfg.block_clocks != 0) first_new++;
+        add_event(start + change - 40 - 2 * c, c, EVENT_MODE);
+        add_event(commit_edge, c, EVENT_COMMIT);
+        env.modulation_expect[c][start+first_new-1] = scenario.get("reg_MODE") & 1;
+        env.modulation_expect[c][start+first_new]   = scenario.get("mod_after");
+        if (first_new != change) begin
+          tb_info($sformatf(
+                  "channel %0d: modulation changes with word %0d, the model with word %0d",
+                  c,
+                  first_new,
+                  change
+                  ));
+        end
+      end
+    end
+    for (int k = 0; k < scenario.score_first.size(); k++) begin
+      for (int c = 0; c < cfg.num_channels; c++) begin
+        add_event(start + scenario.score_first[k] + cfg.latency + 4 * c, c, EVENT_SLIPS_START);
+        add_event(start + scenario.score_last[k] + cfg.latency + 4 * c, c, EVENT_SLIPS_END + k);
+      end
+    end
+    events.sort() with (item.at);
+    foreach (events[i]) run_event(events[i]);
+
+    // Bank swaps of the same value during the pattern run
+    while (!env.adc[0].scenario_done()) begin
+      env.clocks(37);
+      if (pattern) for (int c = 0; c < cfg.num_channels; c++) command(c, CMD_APPLY);
+    end
+  endtask
+
+  function void add_event(longint at, int channel, int kind);
+    timed_event_t item;
+    item.at      = at;
+    item.channel = channel;
+    item.kind    = kind;
+    events.push_back(item);
+  endfunction
+
+  task run_event(timed_event_t item);
+    bit [31:0] rdata;
+    bit        error;
+    bit [31:0] value;
+    if (item.at < edge_now() + 2) begin
+      tb_error($sformatf("timed command for edge %0d comes too late", item.at));
+      return;
+    end
+    case (item.kind)
+      EVENT_MODE: value = 32'(scenario.get("mod_after"));
+      EVENT_COMMIT: value = CMD_COMMIT;
+      EVENT_SLIPS_START: value = CMD_SNAPSHOT | CMD_CLEAR;
+      default: value = CMD_SNAPSHOT;
+    endcase
+    env.apb.access_at(item.at, 1, ch_addr(item.channel, item.kind == EVENT_MODE ? CH_MODE : CH_CMD),
+                      value, EXP_OK, rdata, error);
+    if (item.kind >= EVENT_SLIPS_END) begin
+      int k;
+      k = item.kind - EVENT_SLIPS_END;
+      env.apb.read(ch_addr(item.channel, CH_CYCLE_SLIPS), value);
+      tb_info($sformatf(
+              "channel %0d: window %0d counted %0d cycle slips, model %0d",
+              item.channel,
+              k,
+              value,
+              scenario.get(
+                  $sformatf("expect_slips_%0d", k)
+              )
+              ));
+      if (scenario.get($sformatf("expect_slips_%0d", k)) == 0 && value != 0) begin
+        tb_error($sformatf(
+                 "channel %0d: %0d cycle slips in window %0d, the model counts none",
+                 item.channel,
+                 value,
+                 k
+                 ));
+      end
+    end
+  endtask
+
+  task finish();
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      env.scoreboard[c].close_dump();
+      if (env.scoreboard[c].dump_lines != scenario.get(
+              "clocks"
+          ) && !env.scoreboard[c].pattern_on) begin
+        tb_error($sformatf(
+                 "channel %0d: %0d soft-symbol words, scenario has %0d",
+                 c,
+                 env.scoreboard[c].dump_lines,
+                 scenario.get(
+                     "clocks"
+                 )
+                 ));
+      end
+    end
+    if (scenario.get("mod_change_clock") >= 0 && env.modulation_checked == 0)
+      tb_error("modulation change not observed");
+
+    // Counters after the run
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      bit [31:0] swaps;
+      bit [31:0] slips;
+      command(c, CMD_SNAPSHOT);
+      env.apb.read(ch_addr(c, CH_BANK_SWAPS), swaps);
+      env.apb.read(ch_addr(c, CH_CYCLE_SLIPS), slips);
+      // The window snapshots clear the counters, so these are counts since
+      // the last window began, or since the start without windows
+      tb_info($sformatf(
+              "channel %0d: bank swap counter %0d (%0d before the run), cycle slip counter %0d",
+              c,
+              swaps,
+              swaps_before[c],
+              slips
+              ));
+      if (env.scoreboard[c].pattern_on && swaps <= swaps_before[c])
+        tb_error($sformatf("channel %0d: no bank swap during the pattern run", c));
+
+      // The whole-run count is compared in the pattern scenario only, where
+      // the equalizer has nothing to acquire
+      if (env.scoreboard[c].pattern_on) begin
+        if (slips != 32'(scenario.get("expect_slips_run"))) begin
+          tb_error($sformatf(
+                   "channel %0d: %0d cycle slips over the run, model counted %0d",
+                   c,
+                   slips,
+                   scenario.get(
+                       "expect_slips_run"
+                   )
+                   ));
+        end
+      end
+    end
+
+    // Soft symbols against the model
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      if (!env.scoreboard[c].pattern_on) begin
+        string command_line;
+        int    status;
+        command_line =
+            $sformatf("python3 %s/dv/model/score.py %s %s", cfg.root, dump_paths[c], cfg.scenario);
+        tb_info(command_line);
+        status = $system(command_line);
+        if (status != 0) tb_error($sformatf("channel %0d: score.py exited with %0d", c, status));
+      end
+    end
+  endtask
+endclass
+
+function automatic bmj_tb_test create_test(string name, bmj_tb_env env);
+  bmj_tb_test_latency       latency;
+  bmj_tb_test_apb_regs      apb_regs;
+  bmj_tb_test_random        random;
+  bmj_tb_test_channel_reset channel_reset;
+  bmj_tb_test_global_reset  global_reset;
+  bmj_tb_test_unity         unity;
+  bmj_tb_test_scenario      scenario;
+  case (name)
+    "latency": begin
+      latency = new(env);
+      return latency;
+    end
+    "apb_regs": begin
+      apb_regs = new(env);
+      return apb_regs;
+    end
+    "random": begin
+      random = new(env);
+      return random;
+    end
+    "channel_reset": begin
+      channel_reset = new(env);
+      return channel_reset;
+    end
+    "global_reset": begin
+      global_reset = new(env);
+      return global_reset;
+    end
+    "unity": begin
+      unity = new(env);
+      return unity;
+    end
+    "scenario": begin
+      scenario = new(env);
+      return scenario;
+    end
+    default: return null;
+  endcase
+endfunction
