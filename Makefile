@@ -44,7 +44,7 @@ lint-slang:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-units test-header test-top
+test: test-units test-header test-top test-long
 
 # Unit tests record line and branch coverage for the coverage target
 test-units:
@@ -52,6 +52,8 @@ test-units:
 	  BMJ_COVERAGE=$(abspath $(BUILD))/coverage/data/$$u \
 	    $(CHECK) unit-$$u bash dv/unit/$$u/run.sh $(BUILD)/unit/$$u || true; \
 	done
+	@$(CHECK) carrier-quarter-step env BPS_CASES=quarter_step_one_slip \
+	  python3 dv/unit/carrier/test_bps.py $(abspath $(BUILD))/unit/carrier || true
 
 test-header:
 	@$(CHECK) regs-header python3 dv/unit/regs/check_header.py
@@ -59,10 +61,8 @@ test-header:
 test-top:
 	@$(CHECK) top-small bash dv/tb/run.sh $(BUILD)/top small
 
-# Outside CI: the large build's top-level run and the estimator's 200 trials
-test-large:
-	@$(CHECK) top-large bash dv/tb/run.sh $(BUILD)/top large
-
+# Outside CI: the estimator's 200 trials. The long scenarios and the large
+# build (test-long, test-large) are in the tool include.
 trials:
 	@$(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials
 

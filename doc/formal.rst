@@ -1,6 +1,6 @@
-==============================
+===============================
 Bermejo-CDE formal verification
-==============================
+===============================
 
 .. sectnum::
 
@@ -101,7 +101,7 @@ The following table lists the assumptions on the inputs.
 ======================================================  ===============================================
 Assumption                                              Source
 ======================================================  ===============================================
-The first clock is in reset, the reset is free after   Every reset sequence is allowed
+The first clock is in reset, and reset is free after    Every reset sequence is allowed
 No write and no offer (``in_ready``) during reset       Generator reset
 Writes come in step order from step 0, and a restart    Generator, section 5 of the unit specification
 may begin at step 0 at any time

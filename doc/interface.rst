@@ -1,6 +1,6 @@
-=================================
+===================================
 Bermejo-CDE interface specification
-=================================
+===================================
 
 .. sectnum::
 

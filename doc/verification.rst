@@ -250,9 +250,9 @@ pattern              Verilator   pass     600 words per channel, every mark exac
 apb_regs             simulator   pass     About 770 transfers against the register model, estimator
                                           registers included
 random_a,            simulator   pass     Same results as with Verilator
-channel_reset_a, _b,
-global_reset, unity,
-pattern
+channel_reset_a/b,
+global_reset,
+unity, pattern
 timing_drift         simulator   pass     ADC model from the waveform in closed loop, equal to ``adc.hex``
                                           at a fixed phase; SNR 13.66 dB against 13.66 dB of the model
 mod_change           simulator   pass     Modulation changes exactly with word 3000 on the last channel;

@@ -1,0 +1,67 @@
+=========================
+Bermejo-CDE design review
+=========================
+
+.. sectnum::
+
+Findings
+========
+
+The plan was reviewed before design work by reviewers who had no part in it, and a second set of
+cases was found later by reading the plan against the requirements. Each finding below was fixed
+in the plan or in the design, and each names the checks that cover it, by the names that the
+summary of ``make ci`` prints. ``est-trials`` is the 200-trial run of ``make trials``, and
+``carrier-quarter-step`` is a listed known issue.
+
+The following table lists the findings of the first review.
+
+=====  ==============================================================  ========  ====================================================  ==============================================
+ID     Failing case                                                    Severity  Fix                                                   Covered by
+=====  ==============================================================  ========  ====================================================  ==============================================
+R1     The timing detector sits before the Farrow, and an               High      The averaged detector angle is the timing phase.      ``unit-front`` closed loop and Farrow clamp; ``top-timing_drift``, ``top-timing_drift_neg``
+       integral-only synthesizer word closed the only loop. Two                   The Farrow applies its negative feed-forward, and a
+       integrators and no zero leave the loop unstable, so the delay              proportional-integral filter drives the synthesizer
+       ends at its clamp under clock drift.                                       word as a type-2 loop.
+R2     One derotation phase for all 64 symbols of a word is off by     High      Symbol ``i`` gets the word phase plus ``i`` times     ``unit-carrier`` capture at 0, ±1, ±2 GHz; ``top-qpsk_fo_*``, ``top-qam16_fo_p2``
+       thousands of degrees at 2 GHz.                                             the step, the same for both polarizations.
+R3     A DD error of ``d*exp(-j*theta) - y`` drives the taps to zero    High      The DD error is ``d*exp(+j*theta) - y`` with theta    ``unit-mimo`` forced DD with a fixed phase; ``top-qam16_fo_p2``, ``top-qpsk_fo_p2``
+       under a phase offset.                                                      defined once in the package.
+R4     A second-order accumulator cannot step through the digit-        High      The estimator forms each lane's phase from a bin      ``unit-est`` coefficient check; ``est-trials``  
+       ordered bins of the estimator, so the trial phases scramble.               index table and pipelined multiplies.
+R5     A bank select attached at the framer let a second APPLY          High      The multiplier, the only reader, swaps at its own     ``unit-cd`` APPLY at every block phase; ``formal`` (cd, cd_swap); ``top-random_a``, ``top-random_b``
+       rewrite a bank that blocks in flight still needed.                         block boundary. An APPLY during generation restarts
+                                                                                  it, and one while a bank waits is held until the
+                                                                                  swap.
+R6     Commands to a channel in reset completed OK and were lost.       High      Commands and status reads of a channel in reset       ``unit-regs``; ``top-channel_reset_a``, ``top-channel_reset_b``
+                                                                                  complete with an error, decided from the channel's
+                                                                                  synchronized reset.
+R7     A shadow write after COMMIT and before the boundary slipped     Medium    COMMIT copies the shadows into a pending set, and a   ``unit-regs`` COMMIT at every block phase; ``top-random_a``, ``top-random_b``
+       into the committed set in the large build.                                 second COMMIT waits with ``pready`` low.
+R8     A frequency offset biased the estimator's cost minimum.          High      The trial filters are centred on the power-spectrum   ``est-trials`` (offsets to ±2 GHz)          
+                                                                                  centroid.
+R9     The estimator's blocks did not overlap, so half the snapshot    Medium    Blocks overlap by 50%.                                ``unit-est`` sweep clocks; ``est-trials``     
+       never reached the cost.
+R10    Every unwrap correction was counted as a cycle slip.             Medium    A slip is an unwrap on a jump above a threshold.     ``unit-carrier`` 50 degree step and phase noise; ``top-phase_noise``; ``carrier-quarter-step`` (known issue)
+R11    A joint X/Y phase search could start DD with 45 degrees          Medium    Each polarization has its own phase search.           ``unit-carrier`` per polarization; ``top-qam16_cd``, ``top-adc_impair``
+       between the polarizations.
+=====  ==============================================================  ========  ====================================================  ==============================================
+
+The following table lists the cases of the second review.
+
+=====  ==============================================================  ========  ====================================================  ==============================================
+ID     Failing case                                                    Severity  Fix                                                   Covered by
+=====  ==============================================================  ========  ====================================================  ==============================================
+S1     A channel reset pin that cleared the channel's request flops    High      The pin is synchronized on both edges, and the        ``top-channel_reset_a``, ``top-channel_reset_b``; ``unit-est`` reset while all request
+       asynchronously fed untimed edges into shared logic, and the               channel's reset comes from one flop, which every
+       error response was decided from the same raw pin.                         shared decision uses.
+S2     One invalid word in the phase search's window made the best     High      Invalid symbols are left out of the window sums.      ``unit-carrier`` invalid-word gap case
+       test phase arbitrary, and the unwrap could turn the noise into             Phase and quadrant are held through a gap and the
+       a quarter-turn that stayed.                                                first good estimate is unwrapped against the last
+                                                                                  good one.
+S3     A completed COMMIT could be lost when the channel was reset     Medium    The pending set moves into the active set as the      ``unit-regs`` COMMIT pending at channel reset
+       before the block boundary.                                                 channel enters reset. Only the global reset clears
+                                                                                  it.
+S4     Latency and conservation checked on the valid marks alone       Medium    A pattern scenario with zero dispersion and frozen    ``top-pattern`` at the soft-symbol ports, across swaps
+       would pass a datapath that delivers data one clock late.                   loops requires each word's pattern at the output    
+                                                                                  at exactly the latency, with no lag search.
+=====  ==============================================================  ========  ====================================================  ==============================================

@@ -1,0 +1,45 @@
+========================
+Bermejo-CDE known issues
+========================
+
+.. sectnum::
+
+Open issues
+===========
+
+Every failing test, missed target and feature not yet built stands in the table below, with its
+reason. A row whose first column names a check is a test that stays in the suite and fails as
+listed. The CI summary reports such a check as a known issue and does not count it as failed.
+
+The following table lists the open issues.
+
+=====================================  ==========================================================================================
+Check                                  Issue and reason
+=====================================  ==========================================================================================
+``carrier-quarter-step``               A literal quarter-turn carrier step cannot be counted as a cycle slip. A blind phase search
+                                       over a four-fold symmetric constellation sees no change at such a step, so the output
+                                       stays rotated a quarter turn with no slip counted. The unit test forces a slip with a 50
+                                       degree step instead, and keeps the 90 degree case with zero slips expected. At the top
+                                       level no scenario produced a slip at a channel step, because the pulse and the equalizer
+                                       smooth the step over several symbols.
+none                                   At the ends of the dispersion range the full-band coefficient's impulse response is longer
+                                       than the discarded quarter blocks. A signal at 0.3 of the sample rate round-trips at 27.5 dB
+                                       (small build, 12,000 ps/nm) and 33.4 dB (large build, 50,000 ps/nm). The floating-point
+                                       model has the same algorithm, so the penalty check is unaffected, but it is an SNR floor of
+                                       about 0.45 dB at Es/N0 = 18 dB in the small build.
+none                                   Arrays over 4,096 bits that are flops, not RAM behind the wrapper: the MIMO gradient delay
+                                       (about 200,000 flops per channel) and the first delay commutators of the 1024-point FFT
+                                       (about 16,000 bits each). Only the estimator's memories use the RAM wrapper.
+none                                   The register reset values of the loop gains are too slow for scenarios of a few thousand
+                                       clocks. Every top-level scenario programs faster gains.
+none                                   The MIMO and the phase search could not be synthesized whole on a 24 GB machine. Parts of
+                                       them were timed separately (the MIMO without its filter, the phase search without its
+                                       distance and window, and the window at 8 of 32 phases). The MIMO filter and the full
+                                       32-phase window have not been timed.
+none                                   Three CORDIC implementations (timing detector, frequency estimator, dispersion estimator)
+                                       repeat one algorithm in three styles.
+none                                   Layout (``make pnr``) has reached a routed, checked and equivalent netlist only for the
+                                       register block, the coefficient generator and the FEC framer. The other units have not
+                                       been laid out, and no netlist has been simulated from X.
+none                                   The estimator's own FFT saturation flags are not reported.
+=====================================  ==========================================================================================
