@@ -1,5 +1,5 @@
 Front end: ADC interface, timing recovery and Farrow interpolator
-================================================================
+=================================================================
 
 1. Design
 ---------
@@ -135,7 +135,8 @@ At the default level, where the mean ``|s|^2`` of the polarization is ``2^21``
 shrinks by the factor ``1 - 2^-shift`` per clean word. The loop gain of the gain loop scales with
 ``gain_target / 2048``, and that of the I/Q loops with the output power, so they slow down with
 the gain loop off. The delay from a word to the state update that it causes is about 14 clocks,
-so a shift of 3 or less can ring or diverge. A shift of 6 to 10 is recommended (the register
+and one more for the gain loop, whose shifted step is registered before it is added to the state.
+A shift of 3 or less can therefore ring or diverge. A shift of 6 to 10 is recommended (the register
 reset value is 10). Each step of a shift doubles the time constant of its loop and halves the
 variance of its residual jitter.
 

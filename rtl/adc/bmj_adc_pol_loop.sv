@@ -219,6 +219,8 @@ module bmj_adc_pol_loop
   // --------------------------------------------------------------------------
   logic signed [ GPROD_W-1:0] gain_prod_u2;
   logic                       clean_u2;
+  logic signed [  WIDE_W-1:0] gain_step_u3;
+  logic                       clean_u3;
   logic signed [GSTATE_W-1:0] gain_state_q;
   logic signed [  WIDE_W-1:0] gain_next;
 
@@ -234,12 +236,26 @@ module bmj_adc_pol_loop
     end
   end
 
-  assign gain_next = WIDE_W'(gain_state_q) + (WIDE_W'(gain_prod_u2) >>> cfg_gain_shift);
+  // The shift by a register field gets its own stage, so the state add and
+  // clamps below start from a flop
+  always_ff @(posedge clk) begin
+    gain_step_u3 <= WIDE_W'(gain_prod_u2) >>> cfg_gain_shift;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_u3 <= 1'b0;
+    end else begin
+      clean_u3 <= clean_u2;
+    end
+  end
+
+  assign gain_next = WIDE_W'(gain_state_q) + gain_step_u3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_state_q <= GAIN_RESET;
-    end else if (clean_u2 && cfg_gain_en) begin
+    end else if (clean_u3 && cfg_gain_en) begin
       if (gain_next > WIDE_W'(GAIN_MAX)) begin
         gain_state_q <= GAIN_MAX;
       end else if (gain_next < WIDE_W'(GAIN_MIN)) begin
