@@ -70,7 +70,7 @@ saturation to 16 bits after each squaring:
 
 The 64 correlations of a word are summed. Words whose ``side.valid`` is low are skipped. The sums
 of ``2^foe_avg_log2`` valid words are added, divided by that count with an arithmetic shift, and a
-pipelined vectoring CORDIC (22 micro-rotations, two per stage) gives the angle ``A`` in turns
+pipelined vectoring CORDIC (22 micro-rotations, one per stage) gives the angle ``A`` in turns
 scaled by 2^24. The step per symbol is ``step = floor(A / 4)`` in turns scaled by 2^24, so the
 step covers a quarter turn each way. At 21.33 GBd this is plus or minus 2.67 GHz, and 2 GHz is a
 step of 33.75 degrees.
@@ -82,9 +82,9 @@ last valid word of an averaging period is at ``in_x``.
 =========================================================  =======
 Event                                                      Clocks
 =========================================================  =======
-``cfg.foe_en`` sampled                                     24
-``out_step`` shows the new step                            26
-First input word derotated with the new step               27
+``cfg.foe_en`` sampled                                     35
+``out_step`` shows the new step                            37
+First input word derotated with the new step               38
 =========================================================  =======
 
 ``out_step`` is ``round(step / 2^8)``, turns scaled by 2^16, signed. It is zero after reset.

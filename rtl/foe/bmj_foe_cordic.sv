@@ -20,8 +20,7 @@ module bmj_foe_cordic
   // Two guard bits below and growth of 1.65 above
   localparam int GUARD_W = 2;
   localparam int WORK_W = IN_W + GUARD_W + 2;
-  localparam int ITER_PER_ST = 2;
-  localparam int STAGES = CORDIC_ITER / ITER_PER_ST;
+  localparam int STAGES = CORDIC_ITER;
 
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(1) << (ANGLE_W - 1);
 
@@ -51,38 +50,22 @@ module bmj_foe_cordic
   end
 
   // --------------------------------------------------------------------------
-  // Micro-rotations, two per stage
+  // Micro-rotations, one per stage
   // --------------------------------------------------------------------------
   for (genvar st = 0; st < STAGES; st++) begin : g_stage
-    logic signed [ WORK_W-1:0] re_mid;
-    logic signed [ WORK_W-1:0] im_mid;
-    logic        [ANGLE_W-1:0] angle_mid;
     logic signed [ WORK_W-1:0] re_next;
     logic signed [ WORK_W-1:0] im_next;
     logic        [ANGLE_W-1:0] angle_next;
 
-    localparam int IterA = ITER_PER_ST * st;
-    localparam int IterB = IterA + 1;
-
     always_comb begin
       if (im_q[st] >= 0) begin
-        re_mid    = re_q[st] + (im_q[st] >>> IterA);
-        im_mid    = im_q[st] - (re_q[st] >>> IterA);
-        angle_mid = angle_q[st] + ATAN_TURNS[IterA];
+        re_next    = re_q[st] + (im_q[st] >>> st);
+        im_next    = im_q[st] - (re_q[st] >>> st);
+        angle_next = angle_q[st] + ATAN_TURNS[st];
       end else begin
-        re_mid    = re_q[st] - (im_q[st] >>> IterA);
-        im_mid    = im_q[st] + (re_q[st] >>> IterA);
-        angle_mid = angle_q[st] - ATAN_TURNS[IterA];
-      end
-
-      if (im_mid >= 0) begin
-        re_next    = re_mid + (im_mid >>> IterB);
-        im_next    = im_mid - (re_mid >>> IterB);
-        angle_next = angle_mid + ATAN_TURNS[IterB];
-      end else begin
-        re_next    = re_mid - (im_mid >>> IterB);
-        im_next    = im_mid + (re_mid >>> IterB);
-        angle_next = angle_mid - ATAN_TURNS[IterB];
+        re_next    = re_q[st] - (im_q[st] >>> st);
+        im_next    = im_q[st] + (re_q[st] >>> st);
+        angle_next = angle_q[st] - ATAN_TURNS[st];
       end
     end
 

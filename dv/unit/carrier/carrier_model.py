@@ -16,9 +16,9 @@ TURN16 = 65536.0
 
 # Frequency offset estimator
 FOE_PAIR_STRIDE = 2
-FOE_UPDATE_DELAY = 27      # clocks from the last word of a period to the first word derotated with it
-FOE_STATUS_DELAY = 26      # clocks from that word to the step status
-FOE_ENABLE_SAMPLE = 24     # clocks from that word to the clock that samples foe_en
+FOE_UPDATE_DELAY = 38      # clocks from the last word of a period to the first word derotated with it
+FOE_STATUS_DELAY = 37      # clocks from that word to the step status
+FOE_ENABLE_SAMPLE = 35     # clocks from that word to the clock that samples foe_en
 FOE_LATENCY = 12
 
 # Phase search
