@@ -146,12 +146,12 @@ about 2^-(mu+4) per gradient symbol.
 5.4 Update delay
 ~~~~~~~~~~~~~~~~
 
-The new taps are first used by the output word that leaves D_UPD = 58 clocks after the last word
-of the period left (t_last + 58), and ``out_updates`` counts the update from that word on.
+The new taps are first used by the output word that leaves D_UPD = 60 clocks after the last word
+of the period left (t_last + 60), and ``out_updates`` counts the update from that word on.
 D_UPD is one build constant for all three modes, because the CMA and RDE errors are formed in the
-same pipeline slot as the DD error. It is the return latency (44), eight update stages, the tap
+same pipeline slot as the DD error. It is the return latency (44), ten update stages, the tap
 write and the five filter stages behind the taps. With U = 16 an update is one period old plus
-about 3.6 periods of delay when it lands.
+about 3.75 periods of delay when it lands.
 
 6. Mode sequencing
 ------------------
@@ -172,7 +172,7 @@ applied at the end of a period, the first period after a reinit is always CMA an
 behaves as 1. Releasing the force continues the sequence from the forced mode and its count.
 
 A frozen period (``cfg.mimo_freeze`` set at t_last) writes no taps and does not count, so taps
-hold from t_last + 58 of the first frozen period. Updates of earlier periods still land.
+hold from t_last + 60 of the first frozen period. Updates of earlier periods still land.
 
 7. Polarization guard
 ---------------------
@@ -210,8 +210,8 @@ from this section checks the results:
 
 * the sideband of every word against the input sideband 14 clocks earlier (latency);
 * every output word bit-exact against section 4, using the tap registers of the design;
-* every tap register change against section 5 and 7 bit-exact, at exactly t_last + 53 (the
-  register change that the output sees at t_last + 58), and no change at any other clock;
+* every tap register change against section 5 and 7 bit-exact, at exactly t_last + 55 (the
+  register change that the output sees at t_last + 60), and no change at any other clock;
 * ``out_mode`` and ``out_updates`` on every clock against section 6;
 * the output SNR in DD mode against a floating-point equalizer running the same rules.
 

@@ -20,7 +20,7 @@ module bmj_mimo_gradient
     output grad_bank_t                   out_sum
 );
 
-  localparam int STAGES = 3;
+  localparam int STAGES = 4;
   localparam int HALF = GRAD_SYMS / 2;
 
   typedef logic signed [PROD_W-1:0] product_t;
@@ -30,7 +30,6 @@ module bmj_mimo_gradient
   // Tags
   // --------------------------------------------------------------------------
   grad_tag_t [STAGES-1:0] tag_q;
-  logic                   period_fresh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,13 +44,26 @@ module bmj_mimo_gradient
     end
   end
 
+  // Accumulate and clear selects, one copy per path and tap
+  logic [PATHS-1:0][TAPS-1:0] period_accumulate_q;
+  logic [PATHS-1:0][TAPS-1:0] period_fresh_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      period_fresh_q <= 1'b1;
+      period_accumulate_q <= '0;
+      period_fresh_q      <= '1;
     end else if (in_clear) begin
-      period_fresh_q <= 1'b1;
-    end else if (tag_q[STAGES-2].valid) begin
-      period_fresh_q <= tag_q[STAGES-2].last;
+      period_accumulate_q <= '0;
+      period_fresh_q      <= '1;
+    end else begin
+      for (int path = 0; path < PATHS; path++) begin
+        for (int k = 0; k < TAPS; k++) begin
+          period_accumulate_q[path][k] <= tag_q[STAGES-3].valid;
+          if (period_accumulate_q[path][k]) begin
+            period_fresh_q[path][k] <= tag_q[STAGES-2].last;
+          end
+        end
+      end
     end
   end
 
@@ -114,16 +126,31 @@ module bmj_mimo_gradient
   end
 
   // --------------------------------------------------------------------------
+  // Word sum
+  // --------------------------------------------------------------------------
+  acc_t word_re_s3[PATHS][TAPS];
+  acc_t word_im_s3[PATHS][TAPS];
+
+  always_ff @(posedge clk) begin
+    for (int path = 0; path < PATHS; path++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        word_re_s3[path][k] <= part_re_s2[path][k][0] + part_re_s2[path][k][1];
+        word_im_s3[path][k] <= part_im_s2[path][k][0] + part_im_s2[path][k][1];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Period accumulator
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     for (int path = 0; path < PATHS; path++) begin
       for (int k = 0; k < TAPS; k++) begin
-        if (tag_q[STAGES-2].valid) begin
-          out_sum[path][k].re <= (period_fresh_q ? '0 : out_sum[path][k].re)
-              + part_re_s2[path][k][0] + part_re_s2[path][k][1];
-          out_sum[path][k].im <= (period_fresh_q ? '0 : out_sum[path][k].im)
-              + part_im_s2[path][k][0] + part_im_s2[path][k][1];
+        if (period_accumulate_q[path][k]) begin
+          out_sum[path][k].re <= (period_fresh_q[path][k] ? '0 : out_sum[path][k].re)
+              + word_re_s3[path][k];
+          out_sum[path][k].im <= (period_fresh_q[path][k] ? '0 : out_sum[path][k].im)
+              + word_im_s3[path][k];
         end
       end
     end

@@ -47,7 +47,7 @@ package bmj_mimo_pkg;
   localparam int WIN_STAGES = LAT_GRAD_RET + 8;  // window capture to gradient
   // Output word of the last update symbol to the first output word built
   // with the new taps
-  localparam int D_UPD = LAT_GRAD_RET + 14;
+  localparam int D_UPD = LAT_GRAD_RET + 16;
 
   // --------------------------------------------------------------------------
   // Radii, squared and in Q.12

@@ -23,7 +23,7 @@ module bmj_mimo_taps
 );
 
   localparam int UPDATES_W = 16;
-  localparam int STATUS_DELAY = D_UPD - LAT_GRAD_RET - 9;  // tap write to output word
+  localparam int STATUS_DELAY = D_UPD - LAT_GRAD_RET - 11;  // tap write to output word
   localparam int WIDE_W = GRAD_ACC_W + 1;
   localparam int TAP_MAX = (1 << (TAP_ACC_W - 1)) - 1;
   localparam int TAP_MIN = -(1 << (TAP_ACC_W - 1));
@@ -54,25 +54,37 @@ module bmj_mimo_taps
   endfunction
 
   tap_acc_bank_t                 taps_q;
-  tap_acc_bank_t                 taps_new_s1;
+  wide_t                         step_re_s1  [PATHS][TAPS];
+  wide_t                         step_im_s1  [PATHS][TAPS];
+  tap_acc_bank_t                 taps_new_s2;
   logic                          update_s1;
   logic                          apply_s1;
   logic                          guard_s1;
+  logic                          update_s2;
+  logic                          apply_s2;
+  logic                          guard_s2;
   logic          [UPDATES_W-1:0] landed_q;
   logic                          write_taps;
 
   // --------------------------------------------------------------------------
   // New taps, h + 2^-step * sum
   // --------------------------------------------------------------------------
+  // The shift by the period's step gets its own stage, so the add and the
+  // saturation start from a flop
   always_ff @(posedge clk) begin
     for (int path = 0; path < PATHS; path++) begin
       for (int k = 0; k < TAPS; k++) begin
-        taps_new_s1[path][k].re <= saturate(
-            wide_t'(taps_q[path][k].re) + (wide_t'(in_sum[path][k].re) >>> in_tag.step)
-        );
-        taps_new_s1[path][k].im <= saturate(
-            wide_t'(taps_q[path][k].im) + (wide_t'(in_sum[path][k].im) >>> in_tag.step)
-        );
+        step_re_s1[path][k] <= wide_t'(in_sum[path][k].re) >>> in_tag.step;
+        step_im_s1[path][k] <= wide_t'(in_sum[path][k].im) >>> in_tag.step;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int path = 0; path < PATHS; path++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        taps_new_s2[path][k].re <= saturate(wide_t'(taps_q[path][k].re) + step_re_s1[path][k]);
+        taps_new_s2[path][k].im <= saturate(wide_t'(taps_q[path][k].im) + step_im_s1[path][k]);
       end
     end
   end
@@ -82,21 +94,30 @@ module bmj_mimo_taps
       update_s1 <= 1'b0;
       apply_s1  <= 1'b0;
       guard_s1  <= 1'b0;
+      update_s2 <= 1'b0;
+      apply_s2  <= 1'b0;
+      guard_s2  <= 1'b0;
     end else if (in_clear) begin
       update_s1 <= 1'b0;
       apply_s1  <= 1'b0;
       guard_s1  <= 1'b0;
+      update_s2 <= 1'b0;
+      apply_s2  <= 1'b0;
+      guard_s2  <= 1'b0;
     end else begin
       update_s1 <= in_update;
       apply_s1  <= in_tag.apply;
       guard_s1  <= in_tag.guard;
+      update_s2 <= update_s1;
+      apply_s2  <= apply_s1;
+      guard_s2  <= guard_s1;
     end
   end
 
   // --------------------------------------------------------------------------
   // Tap registers
   // --------------------------------------------------------------------------
-  assign write_taps = update_s1 && apply_s1 && !in_hold;
+  assign write_taps = update_s2 && apply_s2 && !in_hold;
 
   // The guard writes Y as the conjugate time reverse of the new X row, so
   // yy[k] = conj(xx[14-k]) and yx[k] = -conj(xy[14-k])
@@ -114,18 +135,18 @@ module bmj_mimo_taps
         end
       end
     end else if (write_taps) begin
-      taps_q[0] <= taps_new_s1[0];
-      taps_q[1] <= taps_new_s1[1];
-      if (guard_s1) begin
+      taps_q[0] <= taps_new_s2[0];
+      taps_q[1] <= taps_new_s2[1];
+      if (guard_s2) begin
         for (int k = 0; k < TAPS; k++) begin
-          taps_q[2][k].re <= negate(taps_new_s1[1][TAPS-1-k].re);
-          taps_q[2][k].im <= taps_new_s1[1][TAPS-1-k].im;
-          taps_q[3][k].re <= taps_new_s1[0][TAPS-1-k].re;
-          taps_q[3][k].im <= negate(taps_new_s1[0][TAPS-1-k].im);
+          taps_q[2][k].re <= negate(taps_new_s2[1][TAPS-1-k].re);
+          taps_q[2][k].im <= taps_new_s2[1][TAPS-1-k].im;
+          taps_q[3][k].re <= taps_new_s2[0][TAPS-1-k].re;
+          taps_q[3][k].im <= negate(taps_new_s2[0][TAPS-1-k].im);
         end
       end else begin
-        taps_q[2] <= taps_new_s1[2];
-        taps_q[3] <= taps_new_s1[3];
+        taps_q[2] <= taps_new_s2[2];
+        taps_q[3] <= taps_new_s2[3];
       end
     end
   end
