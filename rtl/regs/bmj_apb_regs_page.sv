@@ -48,6 +48,8 @@ module bmj_apb_regs_page #(
   localparam int STRB_W = DATA_W / 8;
   localparam int OFFSET_W = 8;
   localparam int NUM_COUNTERS = 7;
+  localparam int COUNT_INDEX_W = 3;
+  localparam int COUNT_SLOTS = 1 << COUNT_INDEX_W;
   localparam int INC_W = SAT_CNT_W;
 
   localparam ch_cfg_t CFG_RESET = cfg_reset(LOG2_POINTS);
@@ -152,12 +154,16 @@ module bmj_apb_regs_page #(
 
   logic        [NUM_COUNTERS-1:0][INC_W-1:0] evt_count_increment;
   logic        [NUM_COUNTERS-1:0][CNT_W-1:0] count_snapshot;
+  logic        [ COUNT_SLOTS-1:0][CNT_W-1:0] count_read;
   logic                                      cmd_snapshot;
   logic                                      cmd_clear;
 
   // ----------------------------------------------------------------------------
   // Read image and decode
   // ----------------------------------------------------------------------------
+  // The counter index has one slot more than there are counters, and it reads zero
+  assign count_read = {{((COUNT_SLOTS - NUM_COUNTERS) * CNT_W) {1'b0}}, count_snapshot};
+
   always_comb begin
     reg_image     = '0;
     reg_mapped    = 1'b1;
@@ -281,7 +287,7 @@ module bmj_apb_regs_page #(
       end
       OFS_BANK_SWAPS, OFS_FFT_OVF, OFS_IFFT_OVF, OFS_FARROW_CLAMPS,
       OFS_WORDS_INVALID, OFS_CYCLE_SLIPS, OFS_FEC_SATS: begin
-        reg_image = count_snapshot[in_offset[4:2]];
+        reg_image = count_read[in_offset[COUNT_INDEX_W+1:2]];
         reg_read_only = 1'b1;
         reg_status = 1'b1;
       end
