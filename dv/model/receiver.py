@@ -27,12 +27,12 @@ FARROW_C22 = -959 / 16384.0
 FARROW_C31 = -5073 / 16384.0
 FARROW_C32 = 3040 / 16384.0
 # Frequency estimator: last word of a period to the first word derotated with its step
-FOE_DELAY = 27
+FOE_DELAY = 38
 # MIMO block update: gradient symbols per word, words per update, update delay
 GRAD_SYMS = 4
 GRAD_STRIDE = SYMS // GRAD_SYMS
 UPDATE_WORDS = 16
-UPDATE_DELAY = 58
+UPDATE_DELAY = 60
 GUARD_UPDATES = 32
 # Normalized step 2^-(mu + STEP_OFFSET) per gradient symbol, unit-power input and output
 STEP_OFFSET = 4
