@@ -83,10 +83,12 @@ module bmj_channel_chk
     |-> farrow_mimo_side_s0.mu == $past(farrow_mimo_side_s0.mu))
   else $error("Farrow delay changed inside a block");
 
-  // Blocks start every BLOCK_CLOCKS words at the input
+  // Blocks start every BLOCK_CLOCKS words at the input. The sampled reset is
+  // in the antecedent because the counter holds its first word while in reset,
+  // and at the release edge disable iff already sees the reset high.
   a_input_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pin_adcif_side.first |-> ##BLOCK_CLOCKS pin_adcif_side.first)
+    rst_n && pin_adcif_side.first |-> ##BLOCK_CLOCKS pin_adcif_side.first)
   else $error("input block spacing broken");
 
 endmodule
