@@ -185,7 +185,9 @@ The pin passes through a two-flop synchronizer in both directions, and the resul
 the soft-reset bit in one more flop. That flop's output is the channel's reset, seen by the
 channel's datapath and by every decision that the register block and shared logic take about the
 channel. So the channel enters and leaves reset at the third rising edge after the pin changes,
-and at the second after the write to ``CTRL`` completes. Because the channel's reset always comes
+and at the second after the write to ``CTRL`` completes. ``rst_n`` clears the synchronizer and
+the flop, so after a global reset a channel whose pin is high leaves reset at the third rising
+edge after the block's own reset has ended, which is the fifth after ``rst_n`` rises. Because the channel's reset always comes
 from a flop, shared logic never sees an edge that its timing was not checked for.
 
 A channel reset clears the channel's datapath control state, its valid marks in flight, its
