@@ -192,7 +192,7 @@ est         cover       PASS    1
 The whole run took 1 min 52 s of wall time and 235 s of task time. A run with the time limit
 set to 15 s reported every unfinished task as a failure and exited with status 1.
 
-The word-conservation proof was checked against faults put by hand into copies of the
+The word-conservation proof was checked against faults put into copies of the
 multiplier. In the small build, a swap block that reads the old bank, a cleared valid mark on the
 swap word and a held data register on the swap word each gave a counterexample at clock 22 in a
 bounded run to depth 30. In the 1024-point build, a first mark that leaves one clock early failed

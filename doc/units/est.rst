@@ -249,7 +249,7 @@ Run                                         Result
                                             with ``|c - H|`` at most 8.27e-4 and phase error at
                                             most 1.32e-4 turn, grant passed on 63 clocks after
                                             the reset
-Large build, two sweeps (by hand)           Passed: D = 0 gave 40 (model 20), D = +50,000 at
+Large build, two sweeps (outside make)      Passed: D = 0 gave 40 (model 20), D = +50,000 at
                                             +2 GHz gave 49,960 (model 49,960), offset estimates
                                             equal to the model, 980,992 coefficients with
                                             ``|c - H|`` at most 8.42e-4, sweep 243,107 clocks

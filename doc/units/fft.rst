@@ -334,7 +334,7 @@ SystemVerilog side checks the valid and first marks of every transform on every 
 All 86 checks passed in Verilator with random initial values. The same testbench also passed in
 the simulator, where flops without a reset start unknown, with every output
 sample bit-identical to the Verilator run. As a check of the checks, eight single-line faults were
-put into copies of the RTL by hand (truncation instead of convergent rounding, round half up in
+put into copies of the RTL (truncation instead of convergent rounding, round half up in
 the twiddle multiply, a saturation flag that forgets earlier words of the block, an inverted
 rotation phase, a twiddle phase that ignores ``in_first``, a framer history that is never cleared
 after reset, a saturation flag raised on every word of a block and a latency function one clock

@@ -219,7 +219,7 @@ saturated soft components per clock on every channel for 8,405,100 clocks and re
 ``0xFFFFFFFF`` with no preload. That run is not part of ``run.sh`` because it takes about two
 minutes in Verilator.
 
-Eighteen one-line faults were put into a copy of the RTL by hand (snapshot timing, saturation,
+Eighteen one-line faults were put into a copy of the RTL (snapshot timing, saturation,
 clear, interrupt clear priority and strobes, pending set at reset entry, hold condition, status error
 in reset, event gating, clamp, ``pready`` in reset, enable mask, a field position, a shadow write
 leaking into the pending set, byte strobes, the out-of-build page error, sign extension and command
@@ -238,5 +238,5 @@ during a channel reset, event 7 left unwired, the interrupt masks kept at seven 
 the clear-meets-error test presented the error in the access phase only, and the test was changed
 to do so.
 
-The model and the RTL were written by the same designer, so a misreading of the specification
+The model and the RTL come from one reading of the specification, so a misreading of it
 that both share would not be found here. The block has not been synthesized or timed.
