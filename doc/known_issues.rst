@@ -24,9 +24,12 @@ Check                                  Issue and reason
                                        smooth the step over several symbols.
 ``top-qam16_cd_large``                 In the large build at 50,000 ps/nm with 16QAM at 18 dB, channel 3 counts four cycle slips
                                        in the scoring window where the model counts none, while all four channels meet the SNR
-                                       penalty (0.01 dB). The other three channels count none. The cause has not been found, so
-                                       a quadrant jump on that channel is not ruled out. This test runs under
-                                       ``make test-large``, outside CI.
+                                       penalty (0.01 dB). The other three channels count none. The testbench reads each
+                                       channel's slip counter four clocks later than the one before, so channel 3's window
+                                       ends at the last word of the stream, whose output the following invalid words distort
+                                       through the overlap. That is the likely cause, but it has not been shown, so a quadrant
+                                       jump on that channel is not ruled out. This test runs under ``make test-large``,
+                                       outside CI.
 none                                   At the ends of the dispersion range the full-band coefficient's impulse response is longer
                                        than the discarded quarter blocks. A signal at 0.3 of the sample rate round-trips at 27.5 dB
                                        (small build, 12,000 ps/nm) and 33.4 dB (large build, 50,000 ps/nm). The floating-point
