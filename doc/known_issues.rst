@@ -30,6 +30,11 @@ Check                                  Issue and reason
                                        through the overlap. That is the likely cause, but it has not been shown, so a quadrant
                                        jump on that channel is not ruled out. This test runs under ``make test-large``,
                                        outside CI.
+``top-phase_step``                     The scenario has two scoring windows that nearly touch at the phase step. The testbench
+                                       must snapshot each channel's slip counter at exact edges for both windows, and its
+                                       APB transfers for the second window come too late, so the test fails before the
+                                       design's slip count and SNR are judged. This is a fault of the testbench's command
+                                       timing, not yet mended.
 none                                   At the ends of the dispersion range the full-band coefficient's impulse response is longer
                                        than the discarded quarter blocks. A signal at 0.3 of the sample rate round-trips at 27.5 dB
                                        (small build, 12,000 ps/nm) and 33.4 dB (large build, 50,000 ps/nm). The floating-point
