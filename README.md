@@ -71,7 +71,7 @@ it.
 | Latency, small build | 150 clocks or fewer | 115 clocks, on every word of every test | `make test` |
 | Latency, large build | 200 clocks or fewer | 131 clocks | `make test-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.07 dB against 17.08 dB) | `make test` |
-| SNR penalty over the other scenarios (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, modulation change) | 0.3 dB or less | at most 0.01 dB in each of 36 scoring windows of 15 scenarios (the phase-step scenario is a known issue) | `make test` |
+| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, modulation change) | 0.3 dB or less | at most 0.01 dB in each of 36 scoring windows of 15 scenarios (the phase-step scenario is a known issue) | `make test` |
 | Estimator within ±100 ps/nm, 200 trials | 95% or more | 200 of 200 | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks | `make test` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more | `make test` |
