@@ -35,6 +35,15 @@ Check                                  Issue and reason
                                        APB transfers for the second window come too late, so the test fails before the
                                        design's slip count and SNR are judged. This is a fault of the testbench's command
                                        timing, not yet mended.
+``mutants``                            Of the first 30 mutants, three lines were rewritten by a timing fix (the frequency
+                                       estimator's CORDIC) and left the table, and three new rows were drawn for that unit,
+                                       which have not yet been run. Of the 27 that ran, 20 were killed and 7 survived: M01
+                                       (reset value of the FFT's overflow flag), M11 (reset value of the Farrow clamp flag),
+                                       M13 and M14 (a clamp taken at equality, giving the same value), M16 (reset value of
+                                       the output gain, reloaded from the loop state in the next clock), M17 (a magnitude
+                                       clamp at equality) and M24 (the frequency estimator's load enable). The first six read
+                                       as equivalent, but none has been proved so with eqy, and M24 points to a gap in the
+                                       test of ``foe_en``. No survivor is waived yet.
 none                                   At the ends of the dispersion range the full-band coefficient's impulse response is longer
                                        than the discarded quarter blocks. A signal at 0.3 of the sample rate round-trips at 27.5 dB
                                        (small build, 12,000 ps/nm) and 33.4 dB (large build, 50,000 ps/nm). The floating-point
