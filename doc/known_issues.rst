@@ -35,9 +35,11 @@ Check                                  Issue and reason
                                        APB transfers for the second window come too late, so the test fails before the
                                        design's slip count and SNR are judged. This is a fault of the testbench's command
                                        timing, not yet mended.
-``mutants``                            Of the first 30 mutants, three lines were rewritten by a timing fix (the frequency
-                                       estimator's CORDIC) and left the table, and three new rows were drawn for that unit,
-                                       which have not yet been run. Of the 27 that ran, 20 were killed and 7 survived: M01
+``mutants``                            In the last run of the first 30 mutants, 19 were killed, 7 survived and 4 found no
+                                       line. Three of those lines were rewritten by a timing fix (the frequency estimator's
+                                       CORDIC) and left the table, three new rows were drawn for that unit, and the fourth
+                                       (M15) had moved and now carries its new line number. These four have not yet run.
+                                       The survivors are M01
                                        (reset value of the FFT's overflow flag), M11 (reset value of the Farrow clamp flag),
                                        M13 and M14 (a clamp taken at equality, giving the same value), M16 (reset value of
                                        the output gain, reloaded from the loop state in the next clock), M17 (a magnitude
