@@ -77,7 +77,7 @@ it.
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more | `make test` |
 | Unity round trip at the top level | 47 dB or more | 57.8 dB, and 58.5 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.30e-4 turn | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 94.5% of lines, 93.2% of branches | `make coverage` |
+| Line and branch coverage of the RTL, unit tests | 90% | 94.6% of lines, 93.2% of branches | `make coverage` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
 
 Timing at 333.33 MHz on ASAP7 is given per unit in `tools/README.rst` (`make synth`), with the
