@@ -15,33 +15,10 @@ module bmj_est_cordic
     output logic        [     FREQ_W-1:0] out_angle
 );
 
-  localparam int ITERATIONS = 18;
+  localparam int ITERATIONS = bmj_pkg::ATAN_STEPS;
   localparam int XY_W = CORDIC_IN_W + 2;
   localparam int Z_W = 20;  // turns scaled by 2**20
   localparam int COUNT_W = 5;
-
-  // atan(2**-i) in turns scaled by 2**20
-  localparam logic [ITERATIONS-1:0][Z_W-1:0] ATAN_TABLE = {
-    20'd1,
-    20'd3,
-    20'd5,
-    20'd10,
-    20'd20,
-    20'd41,
-    20'd81,
-    20'd163,
-    20'd326,
-    20'd652,
-    20'd1304,
-    20'd2607,
-    20'd5213,
-    20'd10417,
-    20'd20753,
-    20'd40884,
-    20'd77376,
-    20'd131072
-  };
-
 
   localparam logic [Z_W-1:0] HALF_TURN = Z_W'(1 << (Z_W - 1));
 
@@ -72,11 +49,11 @@ module bmj_est_cordic
       if (y_q >= 0) begin
         x_q <= x_q + (y_q >>> count_q);
         y_q <= y_q - (x_q >>> count_q);
-        z_q <= z_q + ATAN_TABLE[count_q];
+        z_q <= z_q + bmj_pkg::ATAN_TURNS[count_q];
       end else begin
         x_q <= x_q - (y_q >>> count_q);
         y_q <= y_q + (x_q >>> count_q);
-        z_q <= z_q - ATAN_TABLE[count_q];
+        z_q <= z_q - bmj_pkg::ATAN_TURNS[count_q];
       end
     end
   end

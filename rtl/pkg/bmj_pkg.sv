@@ -270,4 +270,30 @@ package bmj_pkg;
     return cfg;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // CORDIC arctangents
+  // --------------------------------------------------------------------------
+  // atan(2**-i) for i = 0 to ATAN_STEPS-1, in turns scaled by 2**20
+  localparam int ATAN_STEPS = 18;
+  localparam logic [ATAN_STEPS-1:0][19:0] ATAN_TURNS = {
+    20'd1,
+    20'd3,
+    20'd5,
+    20'd10,
+    20'd20,
+    20'd41,
+    20'd81,
+    20'd163,
+    20'd326,
+    20'd652,
+    20'd1304,
+    20'd2607,
+    20'd5213,
+    20'd10417,
+    20'd20753,
+    20'd40884,
+    20'd77376,
+    20'd131072
+  };
+
 endpackage

@@ -21,32 +21,9 @@ module bmj_cordic_vec #(
   localparam int Z_FRAC = ANGLE_W + GUARD_W;
   localparam int Z_W = Z_FRAC + 2;
   localparam int XY_W = IN_W + 2;
-  localparam int TABLE_N = 18;
-
-  // atan(2^-i) in turns scaled by 2^20
-  localparam logic [TABLE_N-1:0][19:0] ATAN_TABLE = {
-    20'd1,
-    20'd3,
-    20'd5,
-    20'd10,
-    20'd20,
-    20'd41,
-    20'd81,
-    20'd163,
-    20'd326,
-    20'd652,
-    20'd1304,
-    20'd2607,
-    20'd5213,
-    20'd10417,
-    20'd20753,
-    20'd40884,
-    20'd77376,
-    20'd131072
-  };
 
   function automatic logic signed [Z_W-1:0] atan_step(input int iteration);
-    return Z_W'(signed'({1'b0, ATAN_TABLE[iteration]}) >>> (20 - Z_FRAC));
+    return Z_W'(signed'({1'b0, bmj_pkg::ATAN_TURNS[iteration]}) >>> (20 - Z_FRAC));
   endfunction
 
   // --------------------------------------------------------------------------
