@@ -17,23 +17,27 @@ elab-small:
 elab-large:
 	@$(CHECK) elab-large $(GATESYN) $(ELAB_FLAGS) $(LARGE_PARAMS)
 # ----------------------------------------------------------------------------
-# Top-level scenarios in the second simulator
+# Top-level tests in the second simulator
 # ----------------------------------------------------------------------------
-# The long scenario tests and the large build run in Poppy, which compiles the
-# top in seconds. Each test gets its own folder, and several run at once.
+# Poppy compiles the top in seconds and runs the same testbench with the bound
+# checkers. CI runs the short small-build set in it. The long scenarios and the
+# large build run outside CI. A run takes about 2.5 GB for the short tests and
+# 5 GB for a scenario, and uses several threads.
 TB_SIM      := tools/sim_top.sh
-LONG_TESTS  ?= mod_change timing_drift qam16_cd zero_disp disp_max_neg disp_max_pos \
-               qpsk_fo_0 qpsk_fo_p1 qpsk_fo_m1 qpsk_fo_p2 qpsk_fo_m2 qam16_fo_p2 \
-               timing_drift_neg phase_noise phase_step adc_impair
+SIM2_TESTS  ?= latency apb_regs random_a channel_reset_a global_reset unity
 LARGE_TESTS ?= latency_large qam16_cd_large
-SIM_JOBS    ?= $(JOBS)
+SIM2_JOBS   ?= $(call min,$(JOBS),$(shell echo $$(( $(MEM_GB) / 6 ))))
 
-.PHONY: test-long test-large
+.PHONY: test-sim2 test-long-sim2 test-large
 
-test-long:
-	@printf '%s\n' $(LONG_TESTS) | xargs -P $(SIM_JOBS) -I{} \
-	  env BMJ_TB_SIM=$(TB_SIM) $(CHECK) top-{} bash dv/tb/run.sh $(BUILD)/long/{} long {} || true
+test-sim2:
+	@printf '%s\n' $(SIM2_TESTS) | xargs -P $(SIM2_JOBS) -I{} \
+	  env BMJ_TB_SIM=$(TB_SIM) $(CHECK) sim2-{} bash dv/tb/run.sh $(BUILD)/sim2/{} small {} || true
+
+test-long-sim2:
+	@printf '%s\n' $(LONG_TESTS) | xargs -P $(SIM2_JOBS) -I{} \
+	  env BMJ_TB_SIM=$(TB_SIM) $(CHECK) sim2-{} bash dv/tb/run.sh $(BUILD)/sim2/{} long {} || true
 
 test-large:
-	@printf '%s\n' $(LARGE_TESTS) | xargs -P $(SIM_JOBS) -I{} \
+	@printf '%s\n' $(LARGE_TESTS) | xargs -P $(SIM2_JOBS) -I{} \
 	  env BMJ_TB_SIM=$(TB_SIM) $(CHECK) top-{} bash dv/tb/run.sh $(BUILD)/large/{} large {} || true
