@@ -8,6 +8,12 @@ BUILD   ?= build
 RESULTS ?= $(BUILD)/results.txt
 CHECK   := dv/check.sh $(RESULTS)
 JOBS    ?= $(shell nproc)
+MEM_GB  := $(shell awk '/MemAvailable/ {print int($$2 / 1048576)}' /proc/meminfo)
+
+# Parallel simulations are capped by memory as well as cores: a small-build
+# Verilator run takes about 1 GB
+min = $(shell echo $$(( $(1) < $(2) ? $(1) : $(2) )) | awk '{print ($$1 < 1) ? 1 : $$1}')
+TB_JOBS ?= $(call min,$(JOBS),$(shell echo $$(( $(MEM_GB) / 2 ))))
 
 SMALL_PARAMS := -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000
 LARGE_PARAMS := -GNUM_CHANNELS=4 -GFFT_POINTS=1024 -GDISP_MAX=50000
@@ -17,7 +23,7 @@ UNITS := fft cd front mimo carrier regs est
 include tools/tools.mk
 
 .PHONY: all ci lint test elab formal coverage mutants clean \
-        lint-small lint-large lint-slang test-units test-top test-header test-large trials
+        lint-small lint-large lint-slang test-units test-top test-long test-header trials
 
 all: lint test elab
 
@@ -44,7 +50,7 @@ lint-slang:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-units test-header test-top test-long
+test: test-units test-header test-top test-long test-sim2
 
 # Unit tests record line and branch coverage for the coverage target
 test-units:
@@ -61,8 +67,18 @@ test-header:
 test-top:
 	@$(CHECK) top-small bash dv/tb/run.sh $(BUILD)/top small
 
-# Outside CI: the estimator's 200 trials. The long scenarios and the large
-# build (test-long, test-large) are in the tool include.
+# Scenario runs scored against the model, on the binary that test-top built
+LONG_TESTS ?= mod_change timing_drift qam16_cd zero_disp disp_max_neg disp_max_pos \
+              qpsk_fo_0 qpsk_fo_p1 qpsk_fo_m1 qpsk_fo_p2 qpsk_fo_m2 qam16_fo_p2 \
+              timing_drift_neg phase_noise phase_step adc_impair
+
+test-long:
+	@printf '%s\n' $(LONG_TESTS) | xargs -P $(TB_JOBS) -I{} \
+	  env BMJ_TB_REUSE=1 $(CHECK) top-{} bash dv/tb/run.sh $(BUILD)/top long {} || true
+
+# Outside CI: the estimator's 200 trials. The runs in the second simulator
+# (test-sim2 in CI, test-long-sim2 and test-large outside it) are in the tool
+# include.
 trials:
 	@$(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials
 
@@ -81,7 +97,8 @@ coverage:
 elab: elab-small elab-large
 
 mutants:
-	@$(CHECK) mutants python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	@$(CHECK) mutants python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants \
+	  --jobs $(call min,$(JOBS),$(shell echo $$(( $(MEM_GB) / 3 ))))
 
 clean:
 	rm -rf $(BUILD)

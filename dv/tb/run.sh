@@ -11,6 +11,8 @@
 #
 # With BMJ_TB_SIM set to a command, that command runs each test instead of
 # the Verilator binary, as: $BMJ_TB_SIM FFT_POINTS SEED PLUSARGS...
+# With BMJ_TB_REUSE set, the Verilator binary already in BUILD_DIR is run as it
+# is, and a test fails when there is none.
 
 set -u
 
@@ -95,6 +97,9 @@ for entry in "${tests[@]}"; do
   build=$(build_of "$group")
   if [ -n "${BMJ_TB_SIM:-}" ]; then
     built[$build]=ok
+  elif [ -n "${BMJ_TB_REUSE:-}" ]; then
+    built[$build]=failed
+    [ -x "$build_dir/$build/obj/vsim" ] && built[$build]=ok
   elif [ -z "${built[$build]:-}" ]; then
     points=256
     [ "$build" = large ] && points=1024

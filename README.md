@@ -47,12 +47,13 @@ lists the targets.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, with the bound checkers |
-| `make test` | Unit testbenches (line and branch coverage recorded), the register header check, the small-build top-level tests in Verilator and the long scenario tests in the second simulator |
+| `make test` | Unit testbenches (line and branch coverage recorded), the register header check, the small-build top-level tests and the long scenario tests in Verilator, and the short top-level tests again in the second simulator |
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
 | `make coverage` | Merges the coverage of the unit tests run by `make test` in the same build folder |
 | `make mutants` | The mutant table of the units that have joined, each mutant against its test |
-| `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator |
+| `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator (outside CI) |
+| `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
 | `make trials` | The estimator's 200 seeded accuracy trials (outside CI, about nine minutes) |
 | `make synth`, `make pnr` | Unit synthesis and timing, and layout of the small units (outside CI) |
 
