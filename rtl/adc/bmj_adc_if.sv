@@ -34,8 +34,11 @@ module bmj_adc_if
   logic                                           valid_prev_s0;
   logic                                           clean_s0;
 
+  // Words presented during reset enter as zeros, so the deskew of the first
+  // word after release pulls in no stale samples. The channel reset comes
+  // from one flop, so it is timed here as data.
   always_ff @(posedge clk) begin
-    adc_samples_s0 <= in_side.valid ? in_adc : '0;
+    adc_samples_s0 <= (in_side.valid && rst_n) ? in_adc : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

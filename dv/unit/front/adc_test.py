@@ -10,7 +10,11 @@ must be exactly 16 times the deskewed code, with rejected words entering as
 zeros. Phase B applies DC offsets, gain imbalance between and within the
 polarizations, quadrature skew and lane skew to a shaped signal, lets the
 loops converge, sends a burst of rejected words carrying random codes, and
-checks that the corrections hold across it."""
+checks that the corrections hold across it.
+
+gen-reset DIR and check-reset DIR run a separate phase with the loops off in
+which the channel is reset twice while accepted words keep arriving: for six
+words, then for one."""
 
 import sys
 
@@ -47,6 +51,12 @@ SKEW_MAX = 0.01          # Q leakage of I and I leakage of Q, radians
 BALANCE_TOL = 0.01       # Q gain over I gain, minus one
 SNR_MIN_DB = 32.0        # residual of the fit, 8-bit codes near 30 rms
 HOLD_TOL = 0.01          # scale and DC change across the rejected burst
+
+
+# Reset phase
+R_DESKEW = (37, 5, 127, 90)
+R_WORDS = 200
+R_HOLDS = ((LEAD_WORDS + 60, 6), (LEAD_WORDS + 130, 1))    # first word in reset, words held
 
 
 def cfg_line(deskew, dc_en, gain_en, iq_en, shifts, target):
@@ -111,6 +121,107 @@ def phase_b(rng):
         line, _ = data_line(rng, codes, valid[w], int(w % 4 == 0))
         lines.append(line)
     return lines, {"valid": valid, "truth": truth}
+
+
+def phase_reset(rng):
+    """Valid words throughout, with the reset held over the words of R_HOLDS."""
+    lines = ["R", cfg_line(R_DESKEW, 0, 0, 0, {"dc": 3, "gain": 3, "iq": 3}, B_TARGET)]
+    words = LEAD_WORDS + R_WORDS
+    codes = rng.integers(-128, 128, (words, 4, fc.LANES))
+    valid = np.ones(words, int)
+    valid[:LEAD_WORDS] = 0
+    in_reset = np.zeros(words, bool)
+    holds = dict(R_HOLDS)
+    for w in range(words):
+        if w in holds:
+            lines.append("H %d" % holds[w])
+            in_reset[w:w + holds[w]] = True
+        line, _ = data_line(rng, codes[w], valid[w], int(w % 4 == 0))
+        lines.append(line)
+    return lines, {"codes": codes, "valid": valid, "in_reset": in_reset}
+
+
+def check_reset(phase_in, phase_out, info, errors):
+    """Words in reset are not accepted and enter as zeros, words in flight are dropped.
+
+    Word k is taken at the rising edge after its line. A reset asserted after
+    output line r drops every word whose output line falls after r, so the
+    words k with r - LATENCY < k < r never reach the output. Their data and the
+    data of the word after each of them are not specified and are skipped."""
+    words = len(phase_in)
+    if len(phase_out) != words:
+        errors.append("reset phase: %d output words for %d input words" % (len(phase_out), words))
+        return
+    in_reset = info["in_reset"]
+    accepted = (info["valid"] == 1) & ~in_reset
+    starts = [w for w in range(words) if in_reset[w] and (w == 0 or not in_reset[w - 1])]
+    dropped = np.zeros(words, bool)
+    for r in starts:
+        dropped[max(0, r - LATENCY + 1):r] = True
+    skip = dropped | np.concatenate([[False], dropped[:-1]])
+
+    # Sideband: exact for words that reach the output, valid low for the rest
+    side_errors = 0
+    for t in range(LATENCY, words):
+        k = t - LATENCY
+        got = int(phase_out[t][0], 16)
+        if accepted[k] and not dropped[k]:
+            want = int(phase_in[k][0], 16)
+            bad = got != want
+        else:
+            bad = fc.unpack_side(got)["valid"] != 0
+        if bad:
+            side_errors += 1
+            if side_errors == 1:
+                errors.append("reset phase output %d (input word %d): side %09x, accepted %d, dropped %d"
+                              % (t, k, got, accepted[k], dropped[k]))
+
+    # Data: 16 times the deskewed code, with every word not accepted as zeros
+    codes = info["codes"] * accepted[:, None, None]
+    stream = codes.transpose(1, 0, 2).reshape(4, -1)
+    out = outputs_of(phase_out)
+    counts = {"in reset": 0, "first accepted after reset": 0, "other": 0}
+    first_bad = {}
+    firsts = {w for w in range(1, words) if accepted[w] and in_reset[w - 1]}
+    for lane in range(4):
+        delayed = np.concatenate([np.zeros(R_DESKEW[lane], int), stream[lane]])[:stream.shape[1]]
+        expect = 16 * delayed.reshape(words, fc.LANES)
+        for t in range(LATENCY + 2, words):
+            k = t - LATENCY
+            if skip[k]:
+                continue
+            bad = np.flatnonzero(out[lane][t] != expect[k])
+            if len(bad) == 0:
+                continue
+            kind = "in reset" if in_reset[k] else "first accepted after reset" if k in firsts else "other"
+            counts[kind] += len(bad)
+            if kind not in first_bad:
+                j = bad[0]
+                first_bad[kind] = ("word %d lane %d sample %d: %d, expected %d"
+                                   % (k, lane, j, out[lane][t][j], expect[k][j]))
+    for kind, count in counts.items():
+        if count:
+            errors.append("reset phase, %s: %d samples differ, first %s" % (kind, count, first_bad[kind]))
+    print("reset phase: deskew %s, holds %s, %d words dropped in flight, sample mismatches %s"
+          % (list(R_DESKEW), list(R_HOLDS), int(np.sum(dropped)), counts))
+
+
+def gen_reset(out_dir):
+    lines, _ = phase_reset(np.random.default_rng(SEED + 1))
+    with open(out_dir + "/adc_in.txt", "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def check_reset_run(out_dir):
+    _, info = phase_reset(np.random.default_rng(SEED + 1))
+    ins = read_phases(out_dir + "/adc_in.txt")
+    outs = read_outputs(out_dir + "/adc_out.txt")
+    errors = []
+    if len(ins) != 1 or len(outs) != 1:
+        errors.append("expected one phase in and out, got %d and %d" % (len(ins), len(outs)))
+        report(errors)
+    check_reset(ins[0], outs[0], info, errors)
+    report(errors)
 
 
 def gen(out_dir):
@@ -295,10 +406,8 @@ def report(errors):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 3 or sys.argv[1] not in ("gen", "check"):
-        print("usage: adc_test.py gen|check DIR")
+    MODES = {"gen": gen, "check": check, "gen-reset": gen_reset, "check-reset": check_reset_run}
+    if len(sys.argv) != 3 or sys.argv[1] not in MODES:
+        print("usage: adc_test.py gen|check|gen-reset|check-reset DIR")
         sys.exit(2)
-    if sys.argv[1] == "gen":
-        gen(sys.argv[2])
-    else:
-        check(sys.argv[2])
+    MODES[sys.argv[1]](sys.argv[2])

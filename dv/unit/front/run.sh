@@ -63,14 +63,48 @@ run_ted() {
   python3 "$here/ted_test.py" check "$dir" "$points"
 }
 
+run_adc_reset() {
+  local dir="$build/adc_reset"
+  build_tb adc_reset tb_adc_if bmj_adc_if_chk.sv || return 1
+  python3 "$here/adc_test.py" gen-reset "$dir"
+  "$dir/obj/tb_adc_if" +dir="$dir" > "$dir/sim.log" 2>&1 || { tail -20 "$dir/sim.log"; return 1; }
+  python3 "$here/adc_test.py" check-reset "$dir"
+}
+
+# ----------------------------------------------------------------------------
+# Parts
+# ----------------------------------------------------------------------------
+# FRONT_PARTS selects parts by name, all of them by default
+parts=${FRONT_PARTS:-farrow adc adc_reset ted}
+for part in $parts; do
+  case $part in
+    farrow | adc | adc_reset | ted) ;;
+    *)
+      echo "FAIL: unknown part $part (farrow, adc, adc_reset, ted)"
+      exit 1
+      ;;
+  esac
+done
+if [ -z "${parts// /}" ]; then
+  echo "FAIL: no part selected"
+  exit 1
+fi
+
 status=0
-run_farrow || { echo "FAIL: farrow"; status=1; }
-run_adc || { echo "FAIL: adc_if"; status=1; }
-run_ted 1024 || { echo "FAIL: ted N=1024"; status=1; }
-run_ted 256 || { echo "FAIL: ted N=256"; status=1; }
+for part in $parts; do
+  case $part in
+    farrow) run_farrow || { echo "FAIL: farrow"; status=1; } ;;
+    adc) run_adc || { echo "FAIL: adc_if"; status=1; } ;;
+    adc_reset) run_adc_reset || { echo "FAIL: adc_if reset"; status=1; } ;;
+    ted)
+      run_ted 1024 || { echo "FAIL: ted N=1024"; status=1; }
+      run_ted 256 || { echo "FAIL: ted N=256"; status=1; }
+      ;;
+  esac
+done
 
 if [ $status -ne 0 ]; then
   echo "unit front: FAIL"
   exit 1
 fi
-echo "unit front: PASS"
+echo "unit front: PASS ($parts)"

@@ -33,7 +33,8 @@ module tb_adc_if;
   always #5 clk = ~clk;
 
   // --------------------------------------------------------------------------
-  // File-driven stimulus: R resets, C sets the configuration, D is a word
+  // File-driven stimulus: R resets, C sets the configuration, D is a word,
+  // H holds the reset over the next words while they keep arriving
   // --------------------------------------------------------------------------
   initial begin
     string                                           dir;
@@ -42,6 +43,7 @@ module tb_adc_if;
     int                                              out_file;
     int                                              code;
     int                                              words;
+    int                                              hold_words;
     logic  [       SIDE_W-1:0]                       side_bits;
     logic  [NUM_ADC_LANES-1:0][LANES-1:0][ADC_W-1:0] word;
     logic  [             27:0]                       deskew_bits;
@@ -58,11 +60,12 @@ module tb_adc_if;
     out_file = $fopen({dir, "/adc_out.txt"}, "w");
     if (in_file == 0 || out_file == 0) $fatal(1, "cannot open the vector files");
 
-    cfg     = '0;
-    in_adc  = '0;
-    in_side = SIDE_IDLE;
-    rst_n   = 1'b0;
-    words   = 0;
+    cfg        = '0;
+    in_adc     = '0;
+    in_side    = SIDE_IDLE;
+    rst_n      = 1'b0;
+    words      = 0;
+    hold_words = 0;
 
     while (!$feof(
         in_file
@@ -76,6 +79,9 @@ module tb_adc_if;
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
         $fwrite(out_file, "R\n");
+      end else if (kind == "H") begin
+        code = $fscanf(in_file, "%d", hold_words);
+        if (code != 1) $fatal(1, "bad reset hold line");
       end else if (kind == "C") begin
         code = $fscanf(
             in_file,
@@ -106,9 +112,13 @@ module tb_adc_if;
         // Inputs change at the falling edge, and the outputs written with them
         // are the ones the next unit takes at the coming rising edge
         @(negedge clk);
+        $fwrite(out_file, "O %09h %h %h\n", out_side, out_x, out_y);
         in_side = side_t'(side_bits);
         in_adc  = word;
-        $fwrite(out_file, "O %09h %h %h\n", out_side, out_x, out_y);
+        // The reset changes after the outputs are written, so output line t
+        // always holds the state after the rising edge before it
+        rst_n   = (hold_words == 0);
+        if (hold_words > 0) hold_words--;
         words++;
       end else begin
         $fatal(1, "unknown line kind %s", kind);
