@@ -20,6 +20,22 @@ jobs="${CARRIER_JOBS:-2}"
 # Coverage options when BMJ_COVERAGE is set
 source "$root/dv/coverage/hooks.sh"
 
+# CARRIER_PARTS selects the units by name, all three by default
+parts="${CARRIER_PARTS:-fec foe bps}"
+for unit in $parts; do
+  case "$unit" in
+    fec | foe | bps) ;;
+    *)
+      echo "unknown part $unit (fec, foe, bps)" >&2
+      exit 1
+      ;;
+  esac
+done
+if [ -z "${parts// /}" ]; then
+  echo "no part selected" >&2
+  exit 1
+fi
+
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
@@ -42,7 +58,7 @@ build_tb() {
 }
 
 status=0
-for unit in fec foe bps; do
+for unit in $parts; do
   build_tb "$unit" || status=1
 done
 if [ "$status" -ne 0 ]; then
@@ -53,14 +69,14 @@ fi
 # Tests
 # ----------------------------------------------------------------------------
 cd "$here"
-for test in test_fec.py test_foe.py test_bps.py; do
-  if ! python3 "$test" "$build"; then
-    echo "$test failed" >&2
+for unit in $parts; do
+  if ! python3 "test_$unit.py" "$build"; then
+    echo "test_$unit.py failed" >&2
     status=1
   fi
 done
 
 if [ "$status" -eq 0 ]; then
-  echo "carrier unit tests passed"
+  echo "carrier unit tests passed ($parts)"
 fi
 exit "$status"

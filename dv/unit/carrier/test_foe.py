@@ -26,12 +26,19 @@ DEROTATED_SPREAD_DEG = 0.4    # removed phase rounding and step resolution
 
 
 def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks, avg_log2,
-             foe_en=1, invalid=(), foe_en_off_at=None, capture=True):
+             foe_en=1, invalid=(), foe_en_off_at=None, capture=True, enable_spans=(),
+             offset_change=None):
     rng = np.random.default_rng(seed)
     count = clocks * model.SYMS
     step_true = 2 * np.pi * offset_hz / signals.SYMBOL_RATE
     start = rng.uniform(-np.pi, np.pi)
     phase = start + step_true * np.arange(count)
+    if offset_change is not None:
+        # The carrier frequency jumps at a clock, so a skipped estimate is visible
+        change_clock, change_hz = offset_change
+        change = change_clock * model.SYMS
+        step_after = 2 * np.pi * change_hz / signals.SYMBOL_RATE
+        phase[change:] = phase[change] + step_after * np.arange(count - change)
     x, y, _, _ = signals.stream(rng, clocks, modulation, es_n0_db, phase, invalid)
     x_re, x_im = signals.quantize(x)
     y_re, y_im = signals.quantize(y)
@@ -44,6 +51,9 @@ def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks,
     enable = np.full(total, foe_en, dtype=np.int64)
     if foe_en_off_at is not None:
         enable[foe_en_off_at:] = 0
+    for span_start, span_stop, value in enable_spans:
+        enable[span_start:span_stop] = value
+    toggled = foe_en_off_at is not None or len(enable_spans) > 0
     avg = np.full(total, avg_log2, dtype=np.int64)
     cfg = [vectors.cfg_word(foe_en=int(enable[c]), foe_avg_log2=avg_log2) for c in range(total)]
     side = [vectors.side_word(int(valid[c]), modulation, first=c % 2, mu=(c * 37) & 0xFFF)
@@ -100,8 +110,15 @@ def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks,
     report = (f"{name}: true {deg(step_true):8.4f} model {deg(final_model):8.4f} "
               f"rtl {deg(final_rtl):8.4f} deg/symbol, estimates {len(estimates)}, "
               f"worst step difference {worst_model:.4f}")
-    if capture and foe_en and foe_en_off_at is None:
+    if capture and foe_en and not toggled:
         check(abs(deg(final_rtl - step_true)) <= STEP_TRUE_DEG, report + " (capture)")
+
+    # The step status moves only where an estimate with foe_en high lands
+    loads = {c + model.FOE_STATUS_DELAY for c, _ in estimates}
+    for m in range(1, total):
+        check(out_step[m] == out_step[m - 1] or m in loads,
+              f"{name}: step status changed at line {m}, where no enabled estimate lands")
+    check(out_step[0] == 0, f"{name}: step status {out_step[0]} after reset, expected 0")
 
     # Phase rule: within a word and word to word, with the model's step
     rtl_phase = out_phase * 2 * np.pi / TURN
@@ -131,7 +148,7 @@ def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks,
     check(err <= ROTATE_LSB, f"{name}: derotation error {err:.2f} LSB")
 
     # Derotated phase against the applied carrier, after the first estimate
-    if capture and foe_en and foe_en_off_at is None and estimates:
+    if capture and foe_en and not toggled and estimates:
         settle = estimates[0][0] + model.FOE_UPDATE_DELAY
         last = min(clocks, estimates[1][0] + model.FOE_UPDATE_DELAY if len(estimates) > 1 else clocks)
         carrier = phase.reshape(clocks, model.SYMS)[settle:last]
@@ -148,7 +165,7 @@ def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks,
         check(deg(spread) <= DEROTATED_SPREAD_DEG, f"{name}: derotated phase off its line by {deg(spread):.3f} deg")
 
     # Frozen step
-    if not foe_en:
+    if not foe_en and not toggled:
         check(np.all(out_step == 0) and np.all(out_phase[lat:] == 0), f"{name}: step moved while disabled")
         check(np.array_equal(out_x[lat:clocks + lat], xin[:clocks]), f"{name}: disabled unit changed data")
     if foe_en_off_at is not None:
@@ -175,6 +192,26 @@ def main():
              foe_en=0),
         dict(name="freeze", seed=18, offset_hz=-1.5e9, modulation=0, es_n0_db=14, clocks=200, avg_log2=2,
              foe_en_off_at=100),
+    ]
+
+    # Toggled enable, with averaging periods of four words ending at clocks 4k + 3, so the
+    # estimate of period k samples foe_en at clock 4k + 3 + FOE_ENABLE_SAMPLE
+    def sample_clock(k):
+        return 4 * k + 3 + model.FOE_ENABLE_SAMPLE
+
+    cases += [
+        # Off across a frequency jump, so the held step differs from the skipped estimates, then
+        # off for exactly one sample clock, and off for the clock before another
+        dict(name="toggle", seed=20, offset_hz=1.0e9, modulation=0, es_n0_db=14, clocks=260,
+             avg_log2=2, offset_change=(100, -1.5e9),
+             enable_spans=((60, 150, 0), (sample_clock(40), sample_clock(40) + 1, 0),
+                           (sample_clock(42) - 1, sample_clock(42), 0))),
+        # Off from reset, on for exactly one sample clock, on for the clock before another,
+        # then on for good
+        dict(name="enable_pulse", seed=21, offset_hz=1.5e9, modulation=0, es_n0_db=14, clocks=220,
+             avg_log2=2, foe_en=0,
+             enable_spans=((sample_clock(10), sample_clock(10) + 1, 1),
+                           (sample_clock(14) - 1, sample_clock(14), 1), (150, None, 1))),
     ]
     failures = 0
     for case in cases:
