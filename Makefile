@@ -18,7 +18,7 @@ TB_JOBS ?= $(call min,$(JOBS),$(shell echo $$(( $(MEM_GB) / 2 ))))
 SMALL_PARAMS := -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000
 LARGE_PARAMS := -GNUM_CHANNELS=4 -GFFT_POINTS=1024 -GDISP_MAX=50000
 
-UNITS := fft cd front mimo carrier regs est
+UNITS := fft cd front mimo carrier regs est ram
 
 include tools/tools.mk
 

@@ -12,3 +12,5 @@ rtl/chk/bmj_mimo_chk.sv
 rtl/chk/bmj_os_discard_chk.sv
 rtl/chk/bmj_os_framer_chk.sv
 rtl/chk/bmj_ted_chk.sv
+rtl/chk/bmj_ram_chk.sv
+rtl/chk/bmj_ram_sp_chk.sv

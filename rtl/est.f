@@ -10,7 +10,8 @@ rtl/fft/bmj_fft_commutator.sv
 rtl/fft/bmj_fft_twiddle.sv
 rtl/fft/bmj_fft.sv
 rtl/cd/bmj_sincos_rom.sv
-rtl/est/bmj_ram_sp.sv
+-f rtl/macros.f
+rtl/common/bmj_ram_sp.sv
 rtl/est/bmj_est_capture.sv
 rtl/est/bmj_est_sched.sv
 rtl/est/bmj_est_coef.sv

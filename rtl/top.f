@@ -51,7 +51,9 @@ rtl/bps/bmj_bps_argmin.sv
 rtl/bps/bmj_bps_unwrap.sv
 rtl/bps/bmj_bps.sv
 rtl/fec/bmj_fec_framer.sv
-rtl/est/bmj_ram_sp.sv
+-f rtl/macros.f
+rtl/common/bmj_ram_sp.sv
+rtl/common/bmj_ram_1r1w.sv
 rtl/est/bmj_est_capture.sv
 rtl/est/bmj_est_sched.sv
 rtl/est/bmj_est_coef.sv

@@ -29,6 +29,16 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
 # ----------------------------------------------------------------------------
+# RAM macros
+# ----------------------------------------------------------------------------
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_64x256.lib \
+                         $(LIB_DIR)/fakeram7_256x256.lib \
+                         $(LIB_DIR)/fakeregfile_64x64.lib
+
+# ----------------------------------------------------------------------------
 # Repair
 # ----------------------------------------------------------------------------
 # Hold is padded 10 ps past zero so that the fast corner keeps a margin after
