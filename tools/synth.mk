@@ -18,10 +18,17 @@ ASAP7_SET := SEQ_RVT_%_nldm_220123.lib AO_RVT_%_nldm_211120.lib.gz \
              INVBUF_RVT_%_nldm_220122.lib.gz OA_RVT_%_nldm_211120.lib.gz \
              SIMPLE_RVT_%_nldm_211120.lib.gz
 
-export WC_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,SS,$(ASAP7_SET)))
-export BC_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,FF,$(ASAP7_SET)))
+# RAM macros behind the wrappers. Their Liberty files come after the cells,
+# because the first library read sets the time unit, and the platform gives
+# one view of each, which serves both corners.
+MACROS     := fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64
+MACRO_LIBS := $(foreach macro,$(MACROS),$(ASAP7_LIB)/$(macro).lib)
+MACRO_LEFS := $(foreach macro,$(MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+
+export WC_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,SS,$(ASAP7_SET))) $(MACRO_LIBS)
+export BC_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,FF,$(ASAP7_SET))) $(MACRO_LIBS)
 export LEFS    := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
-                  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+                  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(MACRO_LEFS)
 
 .PHONY: synth pnr
 

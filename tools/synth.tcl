@@ -30,16 +30,28 @@ foreach word $argv {
 }
 file mkdir $out
 
-# Sources in list order, package first
-set sources {}
-set handle [open $file_list r]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
-    lappend sources $line
+# Sources in list order, package first. A nested list (-f) is read in place,
+# but for the macro models, whose Liberty cells stand in for them.
+proc read_list {file_list} {
+  set sources {}
+  set handle [open $file_list r]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      if {$nested ne "rtl/macros.f"} {
+        lappend sources {*}[read_list $nested]
+      }
+    } else {
+      lappend sources $line
+    }
   }
+  close $handle
+  return $sources
 }
-close $handle
+set sources [read_list $file_list]
 
 # ----------------------------------------------------------------------------
 # Libraries and settings

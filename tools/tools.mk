@@ -7,7 +7,10 @@ GATESYN ?= gatesyn
 
 include tools/synth.mk
 
-ELAB_FLAGS := lint --top bmj_cde_top --rules chip --no-latches -f rtl/top.f
+# The macro models are for simulation, so the check keeps the macros as boxes
+ELAB_LIST  ?= rtl/top.f
+ELAB_FLAGS := lint --top bmj_cde_top --rules chip --no-latches $(addprefix --blackbox ,$(MACROS)) \
+              -f $(ELAB_LIST)
 
 .PHONY: elab-small elab-large
 
