@@ -300,12 +300,15 @@ Offset      Name               Type    Reset         Fields
 ``0x70``    ``WORDS_INVALID``  RO      0             Snapshot of words not accepted out of reset
 ``0x74``    ``CYCLE_SLIPS``    RO      0             Snapshot of cycle slips
 ``0x78``    ``FEC_SATS``       RO      0             Snapshot of saturated soft components
-``0x80``    ``EST_STATUS``     W1C     0             [0] ``BUSY`` (read only), [1] ``START_ERROR`` (write one to clear)
+``0x80``    ``EST_STATUS``     W1C     0             [0] ``BUSY`` (read only), [1] ``START_ERROR`` (write one to clear),
+                                                     [2] ``FFT_OVF`` (read only), [3] ``IFFT_OVF`` (read only)
 ``0x84``    ``EST_DISP``       RO      0             Dispersion found by the last sweep, ps/nm, signed, sign-extended
 ``0x88``    ``EST_COST``       RO      0             Cost at that dispersion
 ``0x8C``    ``EST_FREQ``       RO      0             Frequency offset estimate, turns of the sample rate times 2^16,
                                                      signed, sign-extended
 ``0x90``    ``EST_CYCLES``     RO      0             Clocks of the last sweep from grant to result
+``0x94``    ``EST_OVF``        RO      0             [15:0] ``FFT`` forward saturated blocks of the last sweep,
+                                                     [31:16] ``IFFT`` inverse saturated blocks of the last sweep
 ==========  =================  ======  ============  ============================================================
 
 The reset value of ``FFT_SCALE`` puts a shift on the even stages of the forward transform and the
@@ -385,15 +388,29 @@ accepted restarts the capture) and requests the engine. A round-robin scheduler 
 to one requesting channel for a whole sweep, so no channel waits for more than
 ``NUM_CHANNELS - 1`` other sweeps. A sweep is a coarse pass from ``-DISP_MAX`` to ``+DISP_MAX`` in
 steps of 500 ps/nm and a fine pass in steps of 20 ps/nm over plus or minus 500 ps/nm around the
-coarse minimum, clipped to the range. When it ends, the four result registers are written
-together, event 7 is raised and ``BUSY`` falls one clock later. A large-build sweep finishes
-within 333,000 clocks of its grant.
+coarse minimum, clipped to the range. When it ends, the five result registers (``EST_DISP``,
+``EST_COST``, ``EST_FREQ``, ``EST_CYCLES`` and ``EST_OVF``) are written together, event 7 is raised
+and ``BUSY`` falls one clock later. A large-build sweep finishes within 333,000 clocks of its grant.
+
+The estimator runs its own forward transform on each block of the snapshot and its own inverse
+transform on each block of every trial, with the default scaling schedules of the datapath. A
+block counts as saturated when any stage of the transform clipped a value of the block, as in the
+datapath's ``FFT_OVF`` and ``IFFT_OVF``. ``EST_OVF.FFT`` holds the number of snapshot blocks of
+the last completed sweep that saturated in the forward transform, counting each polarization's
+block once, and ``EST_OVF.IFFT`` the number of trial blocks that saturated in the inverse
+transform, summed over the coarse and fine passes. ``EST_STATUS.FFT_OVF`` and
+``EST_STATUS.IFFT_OVF`` read one while the matching count is not zero. The counts start from zero
+at every grant and reach the register only with the result, so they always describe the sweep
+whose result the other result registers hold. A sweep that saturated still writes its result,
+which software should treat as unreliable. A sweep has at most 12,726 blocks in the small build
+and 7,590 in the large build, so the 16-bit counts never wrap.
 
 A ``SWEEP_START`` while ``BUSY`` is one is ignored and sets ``EST_STATUS.START_ERROR``, which stays
 set until software writes one to it. A channel reset drops the channel's capture and request. If
 the channel holds the grant, the sweep is aborted, writes no result, and the engine passes the
-grant on within 63 clocks in the small build and 91 in the large build. The result registers keep
-the last completed sweep through a channel reset and are cleared by ``rst_n``.
+grant on within 63 clocks in the small build and 91 in the large build. The result registers,
+including ``EST_OVF`` and the two saturation bits of ``EST_STATUS``, keep the last completed sweep
+through a channel reset and are cleared by ``rst_n``.
 
 Block sideband
 ==============

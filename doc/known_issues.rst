@@ -65,5 +65,4 @@ none                                   Three CORDIC implementations (timing dete
 none                                   Layout (``make pnr``) has reached a routed, checked and equivalent netlist only for the
                                        register block, the coefficient generator and the FEC framer. The other units have not
                                        been laid out, and no netlist has been simulated from X.
-none                                   The estimator's own FFT saturation flags are not reported.
 =====================================  ==========================================================================================

@@ -294,7 +294,7 @@
 // ----------------------------------------------------------------------------
 // Dispersion estimator
 // ----------------------------------------------------------------------------
-// BUSY is read only, START_ERROR is cleared by writing one
+// START_ERROR is cleared by writing one, the other bits are read only
 #define BMJ_CDE_CH_EST_STATUS_OFFSET          0x80u
 #define BMJ_CDE_CH_EST_STATUS_ACCESS          BMJ_CDE_ACCESS_W1C
 #define BMJ_CDE_CH_EST_STATUS_RESET           0x00000000u
@@ -302,6 +302,10 @@
 #define BMJ_CDE_CH_EST_STATUS_BUSY_MASK       0x00000001u
 #define BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT 1u
 #define BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK  0x00000002u
+#define BMJ_CDE_CH_EST_STATUS_FFT_OVF_SHIFT   2u
+#define BMJ_CDE_CH_EST_STATUS_FFT_OVF_MASK    0x00000004u
+#define BMJ_CDE_CH_EST_STATUS_IFFT_OVF_SHIFT  3u
+#define BMJ_CDE_CH_EST_STATUS_IFFT_OVF_MASK   0x00000008u
 
 // Signed ps/nm, sign-extended
 #define BMJ_CDE_CH_EST_DISP_OFFSET            0x84u
@@ -320,5 +324,14 @@
 #define BMJ_CDE_CH_EST_CYCLES_OFFSET          0x90u
 #define BMJ_CDE_CH_EST_CYCLES_ACCESS          BMJ_CDE_ACCESS_RO
 #define BMJ_CDE_CH_EST_CYCLES_RESET           0x00000000u
+
+// Saturated transform blocks of the last sweep
+#define BMJ_CDE_CH_EST_OVF_OFFSET             0x94u
+#define BMJ_CDE_CH_EST_OVF_ACCESS             BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_EST_OVF_RESET              0x00000000u
+#define BMJ_CDE_CH_EST_OVF_FFT_SHIFT          0u
+#define BMJ_CDE_CH_EST_OVF_FFT_MASK           0x0000FFFFu
+#define BMJ_CDE_CH_EST_OVF_IFFT_SHIFT         16u
+#define BMJ_CDE_CH_EST_OVF_IFFT_MASK          0xFFFF0000u
 
 #endif  // BMJ_CDE_REGS_H

@@ -56,6 +56,8 @@ Port                   Dir    Type                                              
 ``result_cost``        out    ``logic [NUM_CHANNELS-1:0][31:0]``                 Its cost divided by 2^24, saturated
 ``result_freq``        out    ``logic signed [NUM_CHANNELS-1:0][15:0]``          Offset estimate, turns of Fs scaled by 2^16
 ``result_cycles``      out    ``logic [NUM_CHANNELS-1:0][31:0]``                 Clocks from grant to ``done``
+``result_fft_ovf``     out    ``logic [NUM_CHANNELS-1:0][15:0]``                 Snapshot blocks that saturated in the forward FFT
+``result_ifft_ovf``    out    ``logic [NUM_CHANNELS-1:0][15:0]``                 Trial blocks that saturated in the inverse FFT
 =====================  =====  =================================================  ================================================
 
 ``result_freq`` is the offset divided by the sample rate, so one unit is Fs/65536 = 651.0 kHz and
@@ -147,6 +149,19 @@ N/4`` samples per sample phase, the cost of a trial is the smaller of ``n * S2 -
 two phases. ``n * S2`` is a shift and a subtraction and ``S1^2`` comes from one pipelined squarer,
 so the cost is exact in 76 bits.
 
+Saturation counts
+-----------------
+
+Both transforms flag a block on its last output word when any stage clipped a value of the block.
+The engine counts the flags of the granted sweep in two 16-bit counters, cleared at the grant.
+A forward flag counts while the snapshot pass is live and an inverse flag while a trial pass is
+live, so blocks of an aborted sweep that drain after the abort are not counted. The counts are
+copied beside the result and reach ``result_fft_ovf`` and ``result_ifft_ovf`` with ``done``, so
+they always belong to the sweep whose result is shown. A sweep has at most 126 forward and 12,600
+inverse blocks in the small build and 30 and 7,560 in the large build, and an elaboration check
+stops a build whose figures would overflow 16 bits. Saturation in the rounding of the trial
+multiply is not a transform flag and is not counted.
+
 Sweep
 -----
 
@@ -224,6 +239,10 @@ Start while pending                            ``start_error``
 Reset of the granted channel in mid-sweep      Grant passed on within ``DRAIN_CLOCKS + 2``, no
                                                result for the aborted sweep, restart during the
                                                drain, correct results afterwards
+Transform saturation: one tone above the       Forward count of every sweep equal to the bit-exact
+forward full scale, two pairs of tones half    model of the transform, inverse count between the
+the band apart, above and below the inverse    blocks that must and that may saturate in the trials
+full scale                                     run, the intended outcome decided by the model
 =============================================  ====================================================
 
 ``dv/unit/est/trials.sh BUILD_DIR`` runs the 200 seeded trials in the small build, 100 per
@@ -248,7 +267,10 @@ Run                                         Result
                                             within 0.14 % of the model, 378,368 coefficients
                                             with ``|c - H|`` at most 8.27e-4 and phase error at
                                             most 1.32e-4 turn, grant passed on 63 clocks after
-                                            the reset
+                                            the reset, saturation counts of all 11 sweeps within
+                                            the model's bounds (forward 126 of 126 for the loud
+                                            tone, inverse 11,124 within 9,848 to 12,033 for the
+                                            loud pair, zero elsewhere)
 Large build, two sweeps (outside make)      Passed: D = 0 gave 40 (model 20), D = +50,000 at
                                             +2 GHz gave 49,960 (model 49,960), offset estimates
                                             equal to the model, 980,992 coefficients with
@@ -259,5 +281,6 @@ Formal, two and three channels              Proved, cover reached
 Not covered: the large build is not part of ``run.sh`` (its sweep takes about 40 s of simulation
 per case), the testbench has not been run in the second simulator, and synthesis and timing of the
 unit at 333.33 MHz have not been run, so the single-clock CORDIC step (a variable shift and an
-add) and the 76-bit cost subtractions are not yet confirmed on ASAP7. Saturation of the
-estimator's own transforms is not reported.
+add) and the 76-bit cost subtractions are not yet confirmed on ASAP7. The inverse saturation
+count is checked against bounds, not exactly, because the design's offset estimate may differ
+from the model's by a few units.

@@ -118,11 +118,13 @@ is the estimator's ``est_done`` pulse.
 Estimator status
 ================
 
-The shared estimator drives ``ch_stat.est_busy`` and the four results (``est_disp``, ``est_cost``,
-``est_freq``, ``est_cycles``) as live values and holds the results between sweeps. The page reads
-them without a register of its own, so ``EST_STATUS.BUSY`` and the result registers follow the
-estimator in the clock of the read. ``EST_DISP`` and ``EST_FREQ`` are sign-extended from 18 and 16
-bits.
+The shared estimator drives ``ch_stat.est_busy`` and the six results (``est_disp``, ``est_cost``,
+``est_freq``, ``est_cycles``, ``est_fft_ovf``, ``est_ifft_ovf``) as live values and holds the
+results between sweeps. The page reads them without a register of its own, so ``EST_STATUS.BUSY``
+and the result registers follow the estimator in the clock of the read. ``EST_DISP`` and
+``EST_FREQ`` are sign-extended from 18 and 16 bits. ``EST_OVF`` is the two saturation counts side
+by side, and ``EST_STATUS.FFT_OVF`` and ``IFFT_OVF`` are the OR of the bits of each count, so a
+write of ones to them changes nothing.
 
 ``EST_STATUS.START_ERROR`` is the only state that the page keeps for the estimator. It is a flop
 that is set at the edge that ends a clock with ``ch_evt.est_start_error`` high, and cleared at the
@@ -191,7 +193,11 @@ clock after the pulse it answers) drives the estimator test: ``BUSY`` and ``STAR
 transfer right after each ``SWEEP_START``, event 7 and the four results, a ``START_ERROR`` clear
 meeting an error in its access phase only, ``SWEEP_START`` and ``EST_STATUS`` writes refused during a
 channel reset, ``START_ERROR`` kept through a channel reset, errors and event 7 ignored during one,
-and ``START_ERROR`` cleared by ``rst_n``. ``SWEEP_START`` and the ``EST_STATUS`` and ``EST_DISP``
+and ``START_ERROR`` cleared by ``rst_n``. A second estimator test runs five sweeps per channel
+with set saturation counts (one count zero, the other zero, both at the extremes, random, and
+both zero) and reads ``EST_OVF`` and ``EST_STATUS`` after each, the previous values while the
+next sweep runs, both after a write of ones, and both kept through a channel reset, with
+``EST_OVF`` refused during one. ``SWEEP_START`` and the ``EST_STATUS`` and ``EST_DISP``
 reads are also among the accesses in the first clock after a channel reset. Saturation is
 reached by forcing every counter to ``0xFFFFFFFC`` from the testbench and then presenting full-rate
 events. A random sequence of 3000 transfers with channel resets, soft resets and global resets in

@@ -163,7 +163,7 @@ class bmj_tb_reg_model;
       if (rdata != sign_extend(rdata, DISP_W))
         return $sformatf("EST_DISP 0x%08h not sign-extended", rdata);
       CH_EST_STATUS:
-      if (rdata[31:2] != 0) return $sformatf("EST_STATUS 0x%08h sets undefined bits", rdata);
+      if (rdata[31:4] != 0) return $sformatf("EST_STATUS 0x%08h sets undefined bits", rdata);
       CH_TED_TAU, CH_FOE_STEP, CH_EST_FREQ: begin
         if (rdata != sign_extend(rdata, 16))
           return $sformatf("0x%03h 0x%08h not sign-extended", address, rdata);

@@ -54,6 +54,7 @@ localparam bit [7:0] CH_EST_DISP = 8'h84;
 localparam bit [7:0] CH_EST_COST = 8'h88;
 localparam bit [7:0] CH_EST_FREQ = 8'h8C;
 localparam bit [7:0] CH_EST_CYCLES = 8'h90;
+localparam bit [7:0] CH_EST_OVF = 8'h94;
 
 localparam bit [31:0] CMD_APPLY = 32'h01;
 localparam bit [31:0] CMD_COMMIT = 32'h02;
@@ -92,7 +93,7 @@ localparam bit [7:0] CH_CFG_OFFSETS[13] = '{
 };
 
 // Read-only registers of a channel page
-localparam bit [7:0] CH_STATUS_OFFSETS[17] = '{
+localparam bit [7:0] CH_STATUS_OFFSETS[18] = '{
     CH_STATUS,
     CH_DISP_ACTIVE,
     CH_TED_TAU,
@@ -109,7 +110,8 @@ localparam bit [7:0] CH_STATUS_OFFSETS[17] = '{
     CH_EST_DISP,
     CH_EST_COST,
     CH_EST_FREQ,
-    CH_EST_CYCLES
+    CH_EST_CYCLES,
+    CH_EST_OVF
 };
 
 function automatic acc_e ch_access(bit [7:0] offset);
@@ -120,7 +122,7 @@ function automatic acc_e ch_access(bit [7:0] offset);
     CH_CMD: return ACC_WO;
     CH_STATUS, CH_DISP_ACTIVE, CH_TED_TAU, CH_SYNTH, CH_FOE_STEP, CH_MIMO_COUNT, CH_BANK_SWAPS,
     CH_FFT_OVF, CH_IFFT_OVF, CH_FARROW_CLAMPS, CH_WORDS_INVALID, CH_CYCLE_SLIPS, CH_FEC_SATS,
-    CH_EST_DISP, CH_EST_COST, CH_EST_FREQ, CH_EST_CYCLES:
+    CH_EST_DISP, CH_EST_COST, CH_EST_FREQ, CH_EST_CYCLES, CH_EST_OVF:
     return ACC_RO;
     CH_EST_STATUS: return ACC_W1C;
     default: return ACC_NONE;

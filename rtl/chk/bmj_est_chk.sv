@@ -7,25 +7,35 @@ module bmj_est_chk #(
     parameter int NUM_CHANNELS = 4,
     parameter int DRAIN_CLOCKS = 128
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic [NUM_CHANNELS-1:0]                      ch_in_reset,
-    input logic [NUM_CHANNELS-1:0]                      start,
-    input logic [NUM_CHANNELS-1:0]                      busy,
-    input logic [NUM_CHANNELS-1:0]                      done,
-    input logic [NUM_CHANNELS-1:0]                      start_error,
-    input logic [NUM_CHANNELS-1:0][bmj_pkg::DISP_W-1:0] result_disp,
-    input logic [NUM_CHANNELS-1:0][               31:0] result_cost,
-    input logic [NUM_CHANNELS-1:0][               15:0] result_freq,
-    input logic [NUM_CHANNELS-1:0][               31:0] result_cycles,
-    input logic [NUM_CHANNELS-1:0]                      request,
-    input logic [NUM_CHANNELS-1:0]                      grant,
-    input logic [NUM_CHANNELS-1:0]                      capture_write,
-    input logic                                         read_enable,
-    input logic                                         sweep_start,
-    input logic                                         sweep_abort,
-    input logic                                         sweep_done,
-    input logic                                         draining
+    input logic                                                              clk,
+    input logic                                                              rst_n,
+    input logic [            NUM_CHANNELS-1:0]                               ch_in_reset,
+    input logic [            NUM_CHANNELS-1:0]                               start,
+    input logic [            NUM_CHANNELS-1:0]                               busy,
+    input logic [            NUM_CHANNELS-1:0]                               done,
+    input logic [            NUM_CHANNELS-1:0]                               start_error,
+    input logic [            NUM_CHANNELS-1:0][         bmj_pkg::DISP_W-1:0] result_disp,
+    input logic [            NUM_CHANNELS-1:0][                        31:0] result_cost,
+    input logic [            NUM_CHANNELS-1:0][                        15:0] result_freq,
+    input logic [            NUM_CHANNELS-1:0][                        31:0] result_cycles,
+    input logic [            NUM_CHANNELS-1:0][bmj_est_pkg::OVF_COUNT_W-1:0] result_fft_ovf,
+    input logic [            NUM_CHANNELS-1:0][bmj_est_pkg::OVF_COUNT_W-1:0] result_ifft_ovf,
+    input logic [            NUM_CHANNELS-1:0]                               request,
+    input logic [            NUM_CHANNELS-1:0]                               grant,
+    input logic [            NUM_CHANNELS-1:0]                               capture_write,
+    input logic                                                              read_enable,
+    input logic                                                              sweep_start,
+    input logic                                                              sweep_abort,
+    input logic                                                              sweep_done,
+    input logic                                                              draining,
+    input logic                                                              fft_ovf_live,
+    input logic                                                              ifft_ovf_live,
+    input logic [bmj_est_pkg::OVF_COUNT_W-1:0]                               fft_ovf_count,
+    input logic [bmj_est_pkg::OVF_COUNT_W-1:0]                               ifft_ovf_count,
+    input logic                                                              fft_word_current,
+    input logic                                                              fft_word_live,
+    input logic                                                              ifft_word_current,
+    input logic                                                              ifft_word_live
 );
 
   localparam int COUNT_W = 4;
@@ -63,6 +73,25 @@ module bmj_est_chk #(
   abort_releases_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_abort |-> ##[1:DRAIN_CLOCKS+1] (grant == '0));
+
+  // --------------------------------------------------------------------------
+  // Saturation counts of a sweep
+  // --------------------------------------------------------------------------
+  fft_ovf_count_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_ovf_live |-> (fft_ovf_count != '1));
+
+  ifft_ovf_count_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) ifft_ovf_live |-> (ifft_ovf_count != '1));
+
+  // A word of the granted sweep that left a transform outside its pass would
+  // be missing from the estimate and from the count
+  fft_word_inside_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_word_current && !draining |-> fft_word_live);
+
+  ifft_word_inside_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ifft_word_current && !draining |-> ifft_word_live);
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     // ------------------------------------------------------------------------
@@ -113,6 +142,10 @@ module bmj_est_chk #(
         result_freq[c]
     ) && $stable(
         result_cycles[c]
+    ) && $stable(
+        result_fft_ovf[c]
+    ) && $stable(
+        result_ifft_ovf[c]
     ));
 
     // ------------------------------------------------------------------------
@@ -140,23 +173,35 @@ bind bmj_est bmj_est_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .DRAIN_CLOCKS(DRAIN_CLOCKS)
 ) u_est_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ch_in_reset  (ch_in_reset),
-    .start        (start),
-    .busy         (busy),
-    .done         (done),
-    .start_error  (start_error),
-    .result_disp  (result_disp),
-    .result_cost  (result_cost),
-    .result_freq  (result_freq),
+    .clk(clk),
+    .rst_n(rst_n),
+    .ch_in_reset(ch_in_reset),
+    .start(start),
+    .busy(busy),
+    .done(done),
+    .start_error(start_error),
+    .result_disp(result_disp),
+    .result_cost(result_cost),
+    .result_freq(result_freq),
     .result_cycles(result_cycles),
-    .request      (request),
-    .grant        (grant),
+    .result_fft_ovf(result_fft_ovf),
+    .result_ifft_ovf(result_ifft_ovf),
+    .request(request),
+    .grant(grant),
     .capture_write(capture_write),
-    .read_enable  (read_enable),
-    .sweep_start  (sweep_start),
-    .sweep_abort  (sweep_abort),
-    .sweep_done   (sweep_done),
-    .draining     (draining)
+    .read_enable(read_enable),
+    .sweep_start(sweep_start),
+    .sweep_abort(sweep_abort),
+    .sweep_done(sweep_done),
+    .draining(draining),
+    .fft_ovf_live(u_engine.fft_ovf_live),
+    .ifft_ovf_live(u_engine.ifft_ovf_live),
+    .fft_ovf_count(u_engine.fft_ovf_count_q),
+    .ifft_ovf_count(u_engine.ifft_ovf_count_q),
+    .fft_word_current(u_engine.fft_out_valid && u_engine.fft_tag.valid &&
+                      (u_engine.fft_tag.channel == u_engine.in_channel)),
+    .fft_word_live(u_engine.fft_live),
+    .ifft_word_current(u_engine.ifft_out_valid && u_engine.ifft_tag.valid &&
+                       (u_engine.ifft_tag.channel == u_engine.in_channel)),
+    .ifft_word_live(u_engine.cost_tag.valid)
 );

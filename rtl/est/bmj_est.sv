@@ -8,20 +8,22 @@ module bmj_est #(
     parameter int FFT_POINTS   = 1024,
     parameter int DISP_MAX     = 50000
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic          [NUM_CHANNELS-1:0]                      ch_in_reset,
-    input  bmj_pkg::cpx_t [NUM_CHANNELS-1:0][              127:0] tap_x,
-    input  bmj_pkg::cpx_t [NUM_CHANNELS-1:0][              127:0] tap_y,
-    input  logic          [NUM_CHANNELS-1:0]                      tap_valid,
-    input  logic          [NUM_CHANNELS-1:0]                      start,
-    output logic          [NUM_CHANNELS-1:0]                      busy,
-    output logic          [NUM_CHANNELS-1:0]                      done,
-    output logic          [NUM_CHANNELS-1:0]                      start_error,
-    output logic signed   [NUM_CHANNELS-1:0][bmj_pkg::DISP_W-1:0] result_disp,
-    output logic          [NUM_CHANNELS-1:0][               31:0] result_cost,
-    output logic signed   [NUM_CHANNELS-1:0][               15:0] result_freq,
-    output logic          [NUM_CHANNELS-1:0][               31:0] result_cycles
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic          [NUM_CHANNELS-1:0]                               ch_in_reset,
+    input  bmj_pkg::cpx_t [NUM_CHANNELS-1:0][                       127:0] tap_x,
+    input  bmj_pkg::cpx_t [NUM_CHANNELS-1:0][                       127:0] tap_y,
+    input  logic          [NUM_CHANNELS-1:0]                               tap_valid,
+    input  logic          [NUM_CHANNELS-1:0]                               start,
+    output logic          [NUM_CHANNELS-1:0]                               busy,
+    output logic          [NUM_CHANNELS-1:0]                               done,
+    output logic          [NUM_CHANNELS-1:0]                               start_error,
+    output logic signed   [NUM_CHANNELS-1:0][         bmj_pkg::DISP_W-1:0] result_disp,
+    output logic          [NUM_CHANNELS-1:0][                        31:0] result_cost,
+    output logic signed   [NUM_CHANNELS-1:0][                        15:0] result_freq,
+    output logic          [NUM_CHANNELS-1:0][                        31:0] result_cycles,
+    output logic          [NUM_CHANNELS-1:0][bmj_est_pkg::OVF_COUNT_W-1:0] result_fft_ovf,
+    output logic          [NUM_CHANNELS-1:0][bmj_est_pkg::OVF_COUNT_W-1:0] result_ifft_ovf
 );
 
   import bmj_pkg::*;
@@ -97,12 +99,14 @@ module bmj_est #(
   // --------------------------------------------------------------------------
   // Engine
   // --------------------------------------------------------------------------
-  logic        [CHANNEL_W-1:0] engine_channel;
-  logic        [CHANNEL_W-1:0] result_channel;
-  logic signed [   DISP_W-1:0] engine_disp;
-  logic        [         31:0] engine_cost;
-  logic signed [   FREQ_W-1:0] engine_freq;
-  logic        [         31:0] engine_cycles;
+  logic        [  CHANNEL_W-1:0] engine_channel;
+  logic        [  CHANNEL_W-1:0] result_channel;
+  logic signed [     DISP_W-1:0] engine_disp;
+  logic        [           31:0] engine_cost;
+  logic signed [     FREQ_W-1:0] engine_freq;
+  logic        [           31:0] engine_cycles;
+  logic        [OVF_COUNT_W-1:0] engine_fft_ovf;
+  logic        [OVF_COUNT_W-1:0] engine_ifft_ovf;
 
   assign engine_channel = CHANNEL_W'(grant_channel);
 
@@ -123,7 +127,9 @@ module bmj_est #(
       .out_disp        (engine_disp),
       .out_cost        (engine_cost),
       .out_freq        (engine_freq),
-      .out_cycles      (engine_cycles)
+      .out_cycles      (engine_cycles),
+      .out_fft_ovf     (engine_fft_ovf),
+      .out_ifft_ovf    (engine_ifft_ovf)
   );
 
   // --------------------------------------------------------------------------
@@ -139,18 +145,22 @@ module bmj_est #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        done_q[c]        <= 1'b0;
-        result_disp[c]   <= '0;
-        result_cost[c]   <= '0;
-        result_freq[c]   <= '0;
-        result_cycles[c] <= '0;
+        done_q[c]          <= 1'b0;
+        result_disp[c]     <= '0;
+        result_cost[c]     <= '0;
+        result_freq[c]     <= '0;
+        result_cycles[c]   <= '0;
+        result_fft_ovf[c]  <= '0;
+        result_ifft_ovf[c] <= '0;
       end else begin
         done_q[c] <= result_write;
         if (result_write) begin
-          result_disp[c]   <= engine_disp;
-          result_cost[c]   <= engine_cost;
-          result_freq[c]   <= engine_freq;
-          result_cycles[c] <= engine_cycles;
+          result_disp[c]     <= engine_disp;
+          result_cost[c]     <= engine_cost;
+          result_freq[c]     <= engine_freq;
+          result_cycles[c]   <= engine_cycles;
+          result_fft_ovf[c]  <= engine_fft_ovf;
+          result_ifft_ovf[c] <= engine_ifft_ovf;
         end
       end
     end

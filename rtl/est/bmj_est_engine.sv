@@ -23,7 +23,9 @@ module bmj_est_engine
     output logic signed   [        DISP_W-1:0] out_disp,
     output logic          [              31:0] out_cost,
     output logic signed   [        FREQ_W-1:0] out_freq,
-    output logic          [              31:0] out_cycles
+    output logic          [              31:0] out_cycles,
+    output logic          [   OVF_COUNT_W-1:0] out_fft_ovf,
+    output logic          [   OVF_COUNT_W-1:0] out_ifft_ovf
 );
 
   localparam int LOG2N = log2_of(FFT_POINTS);
@@ -40,6 +42,12 @@ module bmj_est_engine
   localparam logic signed [DISP_W-1:0] DISP_HIGH = DISP_W'(DISP_MAX);
   localparam logic signed [DISP_W-1:0] DISP_LOW = -DISP_W'(DISP_MAX);
   localparam int COEF_FRAC = bmj_cd_pkg::COEF_FRAC;
+  localparam int TRIAL_BLOCKS = 2 * snapshot_blocks(FFT_POINTS);
+  localparam int TRIALS_MAX = 2 * DISP_MAX / COARSE_STEP + 2 * FINE_SPAN / FINE_STEP + 2;
+
+  if (TRIAL_BLOCKS * (TRIALS_MAX + 1) >= (1 << OVF_COUNT_W)) begin : g_bad_ovf_count
+    $error("bmj_est_engine: a sweep has more blocks than the saturation counts hold");
+  end
 
   typedef enum logic [2:0] {
     IDLE,
@@ -192,27 +200,35 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   // Result
   // --------------------------------------------------------------------------
-  logic        [CHANNEL_W-1:0] result_channel_q;
-  logic signed [   DISP_W-1:0] result_disp_q;
-  logic        [         31:0] result_cost_q;
-  logic        [         31:0] result_cycles_q;
+  logic        [  CHANNEL_W-1:0] result_channel_q;
+  logic signed [     DISP_W-1:0] result_disp_q;
+  logic        [           31:0] result_cost_q;
+  logic        [           31:0] result_cycles_q;
+  logic        [OVF_COUNT_W-1:0] result_fft_ovf_q;
+  logic        [OVF_COUNT_W-1:0] result_ifft_ovf_q;
+  logic        [OVF_COUNT_W-1:0] fft_ovf_count_q;
+  logic        [OVF_COUNT_W-1:0] ifft_ovf_count_q;
 
   always_ff @(posedge clk) begin
     if ((state_q == FINE_WAIT) && pass_done && pass_fine && !in_abort) begin
-      result_channel_q <= in_channel;
-      result_disp_q    <= min_disp;
-      result_cost_q    <= (|min_cost[COST_W-1:COST_SHIFT+32]) ? '1 : min_cost[COST_SHIFT+:32];
+      result_channel_q  <= in_channel;
+      result_disp_q     <= min_disp;
+      result_cost_q     <= (|min_cost[COST_W-1:COST_SHIFT+32]) ? '1 : min_cost[COST_SHIFT+:32];
       // Counted to the clock in which the channel's done leaves the unit
-      result_cycles_q  <= cycles_q + 32'd2;
+      result_cycles_q   <= cycles_q + 32'd2;
+      result_fft_ovf_q  <= fft_ovf_count_q;
+      result_ifft_ovf_q <= ifft_ovf_count_q;
     end
   end
 
-  assign out_done    = done_q;
-  assign out_channel = result_channel_q;
-  assign out_disp    = result_disp_q;
-  assign out_cost    = result_cost_q;
-  assign out_freq    = khat_q;
-  assign out_cycles  = result_cycles_q;
+  assign out_done     = done_q;
+  assign out_channel  = result_channel_q;
+  assign out_disp     = result_disp_q;
+  assign out_cost     = result_cost_q;
+  assign out_freq     = khat_q;
+  assign out_cycles   = result_cycles_q;
+  assign out_fft_ovf  = result_fft_ovf_q;
+  assign out_ifft_ovf = result_ifft_ovf_q;
 
   // --------------------------------------------------------------------------
   // Row tag
@@ -279,14 +295,14 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   // Forward transform
   // --------------------------------------------------------------------------
-  // Block marks come from the row tag, and a saturated block only adds noise
-  // to the estimate, so the transform's own marks and flag are left open.
+  // Block marks come from the row tag, so the transform's own first mark is
+  // left open
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                     fft_out_valid;
   logic                     fft_out_first;
-  logic                     fft_out_ovf;
   row_tag_t                 fft_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                     fft_out_valid;
+  logic                     fft_out_ovf;
   cpx_t     [EST_LANES-1:0] fft_out_data;
   logic                     fft_live;
 
@@ -460,11 +476,12 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   // Inverse transform
   // --------------------------------------------------------------------------
+  // Block marks come from the row tag
   /* verilator lint_off UNUSEDSIGNAL */
   logic                     ifft_out_valid;
   logic                     ifft_out_first;
-  logic                     ifft_out_ovf;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                     ifft_out_ovf;
   cpx_t     [EST_LANES-1:0] ifft_out_data;
   row_tag_t                 ifft_tag;
   row_tag_t                 cost_tag;
@@ -500,6 +517,33 @@ module bmj_est_engine
     cost_tag.valid = ifft_tag.valid && (ifft_tag.channel == in_channel) &&
         ((state_q == COARSE) || (state_q == COARSE_WAIT) || (state_q == FINE) ||
          (state_q == FINE_WAIT));
+  end
+
+  // --------------------------------------------------------------------------
+  // Saturated blocks of the sweep
+  // --------------------------------------------------------------------------
+  // A transform flags a saturated block on its last word, where the tag
+  // still tells a live block from one of an aborted sweep.
+  logic fft_ovf_live;
+  logic ifft_ovf_live;
+
+  assign fft_ovf_live  = fft_out_ovf && fft_live;
+  assign ifft_ovf_live = ifft_out_ovf && cost_tag.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_ovf_count_q <= '0;
+    end else if (in_start || fft_ovf_live) begin
+      fft_ovf_count_q <= in_start ? '0 : fft_ovf_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ifft_ovf_count_q <= '0;
+    end else if (in_start || ifft_ovf_live) begin
+      ifft_ovf_count_q <= in_start ? '0 : ifft_ovf_count_q + 1'b1;
+    end
   end
 
   // --------------------------------------------------------------------------

@@ -50,6 +50,9 @@ package bmj_est_pkg;
 
   localparam int COEF_LATENCY = 6;  // coefficient request to coefficient word
 
+  // Saturated transform blocks of one sweep, forward or inverse
+  localparam int OVF_COUNT_W = 16;
+
   // Sweep steps in ps/nm
   localparam int COARSE_STEP = 500;
   localparam int FINE_STEP = 20;

@@ -185,6 +185,8 @@ package bmj_pkg;
     logic [31:0]               est_cost;
     logic signed [15:0]        est_freq;       // offset estimate, turns of Fs * 2**16
     logic [31:0]               est_cycles;     // sweep clocks from grant to result
+    logic [15:0]               est_fft_ovf;    // saturated forward blocks of the last sweep
+    logic [15:0]               est_ifft_ovf;   // saturated inverse blocks of the last sweep
   } ch_stat_t;
 
   // --------------------------------------------------------------------------

@@ -93,6 +93,7 @@ module bmj_apb_regs_page #(
   localparam logic [OFFSET_W-1:0] OFS_EST_COST = 8'h88;
   localparam logic [OFFSET_W-1:0] OFS_EST_FREQ = 8'h8C;
   localparam logic [OFFSET_W-1:0] OFS_EST_CYCLES = 8'h90;
+  localparam logic [OFFSET_W-1:0] OFS_EST_OVF = 8'h94;
 
   // Command bits
   localparam int CMD_APPLY = 0;
@@ -106,6 +107,8 @@ module bmj_apb_regs_page #(
   // Estimator status bits
   localparam int EST_BUSY = 0;
   localparam int EST_START_ERROR = 1;
+  localparam int EST_FFT_OVF = 2;
+  localparam int EST_IFFT_OVF = 3;
   localparam int EST_FREQ_W = 16;
 
   // Counter order follows the snapshot offsets
@@ -282,6 +285,11 @@ module bmj_apb_regs_page #(
       end
       OFS_EST_CYCLES: begin
         reg_image = in_stat.est_cycles;
+        reg_read_only = 1'b1;
+        reg_status = 1'b1;
+      end
+      OFS_EST_OVF: begin
+        reg_image = {in_stat.est_ifft_ovf, in_stat.est_fft_ovf};
         reg_read_only = 1'b1;
         reg_status = 1'b1;
       end
@@ -521,6 +529,8 @@ module bmj_apb_regs_page #(
     est_status_image                  = '0;
     est_status_image[EST_BUSY]        = in_stat.est_busy;
     est_status_image[EST_START_ERROR] = est_error_q || est_error_set;
+    est_status_image[EST_FFT_OVF]     = (in_stat.est_fft_ovf != '0);
+    est_status_image[EST_IFFT_OVF]    = (in_stat.est_ifft_ovf != '0);
   end
 
   // Events are ignored while the channel is in reset

@@ -10,26 +10,26 @@ module bmj_cde_top
     parameter int FFT_POINTS   = LARGE_FFT_POINTS,
     parameter int DISP_MAX     = LARGE_DISP_MAX
 ) (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic  [NUM_CHANNELS-1:0]                                 ch_rst_n,
+    input  logic                                                              clk,
+    input  logic                                                              rst_n,
+    input  logic  [NUM_CHANNELS-1:0]                                          ch_rst_n,
     input  logic  [NUM_CHANNELS-1:0][NUM_ADC_LANES-1:0][LANES-1:0][ADC_W-1:0] adc_data,
-    input  logic  [NUM_CHANNELS-1:0][NUM_ADC_LANES-1:0]              adc_valid,
-    output soft_t [NUM_CHANNELS-1:0][SYMS-1:0]                       fec_x,
-    output soft_t [NUM_CHANNELS-1:0][SYMS-1:0]                       fec_y,
-    output logic  [NUM_CHANNELS-1:0]                                 fec_frame_valid,
-    output logic  [NUM_CHANNELS-1:0][SYNTH_W-1:0]                    synth_word,
-    input  logic                                                     psel,
-    input  logic                                                     penable,
-    input  logic                                                     pwrite,
-    input  logic  [11:0]                                             paddr,
-    input  logic  [31:0]                                             pwdata,
-    input  logic  [3:0]                                              pstrb,
-    input  logic  [2:0]                                              pprot,
-    output logic  [31:0]                                             prdata,
-    output logic                                                     pready,
-    output logic                                                     pslverr,
-    output logic                                                     irq
+    input  logic  [NUM_CHANNELS-1:0][NUM_ADC_LANES-1:0]                       adc_valid,
+    output soft_t [NUM_CHANNELS-1:0][         SYMS-1:0]                       fec_x,
+    output soft_t [NUM_CHANNELS-1:0][         SYMS-1:0]                       fec_y,
+    output logic  [NUM_CHANNELS-1:0]                                          fec_frame_valid,
+    output logic  [NUM_CHANNELS-1:0][      SYNTH_W-1:0]                       synth_word,
+    input  logic                                                              psel,
+    input  logic                                                              penable,
+    input  logic                                                              pwrite,
+    input  logic  [            11:0]                                          paddr,
+    input  logic  [            31:0]                                          pwdata,
+    input  logic  [             3:0]                                          pstrb,
+    input  logic  [             2:0]                                          pprot,
+    output logic  [            31:0]                                          prdata,
+    output logic                                                              pready,
+    output logic                                                              pslverr,
+    output logic                                                              irq
 );
 
   localparam int LATENCY = bmj_build_pkg::latency(FFT_POINTS);
@@ -64,16 +64,16 @@ module bmj_cde_top
   // --------------------------------------------------------------------------
   // Register block
   // --------------------------------------------------------------------------
-  ch_cfg_t  [NUM_CHANNELS-1:0]             regs_chan_cfg;
-  logic     [NUM_CHANNELS-1:0]             regs_chan_apply;
+  ch_cfg_t     [NUM_CHANNELS-1:0]             regs_chan_cfg;
+  logic        [NUM_CHANNELS-1:0]             regs_chan_apply;
   logic signed [NUM_CHANNELS-1:0][DISP_W-1:0] regs_chan_disp;
-  logic     [NUM_CHANNELS-1:0]             regs_chan_reinit;
-  logic     [NUM_CHANNELS-1:0]             regs_est_start;
-  logic     [NUM_CHANNELS-1:0]             chan_regs_boundary;
-  ch_evt_t  [NUM_CHANNELS-1:0]             chan_merge_evt;
-  ch_stat_t [NUM_CHANNELS-1:0]             chan_merge_stat;
-  ch_evt_t  [NUM_CHANNELS-1:0]             merge_regs_evt;
-  ch_stat_t [NUM_CHANNELS-1:0]             merge_regs_stat;
+  logic        [NUM_CHANNELS-1:0]             regs_chan_reinit;
+  logic        [NUM_CHANNELS-1:0]             regs_est_start;
+  logic        [NUM_CHANNELS-1:0]             chan_regs_boundary;
+  ch_evt_t     [NUM_CHANNELS-1:0]             chan_merge_evt;
+  ch_stat_t    [NUM_CHANNELS-1:0]             chan_merge_stat;
+  ch_evt_t     [NUM_CHANNELS-1:0]             merge_regs_evt;
+  ch_stat_t    [NUM_CHANNELS-1:0]             merge_regs_stat;
 
   bmj_apb_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -142,33 +142,37 @@ module bmj_cde_top
   // --------------------------------------------------------------------------
   // Shared dispersion estimator
   // --------------------------------------------------------------------------
-  logic        [NUM_CHANNELS-1:0]        est_merge_busy;
-  logic        [NUM_CHANNELS-1:0]        est_merge_done;
-  logic        [NUM_CHANNELS-1:0]        est_merge_start_error;
+  logic        [NUM_CHANNELS-1:0]             est_merge_busy;
+  logic        [NUM_CHANNELS-1:0]             est_merge_done;
+  logic        [NUM_CHANNELS-1:0]             est_merge_start_error;
   logic signed [NUM_CHANNELS-1:0][DISP_W-1:0] est_merge_disp;
-  logic        [NUM_CHANNELS-1:0][31:0]  est_merge_cost;
-  logic signed [NUM_CHANNELS-1:0][15:0]  est_merge_freq;
-  logic        [NUM_CHANNELS-1:0][31:0]  est_merge_cycles;
+  logic        [NUM_CHANNELS-1:0][      31:0] est_merge_cost;
+  logic signed [NUM_CHANNELS-1:0][      15:0] est_merge_freq;
+  logic        [NUM_CHANNELS-1:0][      31:0] est_merge_cycles;
+  logic        [NUM_CHANNELS-1:0][      15:0] est_merge_fft_ovf;
+  logic        [NUM_CHANNELS-1:0][      15:0] est_merge_ifft_ovf;
 
   bmj_est #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .FFT_POINTS  (FFT_POINTS),
       .DISP_MAX    (DISP_MAX)
   ) u_est (
-      .clk          (clk),
-      .rst_n        (sync_all_rst_n),
-      .ch_in_reset  (reset_regs_in_reset),
-      .tap_x        (chan_est_tap_x),
-      .tap_y        (chan_est_tap_y),
-      .tap_valid    (chan_est_tap_valid),
-      .start        (regs_est_start),
-      .busy         (est_merge_busy),
-      .done         (est_merge_done),
-      .start_error  (est_merge_start_error),
-      .result_disp  (est_merge_disp),
-      .result_cost  (est_merge_cost),
-      .result_freq  (est_merge_freq),
-      .result_cycles(est_merge_cycles)
+      .clk            (clk),
+      .rst_n          (sync_all_rst_n),
+      .ch_in_reset    (reset_regs_in_reset),
+      .tap_x          (chan_est_tap_x),
+      .tap_y          (chan_est_tap_y),
+      .tap_valid      (chan_est_tap_valid),
+      .start          (regs_est_start),
+      .busy           (est_merge_busy),
+      .done           (est_merge_done),
+      .start_error    (est_merge_start_error),
+      .result_disp    (est_merge_disp),
+      .result_cost    (est_merge_cost),
+      .result_freq    (est_merge_freq),
+      .result_cycles  (est_merge_cycles),
+      .result_fft_ovf (est_merge_fft_ovf),
+      .result_ifft_ovf(est_merge_ifft_ovf)
   );
 
   always_comb begin
@@ -182,6 +186,8 @@ module bmj_cde_top
       merge_regs_stat[c].est_cost       = est_merge_cost[c];
       merge_regs_stat[c].est_freq       = est_merge_freq[c];
       merge_regs_stat[c].est_cycles     = est_merge_cycles[c];
+      merge_regs_stat[c].est_fft_ovf    = est_merge_fft_ovf[c];
+      merge_regs_stat[c].est_ifft_ovf   = est_merge_ifft_ovf[c];
     end
   end
 

@@ -5,7 +5,13 @@
 # ============================================================================
 """Written from the dispersion estimator section of the datapath specification."""
 
+import os
+import sys
+
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fft"))
+import fft_model  # noqa: E402
 
 # ----------------------------------------------------------------------------
 # Constants
@@ -202,6 +208,116 @@ class Estimator:
         best = fine[int(np.argmin(fine_costs))]
         return {"disp": best, "khat": khat, "coarse": dict(zip(coarse, coarse_costs)),
                 "fine": dict(zip(fine, fine_costs))}
+
+
+# ----------------------------------------------------------------------------
+# Transform saturation
+# ----------------------------------------------------------------------------
+# The estimator's transforms run the default schedules of the datapath. A
+# trial's inverse input depends on k-hat, which the design finds to within a
+# few units of the model, so a trial block is judged at k-hat values spread
+# around the model's and with the input scaled by 1 -+ LEVEL_MARGIN. In the
+# small build a step of KHAT_STEP moves no coefficient by more than 2 degrees.
+KHAT_SPREAD = 16
+KHAT_STEP = 4
+LEVEL_MARGIN = 0.02
+PRODUCT_FRAC = 14
+
+
+def shift_schedule(points, inverse):
+    log2n = points.bit_length() - 1
+    return sum(1 << s for s in range(log2n) if s % 2 == int(inverse))
+
+
+def snapshot_blocks(samples, points):
+    """The overlapping blocks of both polarizations, natural order."""
+    count = 2 * SNAPSHOT // points - 1
+    return np.concatenate([np.stack([samples[pol, b * points // 2:b * points // 2 + points]
+                                     for b in range(count)]) for pol in range(2)])
+
+
+def round_product(value):
+    return np.clip((value + (1 << (PRODUCT_FRAC - 1))) >> PRODUCT_FRAC, -32768, 32767)
+
+
+class Saturation:
+    """Saturated blocks of the snapshot transform and of each trial."""
+
+    def __init__(self, points, samples, khat):
+        self.points = points
+        self.khat = khat
+        self.table = sincos_table()
+        self.bins = fft_model.digit_order(points)
+        blocks = snapshot_blocks(samples, points)
+        self.count = len(blocks)
+        self.forward_schedules = [shift_schedule(points, False)] * self.count
+        self.inverse_schedules = [shift_schedule(points, True)] * self.count
+        self.spectra, flags = fft_model.run_fixed(blocks, self.forward_schedules, False)
+        self.forward = int(np.count_nonzero(flags))
+        self.inverse_clear = self.inverse_bound() < fft_model.SAMPLE_MAX
+        self.cache = {}
+
+    def inverse_bound(self):
+        """Largest magnitude any inverse stage can reach, whatever the coefficients."""
+        magnitude = np.abs(self.spectra) * (1 + 2.0 ** -PRODUCT_FRAC) + fft_model.ROUND_ERROR
+        positions = np.arange(self.points)
+        largest = 0.0
+        for kind, index in fft_model.operations(self.points, True):
+            if kind == "bfly":
+                span = fft_model.stage_span(self.points, index, True)
+                first = positions[(positions & span) == 0]
+                shift = (self.inverse_schedules[0] >> index) & 1
+                total = (magnitude[:, first] + magnitude[:, first + span]) * 2.0 ** -shift \
+                    + shift * fft_model.ROUND_ERROR
+                magnitude = magnitude.copy()
+                magnitude[:, first] = total
+                magnitude[:, first + span] = total
+            else:
+                magnitude = magnitude * (1 + 2 * fft_model.TWIDDLE_ERROR) + fft_model.ROUND_ERROR
+            largest = max(largest, float(magnitude.max()))
+        return largest
+
+    def trial_input(self, disp, khat):
+        u = offset_units(self.points, khat & 0xFFFF)[self.bins]
+        coef = fixed_coefficient(disp, u, self.table)
+        coef_re = np.real(coef).astype(np.int64)
+        coef_im = np.imag(coef).astype(np.int64)
+        data_re = np.real(self.spectra).astype(np.int64)
+        data_im = np.imag(self.spectra).astype(np.int64)
+        return (round_product(data_re * coef_re - data_im * coef_im)
+                + 1j * round_product(data_re * coef_im + data_im * coef_re))
+
+    def trial(self, disp):
+        """(blocks that must saturate, blocks that may) in the trial at disp."""
+        if self.inverse_clear:
+            return 0, 0
+        if disp not in self.cache:
+            must = np.ones(self.count, dtype=bool)
+            may = np.zeros(self.count, dtype=bool)
+            for offset in range(-KHAT_SPREAD, KHAT_SPREAD + 1, KHAT_STEP):
+                data = self.trial_input(disp, self.khat + offset)
+                _, low, _, _ = fft_model.run_model(data * (1 - LEVEL_MARGIN),
+                                                   self.inverse_schedules, True)
+                _, _, high, _ = fft_model.run_model(data * (1 + LEVEL_MARGIN),
+                                                    self.inverse_schedules, True)
+                must &= low
+                may |= high
+            self.cache[disp] = (int(np.count_nonzero(must)), int(np.count_nonzero(may)))
+        return self.cache[disp]
+
+
+def tone_snapshot(rng, tones, noise, points):
+    """Tap samples of tones on bins of a points-point block, plus Gaussian noise."""
+    n = np.arange(SNAPSHOT)
+    field = np.zeros((2, SNAPSHOT), dtype=complex)
+    for bin_index, amplitude in tones:
+        for pol in range(2):
+            phase = rng.uniform(0, 2 * np.pi)
+            field[pol] += amplitude * np.exp(2j * np.pi * bin_index * n / points + 1j * phase)
+    field += noise * (rng.standard_normal(field.shape) + 1j * rng.standard_normal(field.shape))
+    re = np.clip(np.round(field.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(field.imag), -32768, 32767).astype(np.int64)
+    return re, im
 
 
 def sweep_clocks_passes(points, disp_max):

@@ -38,6 +38,24 @@ def directed_cases(disp_max):
     ]
 
 
+def saturation_cases():
+    """Tone snapshots around the transforms' full scale, no accuracy expected.
+
+    A tone of amplitude a on a bin leaves the forward transform at 16 a in the
+    small build, so 2600 saturates it and the pair below stays under it. Two
+    tones half the band apart meet in the first inverse stage, and the trial
+    phases decide how their sum lines up, so the louder pair saturates the
+    inverse transform in some trials and the quieter pair never can.
+    """
+    return [
+        dict(kind="tones", tones=[(40, 2600.0)], noise=40.0, expect_forward=True),
+        dict(kind="tones", tones=[(40, 1800.0), (168, 1300.0)], noise=40.0, expect_forward=False,
+             expect_inverse=True),
+        dict(kind="tones", tones=[(40, 900.0), (168, 650.0)], noise=40.0, expect_forward=False,
+             expect_inverse=False),
+    ]
+
+
 def random_cases(rng, count, disp_max):
     cases = []
     for index in range(count):
@@ -66,16 +84,25 @@ def generate(args):
         cases = random_cases(rng, args.trials, args.disp_max)
     else:
         cases = directed_cases(args.disp_max)
+        if args.saturation:
+            cases += saturation_cases()
     estimator = model.Estimator(args.points, args.disp_max)
     for index, case in enumerate(cases):
-        re, im = model.channel(rng, case["modulation"], case["esn0"], case["disp"], case["offset"])
+        if case.get("kind") == "tones":
+            re, im = model.tone_snapshot(rng, case["tones"], case["noise"], args.points)
+        else:
+            re, im = model.channel(rng, case["modulation"], case["esn0"], case["disp"],
+                                   case["offset"])
         write_case(os.path.join(args.dir, "case_%03d.hex" % index), re, im)
-        if args.with_model:
+        if args.with_model and "disp" in case:
             result = estimator.sweep(re, im)
             case["model_disp"] = result["disp"]
             case["model_khat"] = result["khat"]
             case["model_costs"] = {str(d): c for d, c in
                                    list(result["coarse"].items()) + list(result["fine"].items())}
+        elif args.with_model:
+            samples = model.capture(re, im)
+            case["model_khat"] = estimator.khat(estimator.spectra(samples))
     with open(os.path.join(args.dir, "cases.json"), "w") as handle:
         json.dump(dict(points=args.points, disp_max=args.disp_max, cases=cases), handle)
     print("est vectors: %d cases in %s" % (len(cases), args.dir))
@@ -100,9 +127,11 @@ def read_results(path):
         for line in handle:
             fields = line.split()
             if fields and fields[0] == "result":
-                channel, case, disp, cost, freq, cycles, measured = map(int, fields[1:])
+                (channel, case, disp, cost, freq, cycles, measured, fft_ovf,
+                 ifft_ovf) = map(int, fields[1:])
                 rows.append(dict(channel=channel, case=case, disp=disp, cost=cost, freq=freq,
-                                 cycles=cycles, measured=measured))
+                                 cycles=cycles, measured=measured, fft_ovf=fft_ovf,
+                                 ifft_ovf=ifft_ovf))
     return rows
 
 
@@ -116,8 +145,14 @@ def check_results(checker, setup, rows, expected_count, compare_model):
     checker.expect(len(rows) == expected_count,
                    "%d results, expected %d" % (len(rows), expected_count))
     hits = 0
+    counted = 0
     for row in rows:
         case = cases[row["case"]]
+        checker.expect(row["cycles"] <= SWEEP_LIMIT, "case %d: %d clocks" % (row["case"], row["cycles"]))
+        checker.expect(row["cycles"] == row["measured"], "case %d: cycle count" % row["case"])
+        if "disp" not in case:
+            continue
+        counted += 1
         error = row["disp"] - case["disp"]
         hit = abs(error) <= DISP_TOLERANCE
         hits += hit
@@ -125,8 +160,6 @@ def check_results(checker, setup, rows, expected_count, compare_model):
             print("MISS case %d: %s %.1f dB, D %d, offset %.2f GHz, estimate %d (error %d)" %
                   (row["case"], case["modulation"], case["esn0"], case["disp"],
                    case["offset"] / 1e9, row["disp"], error))
-        checker.expect(row["cycles"] <= SWEEP_LIMIT, "case %d: %d clocks" % (row["case"], row["cycles"]))
-        checker.expect(row["cycles"] == row["measured"], "case %d: cycle count" % row["case"])
         if compare_model:
             checker.expect(abs(row["disp"] - case["model_disp"]) <= MODEL_TOLERANCE,
                            "case %d: design %d, model %d" % (row["case"], row["disp"], case["model_disp"]))
@@ -134,7 +167,7 @@ def check_results(checker, setup, rows, expected_count, compare_model):
             checker.expect(abs(khat_error) <= KHAT_TOLERANCE,
                            "case %d: k-hat %d, model %d" % (row["case"], signed16(row["freq"]),
                                                             signed16(case["model_khat"])))
-    return hits
+    return hits, counted
 
 
 def check_coefficients(checker, setup, path):
@@ -205,7 +238,7 @@ def check_sweeps(checker, setup, rows, path, compare_model):
         checker.expect(best == row["disp"], "result %d, fine minimum %d" % (row["disp"], best))
         reported = min(fine[best_index][1] >> 24, 0xFFFFFFFF)
         checker.expect(reported == row["cost"], "result cost %d, expected %d" % (row["cost"], reported))
-        if compare_model:
+        if compare_model and "model_costs" in setup["cases"][row["case"]]:
             costs = setup["cases"][row["case"]]["model_costs"]
             for d, c in coarse + fine:
                 if str(d) in costs:
@@ -213,6 +246,66 @@ def check_sweeps(checker, setup, rows, path, compare_model):
     if compare_model:
         print("trial costs: largest relative difference from the model %.4f" % worst)
         checker.expect(worst <= COST_TOLERANCE, "trial cost off the model by %.4f" % worst)
+
+
+def read_case(path):
+    """Tap samples of a case file, as the testbench plays them."""
+    with open(path) as handle:
+        words = np.array([int(line, 16) for line in handle if line.strip()], dtype=np.int64)
+    words = words.reshape(model.CAPTURE_WORDS, 2, model.LANES)
+    re = (words >> 16) & 0xFFFF
+    im = words & 0xFFFF
+    re = np.where(re >= 32768, re - 65536, re).transpose(1, 0, 2).reshape(2, -1)
+    im = np.where(im >= 32768, im - 65536, im).transpose(1, 0, 2).reshape(2, -1)
+    return re, im
+
+
+def check_saturation(checker, setup, rows, directory):
+    """Saturated block counts of every sweep against the model's bounds.
+
+    The forward count is exact. The inverse count must lie between the blocks
+    that must and the blocks that may saturate in the trials that the sweep
+    ran, which check_sweeps has already held against the sweep rule.
+    """
+    points = setup["points"]
+    disp_max = setup["disp_max"]
+    complete = [s for s in split_sweeps(os.path.join(directory, "cost.txt"), disp_max)
+                if any(f for _, f, _ in s[1])]
+    if len(complete) != len(rows):
+        checker.expect(False, "saturation: %d sweeps dumped, %d results" % (len(complete), len(rows)))
+        return
+    models = {}
+    for (channel, trials), row in zip(complete, rows):
+        index = row["case"]
+        case = setup["cases"][index]
+        if index not in models:
+            re, im = read_case(os.path.join(directory, "case_%03d.hex" % index))
+            models[index] = model.Saturation(points, model.capture(re, im), case["model_khat"])
+        saturation = models[index]
+        must = 0
+        may = 0
+        coarse_must = 0
+        for disp, fine, _ in trials:
+            trial_must, trial_may = saturation.trial(disp)
+            must += trial_must
+            may += trial_may
+            if not fine:
+                coarse_must += trial_must
+        print("saturation: case %d channel %d forward %d (model %d), inverse %d (model %d to %d)" %
+              (index, channel, row["fft_ovf"], saturation.forward, row["ifft_ovf"], must, may))
+        checker.expect(row["fft_ovf"] == saturation.forward,
+                       "case %d: %d forward blocks saturated, model %d" %
+                       (index, row["fft_ovf"], saturation.forward))
+        checker.expect(must <= row["ifft_ovf"] <= may,
+                       "case %d: %d inverse blocks saturated, model %d to %d" %
+                       (index, row["ifft_ovf"], must, may))
+        # Cases built to saturate, or not, must be decided by the model alone
+        if "expect_forward" in case:
+            checker.expect((saturation.forward > 0) == case["expect_forward"],
+                           "case %d: model forward saturation is not the case's" % index)
+        if "expect_inverse" in case:
+            decided = coarse_must > 0 if case["expect_inverse"] else saturation.inverse_clear
+            checker.expect(decided, "case %d: model does not decide the inverse saturation" % index)
 
 
 def check(args):
@@ -223,14 +316,17 @@ def check(args):
         with open(os.path.join(directory, "cases.json")) as handle:
             setup = json.load(handle)
         rows = read_results(os.path.join(directory, "results.txt"))
-        hits += check_results(checker, setup, rows, args.expect, args.with_model)
-        total += len(rows)
+        case_hits, counted = check_results(checker, setup, rows, args.expect, args.with_model)
+        hits += case_hits
+        total += counted
         cycles = sorted(set(r["cycles"] for r in rows))
         print("sweep clocks from grant to done: %s (passes alone %d, limit %d)" %
               (cycles, model.sweep_clocks_passes(setup["points"], setup["disp_max"]), SWEEP_LIMIT))
         if args.coefficients:
             check_coefficients(checker, setup, os.path.join(directory, "coef.txt"))
         check_sweeps(checker, setup, rows, os.path.join(directory, "cost.txt"), args.with_model)
+        if args.with_model:
+            check_saturation(checker, setup, rows, directory)
     print("accuracy: %d of %d within +-%d ps/nm" % (hits, total, DISP_TOLERANCE))
     if args.min_hit_rate is not None:
         checker.expect(hits >= args.min_hit_rate * total,
@@ -254,6 +350,7 @@ def main():
     parser.add_argument("--trials", type=int, default=0)
     parser.add_argument("--with-model", action="store_true")
     parser.add_argument("--coefficients", action="store_true")
+    parser.add_argument("--saturation", action="store_true")
     parser.add_argument("--expect", type=int, default=0)
     parser.add_argument("--min-hit-rate", type=float, default=None)
     args = parser.parse_args()

@@ -20,8 +20,10 @@ mkdir -p "$dir"
 # Coverage options when BMJ_COVERAGE is set
 source "$root/dv/coverage/hooks.sh"
 
-# Directed accuracy cases with the model's expectations
-python3 "$here/est_test.py" gen --dir "$dir" --points 256 --disp-max 12000 --seed 11 --with-model
+# Directed accuracy cases and three saturation cases, with the model's
+# expectations
+python3 "$here/est_test.py" gen --dir "$dir" --points 256 --disp-max 12000 --seed 11 --with-model \
+  --saturation
 
 if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
   -fno-inline --unroll-count 4 --x-assign unique --x-initial unique \
@@ -34,9 +36,9 @@ if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -
 fi
 cov_wrap "$dir/obj/tb_est"
 
-# Five accuracy sweeps, then the scheduler sequence: three more results and
-# one aborted sweep
-"$dir/obj/tb_est" +dir="$dir" +mode=unit +cases=5 > "$dir/sim.log" 2>&1 || true
+# Five accuracy sweeps and three saturation sweeps, then the scheduler
+# sequence: three more results and one aborted sweep
+"$dir/obj/tb_est" +dir="$dir" +mode=unit +cases=8 > "$dir/sim.log" 2>&1 || true
 grep "^tb_est" "$dir/sim.log"
 if ! grep -q "^tb_est: PASS" "$dir/sim.log"; then
   tail -20 "$dir/sim.log"
@@ -44,7 +46,7 @@ if ! grep -q "^tb_est: PASS" "$dir/sim.log"; then
   exit 1
 fi
 
-if ! python3 "$here/est_test.py" check --dir "$dir" --expect 8 --with-model --coefficients; then
+if ! python3 "$here/est_test.py" check --dir "$dir" --expect 11 --with-model --coefficients; then
   echo "unit est: FAIL (check)"
   exit 1
 fi

@@ -41,6 +41,8 @@ module tb_est;
   logic [NUM_CHANNELS-1:0][31:0] result_cost;
   logic signed [NUM_CHANNELS-1:0][15:0] result_freq;
   logic [NUM_CHANNELS-1:0][31:0] result_cycles;
+  logic [NUM_CHANNELS-1:0][15:0] result_fft_ovf;
+  logic [NUM_CHANNELS-1:0][15:0] result_ifft_ovf;
 
   always #1.5 clk = !clk;
 
@@ -49,20 +51,22 @@ module tb_est;
       .FFT_POINTS  (FFT_POINTS),
       .DISP_MAX    (DISP_MAX)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ch_in_reset  (ch_in_reset),
-      .tap_x        (tap_x),
-      .tap_y        (tap_y),
-      .tap_valid    (tap_valid),
-      .start        (start),
-      .busy         (busy),
-      .done         (done),
-      .start_error  (start_error),
-      .result_disp  (result_disp),
-      .result_cost  (result_cost),
-      .result_freq  (result_freq),
-      .result_cycles(result_cycles)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ch_in_reset    (ch_in_reset),
+      .tap_x          (tap_x),
+      .tap_y          (tap_y),
+      .tap_valid      (tap_valid),
+      .start          (start),
+      .busy           (busy),
+      .done           (done),
+      .start_error    (start_error),
+      .result_disp    (result_disp),
+      .result_cost    (result_cost),
+      .result_freq    (result_freq),
+      .result_cycles  (result_cycles),
+      .result_fft_ovf (result_fft_ovf),
+      .result_ifft_ovf(result_ifft_ovf)
   );
 
   // --------------------------------------------------------------------------
@@ -169,10 +173,13 @@ module tb_est;
         longint measured;
         measured = cycle - grant_cycle[c];
         done_count[c]++;
-        $fwrite(result_file, "result %0d %0d %0d %0d %0d %0d %0d\n", c, channel_case[c],
-                result_disp_of[c], result_cost[c], result_freq_of[c], result_cycles[c], measured);
-        $display("tb_est: channel %0d case %0d disp %0d freq %0d cycles %0d", c, channel_case[c],
-                 result_disp_of[c], result_freq_of[c], result_cycles[c]);
+        $fwrite(result_file, "result %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", c, channel_case[c],
+                result_disp_of[c], result_cost[c], result_freq_of[c], result_cycles[c], measured,
+                result_fft_ovf[c], result_ifft_ovf[c]);
+        $display(
+            "tb_est: channel %0d case %0d disp %0d freq %0d cycles %0d saturated blocks %0d %0d",
+            c, channel_case[c], result_disp_of[c], result_freq_of[c], result_cycles[c],
+            result_fft_ovf[c], result_ifft_ovf[c]);
         if (longint'(result_cycles[c]) != measured) begin
           fail($sformatf("channel %0d cycles %0d, measured %0d", c, result_cycles[c], measured));
         end

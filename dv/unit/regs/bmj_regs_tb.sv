@@ -132,6 +132,7 @@ module bmj_regs_tb;
     env.test_irq();
     env.test_apply();
     env.test_estimator();
+    env.test_estimator_saturation();
     env.test_saturation_preload();
     env.test_saturation_burst();
     for (int p = 0; p < 2; p++) begin

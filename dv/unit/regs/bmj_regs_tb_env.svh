@@ -42,6 +42,10 @@ class tb_env;
   logic [31:0] est_result_cost[NC];
   logic signed [15:0] est_result_freq[NC];
   logic [31:0] est_result_cycles[NC];
+  logic [15:0] est_result_fft_ovf[NC];
+  logic [15:0] est_result_ifft_ovf[NC];
+  logic [15:0] est_next_fft_ovf[NC];
+  logic [15:0] est_next_ifft_ovf[NC];
 
   localparam int EVT_OFF = 0;
   localparam int EVT_RANDOM = 1;
@@ -75,6 +79,10 @@ class tb_env;
       est_result_cost[c] = '0;
       est_result_freq[c] = '0;
       est_result_cycles[c] = '0;
+      est_result_fft_ovf[c] = '0;
+      est_result_ifft_ovf[c] = '0;
+      est_next_fft_ovf[c] = '0;
+      est_next_ifft_ovf[c] = '0;
     end
     est_sweep_clocks = 12;
   endfunction
@@ -129,6 +137,8 @@ class tb_env;
     st.est_cost = rng.word();
     st.est_freq = 16'(rng.word());
     st.est_cycles = rng.word();
+    st.est_fft_ovf = rng.chance(50) ? 16'd0 : 16'(rng.word());
+    st.est_ifft_ovf = rng.chance(50) ? 16'd0 : 16'(rng.word());
     return st;
   endfunction
 
@@ -175,12 +185,14 @@ class tb_env;
       est_countdown[c] = 0;
     end else begin
       if (est_countdown[c] == 1) begin
-        est_done_now[c]      = 1'b1;
-        est_result_disp[c]   = DISP_W'(rng.word());
-        est_result_cost[c]   = rng.word();
-        est_result_freq[c]   = 16'(rng.word());
-        est_result_cycles[c] = rng.word();
-        est_countdown[c]     = 0;
+        est_done_now[c]        = 1'b1;
+        est_result_disp[c]     = DISP_W'(rng.word());
+        est_result_cost[c]     = rng.word();
+        est_result_freq[c]     = 16'(rng.word());
+        est_result_cycles[c]   = rng.word();
+        est_result_fft_ovf[c]  = est_next_fft_ovf[c];
+        est_result_ifft_ovf[c] = est_next_ifft_ovf[c];
+        est_countdown[c]       = 0;
       end else if (est_countdown[c] > 1) begin
         est_countdown[c]--;
       end else if (est_busy[c]) begin
@@ -203,6 +215,8 @@ class tb_env;
     vif.ch_stat[c].est_cost = est_result_cost[c];
     vif.ch_stat[c].est_freq = est_result_freq[c];
     vif.ch_stat[c].est_cycles = est_result_cycles[c];
+    vif.ch_stat[c].est_fft_ovf = est_result_fft_ovf[c];
+    vif.ch_stat[c].est_ifft_ovf = est_result_ifft_ovf[c];
   endfunction
 
   task run_monitor();

@@ -226,6 +226,7 @@ class tb_model;
     add_channel(BMJ_CDE_CH_EST_COST_OFFSET, BMJ_CDE_CH_EST_COST_ACCESS, K_EST_COST, 0);
     add_channel(BMJ_CDE_CH_EST_FREQ_OFFSET, BMJ_CDE_CH_EST_FREQ_ACCESS, K_EST_FREQ, 0);
     add_channel(BMJ_CDE_CH_EST_CYCLES_OFFSET, BMJ_CDE_CH_EST_CYCLES_ACCESS, K_EST_CYCLES, 0);
+    add_channel(BMJ_CDE_CH_EST_OVF_OFFSET, BMJ_CDE_CH_EST_OVF_ACCESS, K_EST_OVF, 0);
     reset();
   endfunction
 
@@ -434,11 +435,16 @@ class tb_model;
       K_EST_STATUS:
       return ((32'(st.est_busy) << BMJ_CDE_CH_EST_STATUS_BUSY_SHIFT)
               | (32'(est_error[c] || (s.evt[c].est_start_error && !s.in_reset[c]))
-                 << BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT));
+                 << BMJ_CDE_CH_EST_STATUS_START_ERROR_SHIFT)
+              | (32'(st.est_fft_ovf != 0) << BMJ_CDE_CH_EST_STATUS_FFT_OVF_SHIFT)
+              | (32'(st.est_ifft_ovf != 0) << BMJ_CDE_CH_EST_STATUS_IFFT_OVF_SHIFT));
       K_EST_DISP: return sign_extend(32'(st.est_disp), DISP_W);
       K_EST_COST: return st.est_cost;
       K_EST_FREQ: return sign_extend(32'(st.est_freq), 16);
       K_EST_CYCLES: return st.est_cycles;
+      K_EST_OVF:
+      return ((32'(st.est_fft_ovf) << BMJ_CDE_CH_EST_OVF_FFT_SHIFT)
+              | (32'(st.est_ifft_ovf) << BMJ_CDE_CH_EST_OVF_IFFT_SHIFT));
       default: return '0;
     endcase
   endfunction

@@ -66,7 +66,8 @@ package bmj_regs_tb_pkg;
     K_EST_DISP,
     K_EST_COST,
     K_EST_FREQ,
-    K_EST_CYCLES
+    K_EST_CYCLES,
+    K_EST_OVF
   } kind_e;
 
   // Shadow register order

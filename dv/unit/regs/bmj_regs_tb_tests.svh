@@ -78,6 +78,8 @@ class tb_tests extends tb_env;
       check(!error && data == BMJ_CDE_CH_EST_FREQ_RESET, "EST_FREQ reset");
       read(ch_addr(c, BMJ_CDE_CH_EST_CYCLES_OFFSET), data, error);
       check(!error && data == BMJ_CDE_CH_EST_CYCLES_RESET, "EST_CYCLES reset");
+      read(ch_addr(c, BMJ_CDE_CH_EST_OVF_OFFSET), data, error);
+      check(!error && data == BMJ_CDE_CH_EST_OVF_RESET, "EST_OVF reset");
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         read(ch_addr(c, model.counter_offset[i]), data, error);
         check(!error && data == 0, "counter reset");
@@ -116,7 +118,8 @@ class tb_tests extends tb_env;
           if (access == BMJ_CDE_ACCESS_RO && kind != K_STATUS && kind != K_DISP_ACTIVE
               && kind != K_TED_TAU && kind != K_SYNTH && kind != K_FOE_STEP
               && kind != K_MIMO_COUNT && kind != K_IRQ_STATUS && kind != K_EST_DISP
-              && kind != K_EST_COST && kind != K_EST_FREQ && kind != K_EST_CYCLES) begin
+              && kind != K_EST_COST && kind != K_EST_FREQ && kind != K_EST_CYCLES
+              && kind != K_EST_OVF) begin
             check(data == value_before, $sformatf("read-only %03h changed", addr));
           end
         end
@@ -197,7 +200,7 @@ class tb_tests extends tb_env;
         read(ch_addr(c, model.counter_offset[i]), data, error);
         check(error, "counter read in reset accepted");
       end
-      for (int o = 'h80; o <= 'h90; o += 4) begin
+      for (int o = 'h80; o <= 'h94; o += 4) begin
         read(ch_addr(c, o), data, error);
         check(error, $sformatf("estimator %02h read in reset accepted", o));
       end
@@ -735,6 +738,106 @@ class tb_tests extends tb_env;
     idle(1);
     read(ch_addr(0, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
     check(!error && data == 0, $sformatf("EST_STATUS after rst_n %08h", data));
+    stat_mode = 1;
+    foreach (evt_mode[i]) evt_mode[i] = EVT_RANDOM;
+  endtask
+
+  // Saturation counts of the estimator's transforms: EST_OVF and the two
+  // EST_STATUS bits follow the result of the last sweep, hold while the next
+  // sweep runs and through a channel reset, and ignore writes
+  task automatic test_estimator_saturation();
+    logic [15:0] fft_counts[5] = '{16'd1, 16'd0, 16'hFFFF, 16'd0, 16'd0};
+    logic [15:0] ifft_counts[5] = '{16'd0, 16'd12600, 16'h8001, 16'd0, 16'd0};
+    logic [31:0] data;
+    logic [31:0] want_ovf;
+    logic [31:0] want_bits;
+    bit error;
+    int guard;
+    foreach (evt_mode[i]) evt_mode[i] = EVT_OFF;
+    stat_mode = 0;
+    idle(2);
+    for (int c = 0; c < NC; c++) begin
+      est_emulate[c] = 1'b1;
+      idle(1);
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK,
+            error);
+      want_ovf  = '0;
+      want_bits = '0;
+      for (int sweep = 0; sweep < 5; sweep++) begin
+        logic [15:0] fft_count;
+        logic [15:0] ifft_count;
+        fft_count = (sweep == 3) ? 16'(rng.word()) : fft_counts[sweep];
+        ifft_count = (sweep == 3) ? 16'(rng.word()) : ifft_counts[sweep];
+        est_next_fft_ovf[c] = fft_count;
+        est_next_ifft_ovf[c] = ifft_count;
+        write(ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), BMJ_CDE_CH_CMD_SWEEP_START_MASK, error);
+        check(!error, "SWEEP_START refused");
+        // The last result stays readable while the sweep runs
+        read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+        check(!error && data == (BMJ_CDE_CH_EST_STATUS_BUSY_MASK | want_bits), $sformatf(
+              "ch%0d sweep %0d EST_STATUS while busy %08h", c, sweep, data));
+        read(ch_addr(c, BMJ_CDE_CH_EST_OVF_OFFSET), data, error);
+        check(!error && data == want_ovf, $sformatf(
+              "ch%0d sweep %0d EST_OVF while busy %08h, expected %08h", c, sweep, data, want_ovf));
+        guard = 0;
+        do begin
+          read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+          guard++;
+        end while (data[BMJ_CDE_CH_EST_STATUS_BUSY_SHIFT] && guard < 100);
+        check(guard < 100, "sweep never finished");
+
+        want_ovf = (32'(fft_count) << BMJ_CDE_CH_EST_OVF_FFT_SHIFT)
+            | (32'(ifft_count) << BMJ_CDE_CH_EST_OVF_IFFT_SHIFT);
+        want_bits = (32'(fft_count != 0) << BMJ_CDE_CH_EST_STATUS_FFT_OVF_SHIFT)
+            | (32'(ifft_count != 0) << BMJ_CDE_CH_EST_STATUS_IFFT_OVF_SHIFT);
+        check(!error && data == want_bits, $sformatf(
+              "ch%0d sweep %0d EST_STATUS %08h, expected %08h", c, sweep, data, want_bits));
+        read(ch_addr(c, BMJ_CDE_CH_EST_OVF_OFFSET), data, error);
+        check(!error && data == want_ovf, $sformatf(
+              "ch%0d sweep %0d EST_OVF %08h, expected %08h", c, sweep, data, want_ovf));
+        check(field(data, BMJ_CDE_CH_EST_OVF_FFT_SHIFT, BMJ_CDE_CH_EST_OVF_FFT_MASK
+              ) == 32'(fft_count), "EST_OVF.FFT field");
+        check(field(data, BMJ_CDE_CH_EST_OVF_IFFT_SHIFT, BMJ_CDE_CH_EST_OVF_IFFT_MASK
+              ) == 32'(ifft_count), "EST_OVF.IFFT field");
+
+        // Writes of ones leave both bits and the counts, and EST_OVF is read only
+        write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), 32'hFFFF_FFFF, error);
+        check(!error, "EST_STATUS write of ones refused");
+        read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+        check(!error && data == want_bits, $sformatf(
+              "ch%0d EST_STATUS after a write of ones %08h", c, data));
+        write(ch_addr(c, BMJ_CDE_CH_EST_OVF_OFFSET), 32'h0, error);
+        check(error, "EST_OVF write accepted");
+        read(ch_addr(c, BMJ_CDE_CH_EST_OVF_OFFSET), data, error);
+        check(!error && data == want_ovf, "EST_OVF changed by a write");
+      end
+
+      // Refused in reset, kept through it
+      est_next_fft_ovf[c]  = 16'd7;
+      est_next_ifft_ovf[c] = 16'd9;
+      write(ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), BMJ_CDE_CH_CMD_SWEEP_START_MASK, error);
+      guard = 0;
+      do begin
+        read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+        guard++;
+      end while (data[BMJ_CDE_CH_EST_STATUS_BUSY_SHIFT] && guard < 100);
+      set_reset_request(c, 1'b1);
+      wait_in_reset(c, 1'b1);
+      read(ch_addr(c, BMJ_CDE_CH_EST_OVF_OFFSET), data, error);
+      check(error, "EST_OVF read in reset accepted");
+      set_reset_request(c, 1'b0);
+      wait_in_reset(c, 1'b0);
+      read(ch_addr(c, BMJ_CDE_CH_EST_OVF_OFFSET), data, error);
+      check(!error && data == 32'h0009_0007, $sformatf("EST_OVF after channel reset %08h", data));
+      read(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), data, error);
+      check(
+          !error && data == (BMJ_CDE_CH_EST_STATUS_FFT_OVF_MASK
+                               | BMJ_CDE_CH_EST_STATUS_IFFT_OVF_MASK),
+          $sformatf("EST_STATUS saturation bits after channel reset %08h", data));
+      est_next_fft_ovf[c] = '0;
+      est_next_ifft_ovf[c] = '0;
+      est_emulate[c] = 1'b0;
+    end
     stat_mode = 1;
     foreach (evt_mode[i]) evt_mode[i] = EVT_RANDOM;
   endtask
