@@ -336,7 +336,9 @@ last clock before the channel enters reset therefore completes without error but
 that is in reset, and is dropped with the rest of the channel's state.
 
 Statistics counters are 32 bits wide and saturate at ``0xFFFFFFFF``. Only their snapshots are
-readable.
+readable. A word's cycle slips are added to ``CYCLE_SLIPS`` as the phase search hands the word to
+the FEC output framer, three clocks before the edge that samples the word at the soft-symbol
+ports.
 
 Field encodings: ``MIMO_CTRL.FORCE_MODE`` and ``STATUS.MIMO_MODE`` are 0 for CMA, 1 for radius
 directed and 2 for decision directed (3 is stored as written and runs as decision directed). ``FORCE_MU`` reads

@@ -22,19 +22,6 @@ Check                                  Issue and reason
                                        degree step instead, and keeps the 90 degree case with zero slips expected. At the top
                                        level no scenario produced a slip at a channel step, because the pulse and the equalizer
                                        smooth the step over several symbols.
-``top-qam16_cd_large``                 In the large build at 50,000 ps/nm with 16QAM at 18 dB, channel 3 counts four cycle slips
-                                       in the scoring window where the model counts none, while all four channels meet the SNR
-                                       penalty (0.01 dB). The other three channels count none. The testbench reads each
-                                       channel's slip counter four clocks later than the one before, so channel 3's window
-                                       ends at the last word of the stream, whose output the following invalid words distort
-                                       through the overlap. That is the likely cause, but it has not been shown, so a quadrant
-                                       jump on that channel is not ruled out. This test runs under ``make test-large``,
-                                       outside CI.
-``top-phase_step``                     The scenario has two scoring windows that nearly touch at the phase step. The testbench
-                                       must snapshot each channel's slip counter at exact edges for both windows, and its
-                                       APB transfers for the second window come too late, so the test fails before the
-                                       design's slip count and SNR are judged. This is a fault of the testbench's command
-                                       timing, not yet mended.
 ``mutants``                            In the last run of the first 30 mutants, 19 were killed, 7 survived and 4 found no
                                        line. Three of those lines were rewritten by a timing fix (the frequency estimator's
                                        CORDIC) and left the table, three new rows were drawn for that unit, and the fourth
@@ -46,6 +33,11 @@ Check                                  Issue and reason
                                        clamp at equality) and M24 (the frequency estimator's load enable). The first six read
                                        as equivalent, but none has been proved so with eqy, and M24 points to a gap in the
                                        test of ``foe_en``. No survivor is waived yet.
+none                                   The top-level testbench takes a scenario window's cycle-slip count with snapshots on the
+                                       edges where the window's first and last words leave the soft-symbol ports, but a word's
+                                       slips reach the counter three clocks earlier. A window's count therefore covers the three
+                                       words after its end in place of its last three. No scenario has a slip that close to a
+                                       window edge.
 none                                   At the ends of the dispersion range the full-band coefficient's impulse response is longer
                                        than the discarded quarter blocks. A signal at 0.3 of the sample rate round-trips at 27.5 dB
                                        (small build, 12,000 ps/nm) and 33.4 dB (large build, 50,000 ps/nm). The floating-point

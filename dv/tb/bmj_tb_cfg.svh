@@ -19,6 +19,7 @@ class bmj_tb_cfg;
   int          clocks;  // traffic length of random tests
   real         min_sqnr_db;  // FFT and IFFT probe bound
   real         min_roundtrip_db;  // unity-filter bound
+  int          slip_trace;  // words between trace snapshots of the slip counters, 0 off
 
   function new(int fft_points, int latency);
     this.fft_points = fft_points;
@@ -36,6 +37,7 @@ class bmj_tb_cfg;
     clocks = 0;
     min_sqnr_db = FFT_MIN_SQNR_DB;
     min_roundtrip_db = ROUNDTRIP_MIN_SQNR_DB;
+    slip_trace = 0;
   endfunction
 
   function void read_plusargs();
@@ -47,5 +49,6 @@ class bmj_tb_cfg;
     void'($value$plusargs("CLOCKS=%d", clocks));
     void'($value$plusargs("MIN_SQNR_DB=%f", min_sqnr_db));
     void'($value$plusargs("MIN_ROUNDTRIP_DB=%f", min_roundtrip_db));
+    void'($value$plusargs("SLIP_TRACE=%d", slip_trace));
   endfunction
 endclass

@@ -540,18 +540,27 @@ typedef struct {
   longint at;
   int     channel;
   int     kind;
+  int     word;     // output word that leaves at the edge, snapshots only
+  bit     clear;    // snapshot starts a window
+  int     window;   // window that the snapshot ends, or -1
 } timed_event_t;
 
 class bmj_tb_test_scenario extends bmj_tb_test;
   bmj_tb_scenario scenario;
   string          dump_paths  [NUM_CHANNELS_MAX];
   int             swaps_before[NUM_CHANNELS_MAX];
+  longint         stream_start[NUM_CHANNELS_MAX];
+  int             trace_count [NUM_CHANNELS_MAX];
+  int             trace_word  [NUM_CHANNELS_MAX];
   timed_event_t   events      [               $];
+  timed_event_t   unread      [               $];
 
   localparam int EVENT_MODE = 0;
   localparam int EVENT_COMMIT = 1;
-  localparam int EVENT_SLIPS_START = 2;
-  localparam int EVENT_SLIPS_END = 3;  // plus the window number
+  localparam int EVENT_SNAPSHOT = 2;
+
+  // Clocks between the streams of two channels, at least two APB transfers
+  localparam int MIN_STAGGER = 4;
 
   function new(bmj_tb_env env);
     super.new(env);
@@ -561,6 +570,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     longint start;
     int     words;
     int     change;
+    int     stagger;
     bit     pattern;
     scenario = new();
     if (cfg.scenario == "" || !scenario.load(cfg.scenario, cfg.fft_points)) begin
@@ -589,11 +599,15 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       env.apb.read(ch_addr(c, CH_BANK_SWAPS), swaps_before[c]);
     end
 
-    // Word 0 on the first word of a block
-    start = edge_now() + 4;
+    // Word 0 on the first word of a block. The streams of the channels start
+    // a whole number of blocks apart, so that commands timed to the words of
+    // one channel keep their exact edges without meeting those of another.
+    stagger = cfg.block_clocks * ((MIN_STAGGER + cfg.block_clocks - 1) / cfg.block_clocks);
+    start   = edge_now() + 4;
     while ((start - env.resets.release_sample[0]) % cfg.block_clocks != 0) start++;
     for (int c = 0; c < cfg.num_channels; c++) begin
-      env.adc[c].start_sample = start;
+      stream_start[c]         = start + stagger * c;
+      env.adc[c].start_sample = stream_start[c];
       env.adc[c].start_scenario(scenario);
       if (c == 0 && scenario.get("adc_source") == 1) env.adc[c].check_against_adc_hex(4);
       env.scoreboard[c].scenario   = scenario;
@@ -602,24 +616,25 @@ class bmj_tb_test_scenario extends bmj_tb_test;
         dump_paths[c] = $sformatf("%s/soft_ch%0d.txt", cfg.out_dir, c);
         env.scoreboard[c].open_dump(dump_paths[c]);
       end
+      tb_info($sformatf("channel %0d: word 0 at edge %0d", c, stream_start[c]));
     end
 
     // Timed commands: the modulation change, and the slip snapshots as the
     // window edges leave. A COMMIT is issued one clock after it completes,
-    // so on the last channel it completes two clocks before word m, and two
-    // clocks earlier on each channel before it.
+    // so completing two clocks before the edge that samples word m makes
+    // word m the first of the new set.
     events.delete();
     if (change >= 0) begin
       for (int c = 0; c < cfg.num_channels; c++) begin
         longint commit_edge;
         longint first_new;
-        commit_edge = start + change - 2 - 2 * (cfg.num_channels - 1 - c);
-        first_new   = commit_edge + 2 - start;
+        commit_edge = stream_start[c] + change - 2;
+        first_new   = commit_edge + 2 - stream_start[c];
         while (first_new % cfg.block_clocks != 0) first_new++;
-        add_event(start + change - 40 - 2 * c, c, EVENT_MODE);
+        add_event(stream_start[c] + change - 40, c, EVENT_MODE);
         add_event(commit_edge, c, EVENT_COMMIT);
-        env.modulation_expect[c][start+first_new-1] = scenario.get("reg_MODE") & 1;
-        env.modulation_expect[c][start+first_new]   = scenario.get("mod_after");
+        env.modulation_expect[c][stream_start[c]+first_new-1] = scenario.get("reg_MODE") & 1;
+        env.modulation_expect[c][stream_start[c]+first_new]   = scenario.get("mod_after");
         if (first_new != change) begin
           tb_info($sformatf(
                   "channel %0d: modulation changes with word %0d, the model with word %0d",
@@ -630,28 +645,110 @@ class bmj_tb_test_scenario extends bmj_tb_test;
         end
       end
     end
-    for (int k = 0; k < scenario.score_first.size(); k++) begin
-      for (int c = 0; c < cfg.num_channels; c++) begin
-        add_event(start + scenario.score_first[k] + cfg.latency + 4 * c, c, EVENT_SLIPS_START);
-        add_event(start + scenario.score_last[k] + cfg.latency + 4 * c, c, EVENT_SLIPS_END + k);
+    add_window_snapshots();
+    if (cfg.slip_trace > 0) add_trace_snapshots(words);
+    events.sort() with (item.at);
+
+    // Counters are read between the timed writes, never later than the
+    // next snapshot of the same channel
+    unread.delete();
+    for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
+      trace_count[c] = 0;
+      trace_word[c]  = 0;
+    end
+    foreach (events[i]) begin
+      while (unread.size() > 0 && edge_now() + 4 <= events[i].at) read_snapshot(unread.pop_front());
+      if (events[i].kind == EVENT_SNAPSHOT) begin
+        foreach (unread[j]) begin
+          if (unread[j].channel == events[i].channel)
+            tb_error($sformatf(
+                     "channel %0d: snapshot at edge %0d overwrites one not yet read",
+                     events[i].channel,
+                     events[i].at
+                     ));
+        end
+      end
+      run_event(events[i]);
+      if (events[i].kind == EVENT_SNAPSHOT) begin
+        if (events[i].window >= 0 || cfg.slip_trace > 0) unread.push_back(events[i]);
       end
     end
-    events.sort() with (item.at);
-    foreach (events[i]) run_event(events[i]);
+    while (unread.size() > 0) read_snapshot(unread.pop_front());
 
     // Bank swaps of the same value during the pattern run
-    while (!env.adc[0].scenario_done()) begin
+    while (!streams_done()) begin
       env.clocks(37);
       if (pattern) for (int c = 0; c < cfg.num_channels; c++) command(c, CMD_APPLY);
     end
   endtask
 
-  function void add_event(longint at, int channel, int kind);
+  function bit streams_done();
+    for (int c = 0; c < cfg.num_channels; c++) if (!env.adc[c].scenario_done()) return 0;
+    return 1;
+  endfunction
+
+  function void add_event(longint at, int channel, int kind, int word = -1, bit clear = 0,
+                          int window = -1);
     timed_event_t item;
     item.at      = at;
     item.channel = channel;
     item.kind    = kind;
+    item.word    = word;
+    item.clear   = clear;
+    item.window  = window;
     events.push_back(item);
+  endfunction
+
+  // A window of words first to last is counted from the snapshot with CLEAR
+  // as word first leaves to the snapshot as word last + 1 leaves. Adjacent
+  // windows share one SNAPSHOT with CLEAR, so no clock falls between them.
+  function void add_window_snapshots();
+    int count;
+    count = scenario.score_first.size();
+    for (int k = 1; k < count; k++) begin
+      if (scenario.score_first[k] <= scenario.score_last[k-1]) begin
+        tb_error($sformatf(
+                 "scoring windows %0d and %0d overlap, slips cannot be counted per window", k - 1, k
+                 ));
+        return;
+      end
+    end
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      for (int k = 0; k < count; k++) begin
+        int end_word;
+        bit shared;
+        end_word = scenario.score_last[k] + 1;
+        shared   = k + 1 < count && scenario.score_first[k+1] == end_word;
+        if (k == 0 || scenario.score_first[k] != scenario.score_last[k-1] + 1) begin
+          add_event(stream_start[c] + scenario.score_first[k] + cfg.latency, c, EVENT_SNAPSHOT,
+                    scenario.score_first[k], 1);
+        end
+        add_event(stream_start[c] + end_word + cfg.latency, c, EVENT_SNAPSHOT, end_word, shared, k);
+      end
+    end
+  endfunction
+
+  // Trace snapshots without CLEAR every few words, left out near any other
+  // command so that every write and read keeps its slot
+  function void add_trace_snapshots(int words);
+    int added;
+    added = 0;
+    for (int word = cfg.slip_trace; word <= words + cfg.slip_trace; word += cfg.slip_trace) begin
+      for (int c = 0; c < cfg.num_channels; c++) begin
+        longint at;
+        bit     free;
+        at   = stream_start[c] + word + cfg.latency;
+        free = 1;
+        foreach (events[i]) begin
+          if (events[i].at > at - 4 && events[i].at < at + 4) free = 0;
+        end
+        if (free) begin
+          add_event(at, c, EVENT_SNAPSHOT, word);
+          added++;
+        end
+      end
+    end
+    tb_info($sformatf("slip trace: %0d snapshots every %0d words", added, cfg.slip_trace));
   endfunction
 
   task run_event(timed_event_t item);
@@ -663,21 +760,28 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       return;
     end
     case (item.kind)
-      EVENT_MODE: value = 32'(scenario.get("mod_after"));
+      EVENT_MODE:   value = 32'(scenario.get("mod_after"));
       EVENT_COMMIT: value = CMD_COMMIT;
-      EVENT_SLIPS_START: value = CMD_SNAPSHOT | CMD_CLEAR;
-      default: value = CMD_SNAPSHOT;
+      default:      value = item.clear ? (CMD_SNAPSHOT | CMD_CLEAR) : CMD_SNAPSHOT;
     endcase
     env.apb.access_at(item.at, 1, ch_addr(item.channel, item.kind == EVENT_MODE ? CH_MODE : CH_CMD),
                       value, EXP_OK, rdata, error);
-    if (item.kind >= EVENT_SLIPS_END) begin
-      int k;
-      k = item.kind - EVENT_SLIPS_END;
-      env.apb.read(ch_addr(item.channel, CH_CYCLE_SLIPS), value);
+  endtask
+
+  task read_snapshot(timed_event_t item);
+    bit [31:0] value;
+    int        c;
+    int        k;
+    c = item.channel;
+    k = item.window;
+    env.apb.read(ch_addr(c, CH_CYCLE_SLIPS), value);
+    if (k >= 0) begin
       tb_info($sformatf(
-              "channel %0d: window %0d counted %0d cycle slips, model %0d",
-              item.channel,
+              "channel %0d: window %0d (words %0d to %0d) counted %0d cycle slips, model %0d",
+              c,
               k,
+              scenario.score_first[k],
+              scenario.score_last[k],
               value,
               scenario.get(
                   $sformatf("expect_slips_%0d", k)
@@ -685,13 +789,27 @@ class bmj_tb_test_scenario extends bmj_tb_test;
               ));
       if (scenario.get($sformatf("expect_slips_%0d", k)) == 0 && value != 0) begin
         tb_error($sformatf(
-                 "channel %0d: %0d cycle slips in window %0d, the model counts none",
-                 item.channel,
-                 value,
-                 k
-                 ));
+                 "channel %0d: %0d cycle slips in window %0d, the model counts none", c, value, k));
       end
     end
+    if (cfg.slip_trace > 0 && int'(value) != trace_count[c] && item.word <= trace_word[c]) begin
+      tb_info($sformatf(
+              "channel %0d: %0d cycle slips before word %0d (slip trace)",
+              c,
+              int'(value) - trace_count[c],
+              item.word
+              ));
+    end else if (cfg.slip_trace > 0 && int'(value) != trace_count[c]) begin
+      tb_info($sformatf(
+              "channel %0d: %0d cycle slips in words %0d to %0d (slip trace)",
+              c,
+              int'(value) - trace_count[c],
+              trace_word[c],
+              item.word - 1
+              ));
+    end
+    trace_count[c] = item.clear ? 0 : int'(value);
+    trace_word[c]  = item.word;
   endtask
 
   task finish();
