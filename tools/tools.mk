@@ -6,6 +6,7 @@
 GATESYN ?= gatesyn
 
 include tools/synth.mk
+include tools/gls.mk
 
 # The macro models are for simulation, so the check keeps the macros as boxes
 ELAB_LIST  ?= rtl/top.f
