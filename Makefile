@@ -22,7 +22,7 @@ UNITS := fft cd front mimo carrier regs est ram
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab formal coverage mutants clean \
+.PHONY: all ci lint test elab formal coverage coverage-lines cover-points mutants clean \
         lint-small lint-large lint-slang test-units test-top test-long test-header trials
 
 all: lint test elab
@@ -64,8 +64,12 @@ test-units:
 test-header:
 	@$(CHECK) regs-header python3 dv/unit/regs/check_header.py
 
+# Top-level runs record the cover points that make coverage checks
+TOP_COVERAGE := $(abspath $(BUILD))/coverage/top
+
 test-top:
-	@$(CHECK) top-small bash dv/tb/run.sh $(BUILD)/top small
+	@rm -rf $(TOP_COVERAGE)
+	@BMJ_TB_COVERAGE=$(TOP_COVERAGE) $(CHECK) top-small bash dv/tb/run.sh $(BUILD)/top small
 
 # Scenario runs scored against the model, on the binary that test-top built
 LONG_TESTS ?= mod_change timing_drift qam16_cd zero_disp disp_max_neg disp_max_pos \
@@ -74,7 +78,8 @@ LONG_TESTS ?= mod_change timing_drift qam16_cd zero_disp disp_max_neg disp_max_p
 
 test-long:
 	@printf '%s\n' $(LONG_TESTS) | xargs -P $(TB_JOBS) -I{} \
-	  env BMJ_TB_REUSE=1 $(CHECK) top-{} bash dv/tb/run.sh $(BUILD)/top long {} || true
+	  env BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) \
+	  $(CHECK) top-{} bash dv/tb/run.sh $(BUILD)/top long {} || true
 
 # Outside CI: the estimator's 200 trials. The runs in the second simulator
 # (test-sim2 in CI, test-long-sim2 and test-large outside it) are in the tool
@@ -88,8 +93,14 @@ trials:
 formal:
 	@$(CHECK) formal bash dv/formal/run.sh $(BUILD)/formal
 
-coverage:
+coverage: coverage-lines cover-points
+
+coverage-lines:
 	@BMJ_COVERAGE_REUSE=1 $(CHECK) coverage bash dv/coverage/run.sh $(BUILD)/coverage
+
+cover-points:
+	@$(CHECK) cover-points python3 dv/coverage/cover_points.py --build small \
+	  --merged $(BUILD)/coverage/top.dat $(TOP_COVERAGE)
 
 # ----------------------------------------------------------------------------
 # Elaboration, synthesis and layout (commands in the tool include)

@@ -36,6 +36,7 @@ File                            Content
 ``bmj_tb_coverage.svh``         Cover groups
 ``bmj_tb_env.svh``              Environment and clock loop
 ``bmj_tb_tests.svh``            Test classes
+``bmj_tb_tests_cover.svh``      Directed tests for cover points that the others miss
 ``bmj_tb_probe.sv``             Probe bound into every ``bmj_channel`` by module name
 ``bmj_tb_top_chk.sv``           Port assertions, bound into ``bmj_cde_top``
 ``run.sh``, ``tests.mk``        Build and test list
@@ -189,6 +190,11 @@ random_xinit       small   8     random with every flop and memory starting from
 unity              small   9     Zero dispersion, all words valid; probe dump checked by ``probe.py`` at
                                  50 dB, round trip and ``|x|^2+|y|^2`` at 47 dB
 pattern            small   10    The model's pattern scenario with APPLYs during the run
+idle_reset         small   28    Channel 0 reset by pin, soft-reset bit and both with no traffic on it,
+                                 refused, configuration and unmapped accesses in reset; MIMO_REINIT
+                                 after the equalizer reached decision-directed mode (``STATUS.MIMO_MODE``
+                                 back to CMA, ``MIMO_COUNT`` lower); SWEEP_START (``BUSY``), a second
+                                 one (``START_ERROR``), its clearing, and a pin reset that drops the sweep
 latency_large      large   1     Tagged traffic, latency measurement against 200 clocks
 =================  ======  ====  ===========================================================================
 
@@ -197,22 +203,99 @@ Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``.
 Cover points
 ============
 
-The following table lists the cover groups. They are collected with ``--coverage-user`` and
-printed at the end of every test.
+The cover points are the bins of the cover groups in ``bmj_tb_coverage.svh`` and one cover
+property of the port checker. Every point is an explicit bin, because Verilator gives an enum
+coverpoint without bins 64 automatic bins over the whole ``int`` range and ignores ``binsof`` in a
+cross. A combination that the specification rules out is therefore not listed as a bin, and a
+combination of fields that has such holes is one coverpoint on the concatenated fields. Commands
+are counted as issued only out of reset.
 
-===============  ==============================================================================
-Group            Points
-===============  ==============================================================================
-``apb_cg``       Region (global, configuration, command, status, unmapped, absent channel) by
-                 direction and ``pslverr``, region by channel in reset, wait states
-``command_cg``   Each command bit, block phase of APPLY and COMMIT, command in reset, command in
-                 the first clock after release
-``reset_cg``     Pin, soft-reset bit, both, global, with and without traffic
-``word_cg``      All lanes valid, none, partial, each in and out of reset
-===============  ==============================================================================
+The regions of a register transfer are the global page, the configuration registers (type RW)
+of a channel page, its ``CMD`` register, its status registers (types RO and W1C, so
+``EST_STATUS`` included), unmapped addresses (off-grid addresses and pages above channel 3
+included) and the pages of channels that the build does not have. The following table lists the
+points.
 
-The port assertion checker also covers an accepted word followed ``L`` clocks later by
-``fec_frame_valid`` on every channel.
+===============  ========================  ===================================================================
+Group            Coverpoint                Bins
+===============  ========================  ===================================================================
+``apb_cg``       ``access_cp``             Global read, write and write error; configuration read and
+                                           write; command read, write and write error; status read, read
+                                           error, write and write error; unmapped and absent channel read
+                                           error and write error (16 bins)
+\                ``region_reset_cp``       Configuration, command, status and unmapped accesses on a channel
+                                           page with the channel out of reset and in reset; global and absent
+                                           channel accesses (10 bins)
+\                ``waits_cp``              No wait state, one or two wait states
+``command_cg``   ``apply_cp`` to           APPLY, COMMIT, SNAPSHOT, CLEAR, MIMO_REINIT and SWEEP_START, each
+                 ``sweep_start_cp``        issued
+\                ``phase_cp``              Block phase 0 to 3 of an issued command, also crossed with APPLY
+                                           (``apply_phase``) and with COMMIT (``commit_phase``)
+\                ``in_reset_cp``           Command written while its channel is in reset
+\                ``first_after_cp``        Command completing in the first clock after the channel's release
+``reset_cg``     ``kind_traffic``          Channel reset by pin, by soft-reset bit and by both, and global
+                                           reset, each with and without traffic on the channel (8 bins); the
+                                           two coverpoints alone (6 bins)
+``word_cg``      ``valid_reset``           All lanes valid, none and partial, each with the channel out of
+                                           reset and in reset (6 bins); the two coverpoints alone (5 bins)
+``port_chk``     ``accepted_word_cover``   Accepted word followed ``L`` clocks later by ``fec_frame_valid``,
+                                           one bin per channel
+===============  ========================  ===================================================================
+
+The following combinations are not bins, or are bins that the small build does not enforce, for
+the reasons given.
+
+==============================================  ============================================================
+Combination                                     Reason
+==============================================  ============================================================
+Global read with ``pslverr``                    Every global register is readable
+Configuration access with ``pslverr``           Configuration registers stay readable and writable in reset,
+                                                and an off-grid address is an unmapped one
+Command read with ``pslverr``                   ``CMD`` reads zero without error, also in reset
+Unmapped or absent channel access without       Such an access always completes with ``pslverr``
+``pslverr``
+Global or absent channel access in reset        Only a channel page has a channel reset
+Block phase 1 to 3 (small build only)           A block is one clock word in the small build
+One or two wait states (small build only)       No transfer waits in the small build
+==============================================  ============================================================
+
+Enforcement
+-----------
+
+With ``BMJ_TB_COVERAGE`` set to a folder, ``run.sh`` builds the testbench with
+``--coverage-user`` and every test writes ``<build>-<test>.dat`` into that folder. A test that
+leaves no file fails. ``dv/coverage/cover_points.py`` merges the files with
+``verilator_coverage --write`` and prints the bins hit and enforced for each group. It fails when a
+bin of the plan has no hit, when a group or a bin of the plan is missing from the data, when the
+data hold a bin of a plan group that the plan does not list, and when it finds no data. Its
+``--build`` option leaves out the bins that the build rules out. ``make test-top`` and
+``make test-long`` write the data of the CI set (the small list and the long scenarios) and
+``make coverage`` checks it. The testbench itself reads no coverage figure, because
+``get_inst_coverage()`` is not reliable in Verilator.
+
+Result
+------
+
+The small list and the long scenarios were run with ``BMJ_TB_COVERAGE`` set, on one build of the
+testbench with these cover groups, the port checker's cover property and ``idle_reset``. The
+following table gives the result of ``cover_points.py --build small`` over the 26 coverage files
+written. ``phase_step`` failed, because the testbench reported two of its timed commands as too
+late for their edges, and a failed run writes no coverage file.
+
+==============  ========  ========  ===========
+Group           Enforced  Hit       Left out
+==============  ========  ========  ===========
+``apb_cg``      27        27        1
+``command_cg``  11        11        9
+``reset_cg``    14        14        0
+``word_cg``     11        11        0
+``port_chk``    2         2         0
+==============  ========  ========  ===========
+
+Without ``idle_reset`` the small list leaves six bins without a hit: an unmapped access while the
+channel is in reset, MIMO_REINIT and SWEEP_START issued, and a reset by pin, soft-reset bit and
+both on a channel with no traffic. ``idle_reset`` covers each of them at least once. Block phases 1 to 3
+and wait states were not run, because the large build is not in the CI set.
 
 Running
 =======
@@ -247,6 +330,9 @@ unity                Verilator   pass     Round trip 57.8 dB and 57.9 dB, ``|x|^
                                           over 384 blocks (limit 50 dB)
 pattern              Verilator   pass     600 words per channel, every mark exactly ``L`` clocks later,
                                           15 bank swaps during the run
+idle_reset           Verilator   pass     MIMO_REINIT from decision-directed mode back to CMA, SWEEP_START
+                                          with ``BUSY`` and ``START_ERROR``, resets of an idle channel
+idle_reset           simulator   pass     Same checks
 apb_regs             simulator   pass     About 770 transfers against the register model, estimator
                                           registers included
 random_a,            simulator   pass     Same results as with Verilator
@@ -284,14 +370,14 @@ The following items are not covered by the tests above.
   which are in the ``long`` group of ``run.sh`` and not in the CI set, because one scenario takes
   several minutes. ``qam16_cd`` and the frequency-offset, phase-noise and dispersion-limit
   scenarios have not been run yet.
-* The cover group percentages that Verilator reports are far below those of the simulator for
-  the same run, so the Verilator coverage figures are not yet trusted.
 * The large build has run only the latency test, and only in the simulator.
 * A COMMIT pending while its channel enters reset is covered only where a channel reset meets a
   pending set by chance. No directed case times it.
-* Estimator requests and the sweep registers are not in the register map of the interface
-  specification, so no test drives them.
+* Only ``idle_reset`` starts a dispersion sweep at the top level, and it drops the sweep with a
+  channel reset. No top-level test runs a sweep to its result.
+* The cover bins of wait states and of block phases 1 to 3 can occur only in the large build,
+  which is not in the CI set, so they are not enforced.
+* ``reset_cg`` records the kind of reset that a test issues, not a kind decoded at the pins.
 * The interrupt line is checked only for known values, and ``IRQ_STATUS`` only for undefined
   bits. Event counters are read but their counts are not predicted.
-* The cover groups are printed, and no cover goal is enforced.
 * ``SYNTH`` and the other status registers are checked for form, not value.

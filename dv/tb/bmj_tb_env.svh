@@ -35,6 +35,7 @@ class bmj_tb_env;
 
   longint                sample;
   bit                    running;
+  int                    apb_waits;
 
   function new(bmj_tb_cfg cfg, virtual bmj_tb_port_if port_vif, virtual bmj_tb_apb_if apb_vif);
     this.cfg      = cfg;
@@ -111,6 +112,8 @@ class bmj_tb_env;
 
     // Register transfers
     if (apb_done && !resets.global_in_reset) observe_apb(write, address, wdata, strobe);
+    if (apb_done || resets.global_in_reset) apb_waits = 0;
+    else if (apb_vif.cb.psel_mon && apb_vif.cb.penable_mon) apb_waits++;
 
     // Datapath
     for (int c = 0; c < cfg.num_channels; c++) begin
@@ -158,9 +161,9 @@ class bmj_tb_env;
     else if (regs.access_of(address) == ACC_NONE) region = REGION_UNMAPPED;
     else if (page == -1) region = REGION_GLOBAL;
     else if (address[7:0] == CH_CMD) region = REGION_COMMAND;
-    else if (ch_access(address[7:0]) == ACC_RO) region = REGION_STATUS;
+    else if (ch_access(address[7:0]) inside {ACC_RO, ACC_W1C}) region = REGION_STATUS;
     else region = REGION_CONFIG;
-    coverage.apb_cg.sample(region, write, error, 0, in_reset);
+    coverage.apb_cg.sample(region, write, error, apb_waits, in_reset);
 
     // Commands
     if (page >= 0 && write && address[7:0] == CH_CMD && strobe[0]) begin
@@ -169,7 +172,7 @@ class bmj_tb_env;
       phase = resets.release_sample[page] >= 0 ?
           resets.block_phase(page, sample, cfg.block_clocks) : 0;
       first_after = !in_reset && sample == resets.release_sample[page];
-      coverage.command_cg.sample(wdata[4:0], phase, in_reset, first_after);
+      coverage.command_cg.sample(wdata[5:0], phase, in_reset, first_after);
       if (!error && wdata[1]) begin
         commit_t set;
         bit [31:0] scale;

@@ -26,4 +26,5 @@ package bmj_tb_pkg;
   `include "bmj_tb_coverage.svh"
   `include "bmj_tb_env.svh"
   `include "bmj_tb_tests.svh"
+  `include "bmj_tb_tests_cover.svh"
 endpackage

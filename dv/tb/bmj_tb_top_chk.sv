@@ -38,6 +38,7 @@ module bmj_tb_top_chk #(
   logic                    apb_done;
   logic [             1:0] edges_seen;
   logic                    armed;
+  logic [NUM_CHANNELS-1:0] accepted_word;
 
   assign apb_done = psel && penable && pready;
 
@@ -124,6 +125,7 @@ module bmj_tb_top_chk #(
     logic [LATENCY-1:0] accepted_delay;
 
     assign accepted = (&adc_valid[c]) && channel_ok[c] && global_sync2;
+    assign accepted_word[c] = accepted;
 
     always_ff @(posedge clk) accepted_delay <= {accepted_delay[LATENCY-2:0], accepted};
 
@@ -138,9 +140,31 @@ module bmj_tb_top_chk #(
     synth_mid_in_reset :
     assert property (@(posedge clk) disable iff (!armed)
       !(channel_ok[c] && global_sync2) |-> synth_word[c] == 16'h8000);
+  end
 
+  // --------------------------------------------------------------------------
+  // Cover points per channel
+  // --------------------------------------------------------------------------
+  // Written out per channel because the coverage data merge the instances of
+  // one line in a generate loop into a single count
+  if (NUM_CHANNELS > 0) begin : g_cover_0
     accepted_word_cover :
-    cover property (@(posedge clk) accepted ##LATENCY fec_frame_valid[c]);
+    cover property (@(posedge clk) accepted_word[0] ##LATENCY fec_frame_valid[0]);
+  end
+
+  if (NUM_CHANNELS > 1) begin : g_cover_1
+    accepted_word_cover :
+    cover property (@(posedge clk) accepted_word[1] ##LATENCY fec_frame_valid[1]);
+  end
+
+  if (NUM_CHANNELS > 2) begin : g_cover_2
+    accepted_word_cover :
+    cover property (@(posedge clk) accepted_word[2] ##LATENCY fec_frame_valid[2]);
+  end
+
+  if (NUM_CHANNELS > 3) begin : g_cover_3
+    accepted_word_cover :
+    cover property (@(posedge clk) accepted_word[3] ##LATENCY fec_frame_valid[3]);
   end
 
 endmodule

@@ -13,6 +13,9 @@
 # the Verilator binary, as: $BMJ_TB_SIM FFT_POINTS SEED PLUSARGS...
 # With BMJ_TB_REUSE set, the Verilator binary already in BUILD_DIR is run as it
 # is, and a test fails when there is none.
+# With BMJ_TB_COVERAGE set to a folder, the Verilator builds record the cover
+# groups and cover properties, and every test writes its coverage data there as
+# <build>-<test name>.dat. A test that leaves no data fails.
 
 set -u
 
@@ -37,6 +40,7 @@ tests=(
   "random_xinit     small random         8  -        +verilator+rand+reset+2,+verilator+seed+8"
   "unity            small unity          9  -        -"
   "pattern          small scenario       10 pattern  -"
+  "idle_reset       small idle_reset     28 -        -"
   "latency_large    large latency        1  -        +CLOCKS=260"
   "mod_change       long  scenario       11 mod_change   -"
   "timing_drift     long  scenario       12 timing_drift -"
@@ -78,12 +82,14 @@ build_of() {
 compile() {
   local build=$1 points=$2
   local out="$build_dir/$build"
+  local coverage=()
+  [ -n "${BMJ_TB_COVERAGE:-}" ] && coverage=(--coverage-user)
   mkdir -p "$out"
   echo "build $build: verilator into $out"
   # Loops kept as loops and modules not inlined keep the C++ small enough to
   # compile in minutes rather than half an hour
   verilator --binary --timing --assert -j "$jobs" -Wno-fatal --x-initial unique --x-assign unique \
-    -fno-inline --unroll-count 4 -CFLAGS -O1 \
+    -fno-inline --unroll-count 4 -CFLAGS -O1 "${coverage[@]}" \
     -f rtl/top.f -f rtl/chk.f -f dv/tb.f --top bmj_tb -GFFT_POINTS="$points" \
     -Mdir "$out/obj" -o vsim > "$out/build.log" 2>&1
 }
@@ -132,6 +138,13 @@ for entry in "${tests[@]}"; do
     IFS=',' read -r -a more <<< "$extra"
     args+=("${more[@]}")
   fi
+  coverage_file=
+  if [ -n "${BMJ_TB_COVERAGE:-}" ] && [ -z "${BMJ_TB_SIM:-}" ]; then
+    mkdir -p "$BMJ_TB_COVERAGE"
+    coverage_file="$BMJ_TB_COVERAGE/$build-$name.dat"
+    rm -f "$coverage_file"
+    args+=(+verilator+coverage+file+"$coverage_file")
+  fi
   start=$(date +%s)
   if [ -n "${BMJ_TB_SIM:-}" ]; then
     points=256
@@ -142,6 +155,10 @@ for entry in "${tests[@]}"; do
   fi
   status=$?
   seconds=$(( $(date +%s) - start ))
+  if [ -n "$coverage_file" ] && [ ! -s "$coverage_file" ]; then
+    echo "no coverage data from $name" >> "$run_dir/sim.log"
+    status=1
+  fi
   if [ $status -eq 0 ] && grep -q "^TEST $test PASSED" "$run_dir/sim.log"; then
     echo "PASS $name (${seconds} s)"
     passed=$((passed + 1))
