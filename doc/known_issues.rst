@@ -43,9 +43,11 @@ none                                   At the ends of the dispersion range the f
                                        (small build, 12,000 ps/nm) and 33.4 dB (large build, 50,000 ps/nm). The floating-point
                                        model has the same algorithm, so the penalty check is unaffected, but it is an SNR floor of
                                        about 0.45 dB at Es/N0 = 18 dB in the small build.
-none                                   Arrays over 4,096 bits that are flops, not RAM behind the wrapper: the MIMO gradient delay
-                                       (about 200,000 flops per channel) and the first delay commutators of the 1024-point FFT
-                                       (about 16,000 bits each). Only the estimator's memories use the RAM wrapper.
+none                                   The first delay commutators of the 1024-point FFT are arrays of about 16,000 bits in flops,
+                                       not RAM behind the wrapper. Each delays two words of 256 lanes, and the register-file
+                                       macro is 64 rows deep, so a macro version would take 256 macros of which two rows are
+                                       used. They stay flops for that reason. Every other array over 4,096 bits (estimator
+                                       capture, spectrum and hold memories, MIMO gradient delay) maps onto macros.
 none                                   The register reset values of the loop gains are too slow for scenarios of a few thousand
                                        clocks. Every top-level scenario programs faster gains.
 none                                   The MIMO and the phase search could not be synthesized whole on a 24 GB machine. Parts of

@@ -27,8 +27,9 @@ Module                       Contents
 ============================ ===================================================================
 
 Every stage holds one multiply or at most two adder levels and every product is registered. The
-gradient delay is flop storage of 52 words of 3,840 bits (windows) and 42 words of 256 bits
-(outputs).
+gradient delay keeps its windows (52 words of 3,840 bits) and its gradient symbols (42 words of
+256 bits) in two circular buffers behind the 1R1W RAM wrapper, each 64 words deep, with registered
+write and read data. Their tags stay in flops.
 
 2. Ports
 --------

@@ -23,6 +23,33 @@ module bmj_mimo_grad_delay
 );
 
   // --------------------------------------------------------------------------
+  // Circular buffer geometry
+  // --------------------------------------------------------------------------
+  // A word spends one clock in the write register, one in the RAM read and
+  // one in the read register, and the rest of its delay stored in the RAM
+  localparam int RAM_STAGES = 3;
+  localparam int MIN_STAGES = RAM_STAGES + 1;
+
+  localparam int WINDOW_W = 2 * $bits(grad_window_t);
+  localparam int WINDOW_LEAD = WIN_STAGES - RAM_STAGES;
+  localparam int WINDOW_DEPTH = 2 ** $clog2(WINDOW_LEAD + 1);
+  localparam int WINDOW_ADDR_W = $clog2(WINDOW_DEPTH);
+
+  localparam int OUT_W = 2 * GRAD_SYMS * $bits(cpx_t);
+  localparam int OUT_LEAD = DELAY_TO_ERROR - RAM_STAGES;
+  localparam int OUT_DEPTH = 2 ** $clog2(OUT_LEAD + 1);
+  localparam int OUT_ADDR_W = $clog2(OUT_DEPTH);
+
+  // Read pointers start one lead behind the write pointers
+  localparam logic [WINDOW_ADDR_W-1:0] WINDOW_READ_START =
+      WINDOW_ADDR_W'(WINDOW_DEPTH - WINDOW_LEAD);
+  localparam logic [OUT_ADDR_W-1:0] OUT_READ_START = OUT_ADDR_W'(OUT_DEPTH - OUT_LEAD);
+
+  if (WIN_STAGES < MIN_STAGES || DELAY_TO_ERROR < MIN_STAGES) begin : g_too_short
+    $error("bmj_mimo_grad_delay: a RAM delay needs at least %0d stages", MIN_STAGES);
+  end
+
+  // --------------------------------------------------------------------------
   // Tags, cleared by a reinit
   // --------------------------------------------------------------------------
   grad_tag_t [DELAY_TO_ERROR-1:0] tag_q;
@@ -43,39 +70,93 @@ module bmj_mimo_grad_delay
   assign out_tag = tag_q[DELAY_TO_ERROR-1];
 
   // --------------------------------------------------------------------------
-  // Outputs of the gradient symbols
+  // Pointers
   // --------------------------------------------------------------------------
-  cpx_t [DELAY_TO_ERROR-1:0][GRAD_SYMS-1:0] out_x_q;
-  cpx_t [DELAY_TO_ERROR-1:0][GRAD_SYMS-1:0] out_y_q;
+  // Every pointer steps once a clock, so write and read stay one lead apart
+  // and the read never meets the address being written. Reads wait for the
+  // first clock out of reset because pointers that have not yet seen a reset
+  // edge could collide.
+  logic                     ram_read_enable_q;
+  logic [WINDOW_ADDR_W-1:0] window_write_address_q;
+  logic [WINDOW_ADDR_W-1:0] window_read_address_q;
+  logic [   OUT_ADDR_W-1:0] out_write_address_q;
+  logic [   OUT_ADDR_W-1:0] out_read_address_q;
 
-  always_ff @(posedge clk) begin
-    out_x_q[0] <= in_out_x;
-    out_y_q[0] <= in_out_y;
-    for (int s = 1; s < DELAY_TO_ERROR; s++) begin
-      out_x_q[s] <= out_x_q[s-1];
-      out_y_q[s] <= out_y_q[s-1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_read_enable_q      <= 1'b0;
+      window_write_address_q <= '0;
+      window_read_address_q  <= WINDOW_READ_START;
+      out_write_address_q    <= '0;
+      out_read_address_q     <= OUT_READ_START;
+    end else begin
+      ram_read_enable_q      <= 1'b1;
+      window_write_address_q <= window_write_address_q + 1'b1;
+      window_read_address_q  <= window_read_address_q + 1'b1;
+      out_write_address_q    <= out_write_address_q + 1'b1;
+      out_read_address_q     <= out_read_address_q + 1'b1;
     end
   end
 
-  assign out_out_x = out_x_q[DELAY_TO_ERROR-1];
-  assign out_out_y = out_y_q[DELAY_TO_ERROR-1];
+  // --------------------------------------------------------------------------
+  // Write registers
+  // --------------------------------------------------------------------------
+  logic [WINDOW_W-1:0] window_write_data_q;
+  logic [   OUT_W-1:0] out_write_data_q;
+
+  always_ff @(posedge clk) begin
+    window_write_data_q <= {in_window_y, in_window_x};
+    out_write_data_q    <= {in_out_y, in_out_x};
+  end
 
   // --------------------------------------------------------------------------
   // Input windows
   // --------------------------------------------------------------------------
-  grad_window_t [WIN_STAGES-1:0] window_x_q;
-  grad_window_t [WIN_STAGES-1:0] window_y_q;
+  logic [WINDOW_W-1:0] window_read_data;
+  logic [WINDOW_W-1:0] window_read_data_q;
+
+  bmj_ram_1r1w #(
+      .DEPTH(WINDOW_DEPTH),
+      .WIDTH(WINDOW_W)
+  ) u_window_ram (
+      .clk             (clk),
+      .in_write_enable (1'b1),
+      .in_write_address(window_write_address_q),
+      .in_write_data   (window_write_data_q),
+      .in_read_enable  (ram_read_enable_q),
+      .in_read_address (window_read_address_q),
+      .out_read_data   (window_read_data)
+  );
 
   always_ff @(posedge clk) begin
-    window_x_q[0] <= in_window_x;
-    window_y_q[0] <= in_window_y;
-    for (int s = 1; s < WIN_STAGES; s++) begin
-      window_x_q[s] <= window_x_q[s-1];
-      window_y_q[s] <= window_y_q[s-1];
-    end
+    window_read_data_q <= window_read_data;
   end
 
-  assign out_window_x = window_x_q[WIN_STAGES-1];
-  assign out_window_y = window_y_q[WIN_STAGES-1];
+  assign {out_window_y, out_window_x} = window_read_data_q;
+
+  // --------------------------------------------------------------------------
+  // Outputs of the gradient symbols
+  // --------------------------------------------------------------------------
+  logic [OUT_W-1:0] out_read_data;
+  logic [OUT_W-1:0] out_read_data_q;
+
+  bmj_ram_1r1w #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(OUT_W)
+  ) u_out_ram (
+      .clk             (clk),
+      .in_write_enable (1'b1),
+      .in_write_address(out_write_address_q),
+      .in_write_data   (out_write_data_q),
+      .in_read_enable  (ram_read_enable_q),
+      .in_read_address (out_read_address_q),
+      .out_read_data   (out_read_data)
+  );
+
+  always_ff @(posedge clk) begin
+    out_read_data_q <= out_read_data;
+  end
+
+  assign {out_out_y, out_out_x} = out_read_data_q;
 
 endmodule

@@ -16,10 +16,17 @@ cd "$root"
 source "$root/dv/coverage/hooks.sh"
 
 # ----------------------------------------------------------------------------
-# Build
+# Builds, the gradient delay testbench beside the unit
 # ----------------------------------------------------------------------------
+checkers=(rtl/chk/bmj_mimo_chk.sv rtl/chk/bmj_mimo_grad_delay_chk.sv rtl/chk/bmj_ram_chk.sv)
+
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  -f rtl/mimo.f rtl/chk/bmj_mimo_chk.sv "$here/tb_mimo.sv" --top-module tb_mimo "${cov_opts[@]}" \
+  -f rtl/mimo.f "${checkers[@]}" "$here/tb_mimo_grad_delay.sv" --top-module tb_mimo_grad_delay \
+  "${cov_opts[@]}" --Mdir "$build/delay_obj" -o tb_mimo_grad_delay > "$build/delay_build.log" 2>&1 &
+delay_build=$!
+
+verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  -f rtl/mimo.f "${checkers[@]}" "$here/tb_mimo.sv" --top-module tb_mimo "${cov_opts[@]}" \
   --Mdir "$build/obj" -o tb_mimo > "$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"
   echo "mimo: build FAILED"
@@ -55,6 +62,20 @@ done
 for pid in "${pids[@]}"; do
   wait "$pid" || status=1
 done
+
+# ----------------------------------------------------------------------------
+# Gradient delay against its shift-register model
+# ----------------------------------------------------------------------------
+if wait "$delay_build"; then
+  cov_wrap "$build/delay_obj/tb_mimo_grad_delay"
+  "$build/delay_obj/tb_mimo_grad_delay" > "$build/grad_delay.sim.log" 2>&1 || status=1
+  grep -h "tb_mimo_grad_delay\|Error\|Assert" "$build/grad_delay.sim.log" | head -12 || true
+  grep -q "^tb_mimo_grad_delay: PASS$" "$build/grad_delay.sim.log" || status=1
+else
+  tail -40 "$build/delay_build.log"
+  echo "grad_delay: build FAILED"
+  status=1
+fi
 
 for name in "${names[@]}"; do
   grep -h "tb_mimo\|Error\|error\|Assert" "$build/$name.sim.log" 2>/dev/null | head -5 || true
