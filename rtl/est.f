@@ -11,6 +11,7 @@ rtl/fft/bmj_fft_twiddle.sv
 rtl/fft/bmj_fft.sv
 rtl/cd/bmj_sincos_rom.sv
 -f rtl/macros.f
+rtl/common/bmj_ram_out.sv
 rtl/common/bmj_ram_sp.sv
 rtl/est/bmj_est_capture.sv
 rtl/est/bmj_est_sched.sv

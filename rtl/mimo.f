@@ -2,6 +2,7 @@ rtl/pkg/bmj_pkg.sv
 rtl/mimo/bmj_mimo_pkg.sv
 rtl/common/bmj_delay_ctl.sv
 -f rtl/macros.f
+rtl/common/bmj_ram_out.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/cd/bmj_sincos_rom.sv
 rtl/mimo/bmj_mimo_filter.sv

@@ -52,6 +52,7 @@ rtl/bps/bmj_bps_unwrap.sv
 rtl/bps/bmj_bps.sv
 rtl/fec/bmj_fec_framer.sv
 -f rtl/macros.f
+rtl/common/bmj_ram_out.sv
 rtl/common/bmj_ram_sp.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/est/bmj_est_capture.sv

@@ -81,10 +81,8 @@ module bmj_ram_1r1w #(
     // ------------------------------------------------------------------------
     // Macro array
     // ------------------------------------------------------------------------
-    // Unused data bits of the last slice are written as zeros and never read
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Unused data bits of the last slice are written as zeros
     logic [BANKS-1:0][PADDED_W-1:0] macro_ram_read_data;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
@@ -105,34 +103,17 @@ module bmj_ram_1r1w #(
     // ------------------------------------------------------------------------
     // Output select and hold
     // ------------------------------------------------------------------------
-    // The macros give no defined data after an idle clock, so the last read
-    // word is kept here and shown until the next read.
-    logic             read_valid_s1;
-    logic [WIDTH-1:0] read_data_s1;
-    logic [WIDTH-1:0] read_hold_q;
-
-    always_ff @(posedge clk) begin
-      read_valid_s1 <= in_read_enable;
-      if (read_valid_s1) begin
-        read_hold_q <= read_data_s1;
-      end
-    end
-
-    if (BANKS > 1) begin : g_bank_output
-      logic [BANK_W-1:0] read_bank_s1;
-
-      always_ff @(posedge clk) begin
-        if (in_read_enable) begin
-          read_bank_s1 <= ram_macro_read_bank;
-        end
-      end
-
-      assign read_data_s1 = macro_ram_read_data[read_bank_s1][WIDTH-1:0];
-    end else begin : g_one_output
-      assign read_data_s1 = macro_ram_read_data[0][WIDTH-1:0];
-    end
-
-    assign out_read_data = read_valid_s1 ? read_data_s1 : read_hold_q;
+    bmj_ram_out #(
+        .BANKS   (BANKS),
+        .PADDED_W(PADDED_W),
+        .WIDTH   (WIDTH)
+    ) u_out (
+        .clk          (clk),
+        .in_read      (in_read_enable),
+        .in_bank      (ram_macro_read_bank),
+        .in_macro_data(macro_ram_read_data),
+        .out_read_data(out_read_data)
+    );
 
   end
 

@@ -78,10 +78,8 @@ module bmj_ram_sp #(
     // ------------------------------------------------------------------------
     // Macro array
     // ------------------------------------------------------------------------
-    // Unused data bits of the last slice are written as zeros and never read
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Unused data bits of the last slice are written as zeros
     logic [BANKS-1:0][PADDED_W-1:0] macro_ram_read_data;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
@@ -110,34 +108,17 @@ module bmj_ram_sp #(
     // ------------------------------------------------------------------------
     // Output select and hold
     // ------------------------------------------------------------------------
-    // The macros give no defined data after a write or an idle clock, so the
-    // last read word is kept here and shown until the next read.
-    logic             read_valid_s1;
-    logic [WIDTH-1:0] read_data_s1;
-    logic [WIDTH-1:0] read_hold_q;
-
-    always_ff @(posedge clk) begin
-      read_valid_s1 <= ram_macro_read;
-      if (read_valid_s1) begin
-        read_hold_q <= read_data_s1;
-      end
-    end
-
-    if (BANKS > 1) begin : g_bank_output
-      logic [BANK_W-1:0] read_bank_s1;
-
-      always_ff @(posedge clk) begin
-        if (ram_macro_read) begin
-          read_bank_s1 <= ram_macro_bank;
-        end
-      end
-
-      assign read_data_s1 = macro_ram_read_data[read_bank_s1][WIDTH-1:0];
-    end else begin : g_one_output
-      assign read_data_s1 = macro_ram_read_data[0][WIDTH-1:0];
-    end
-
-    assign out_read_data = read_valid_s1 ? read_data_s1 : read_hold_q;
+    bmj_ram_out #(
+        .BANKS   (BANKS),
+        .PADDED_W(PADDED_W),
+        .WIDTH   (WIDTH)
+    ) u_out (
+        .clk          (clk),
+        .in_read      (ram_macro_read),
+        .in_bank      (ram_macro_bank),
+        .in_macro_data(macro_ram_read_data),
+        .out_read_data(out_read_data)
+    );
 
   end
 

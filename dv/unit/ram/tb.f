@@ -1,3 +1,4 @@
+rtl/common/bmj_ram_out.sv
 rtl/common/bmj_ram_sp.sv
 rtl/common/bmj_ram_1r1w.sv
 -f rtl/macros.f
