@@ -19,7 +19,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver", "proof"]
 
 # Fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -152,7 +152,7 @@ def main():
         new = text.replace(code.strip(), mutate(code.strip()), 1)
         rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": name,
                      "line": str(number), "class": cls, "old": text.strip(),
-                     "new": new.strip(), "test": args.test, "waiver": ""})
+                     "new": new.strip(), "test": args.test, "waiver": "", "proof": ""})
         next_id += 1
 
     with TABLE.open("w", newline="") as f:

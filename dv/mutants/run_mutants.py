@@ -7,8 +7,10 @@
 
 Each row is applied to its own copy of the tree. A copy that fails to build
 is reported as not built (no kill). A copy whose test fails is killed. A
-wall-clock time-out is reported as such and is no kill. A survivor fails the
-run unless its row carries a waiver. Prints one line per mutant and a total.
+wall-clock time-out is reported as such and is no kill. A survivor whose row
+carries a proof command is then proved equivalent if that command exits 0.
+Any other survivor fails the run unless its row carries a waiver. Prints one
+line per mutant and a total.
 """
 
 import argparse
@@ -71,7 +73,24 @@ def run_row(row, build, timeout):
         return row, "timeout", ""
     if result.returncode != 0:
         return row, "killed", ""
+    if row.get("proof", "").strip():
+        return prove(row, tree, timeout)
     return row, "survived", result.stdout[-400:]
+
+
+def prove(row, tree, timeout):
+    # The proof runs in the original tree, because it compares the original
+    # module with a mutated copy that it writes itself
+    command = row["proof"].replace("{build}", str(tree / "build"))
+    try:
+        result = subprocess.run(["bash", "-c", command], cwd=ROOT, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "survived", "proof timed out"
+    detail = (result.stdout + result.stderr)[-400:]
+    if result.returncode != 0:
+        return row, "survived", detail
+    return row, "proved equivalent", detail
 
 
 def main():
@@ -100,13 +119,13 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row, outcome, detail = future.result()
             waived = row.get("waiver", "").strip()
-            ok = outcome == "killed" or (outcome == "survived" and waived)
+            ok = outcome in ("killed", "proved equivalent") or (outcome == "survived" and waived)
             bad += 0 if ok else 1
             note = f" (waived: {waived})" if waived and outcome == "survived" else ""
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{note}")
-            if detail and not ok:
+            if detail and (outcome == "proved equivalent" or not ok):
                 print("    " + detail.strip().replace("\n", "\n    "))
-    print(f"{len(rows) - bad} of {len(rows)} mutants killed or waived")
+    print(f"{len(rows) - bad} of {len(rows)} mutants killed, proved equivalent or waived")
     return 1 if bad else 0
 
 

@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+# ============================================================================
+# prove.py
+# Prove a mutant equivalent to the original module
+# ============================================================================
+"""Proves one row of the mutant table equivalent with eqy.
+
+The module that holds the mutated line is compared with its mutated copy, at
+the parameters given with -G. A control copy, in which the same comparison is
+replaced by its complement, is compared too and must be refuted, so a flow
+that passes everything cannot pass. Exits 0 only when the mutant is proved
+and the control is refuted.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(HERE.parent))
+from run_mutants import TABLE, apply  # noqa: E402
+
+COMPLEMENT = {">=": "<", "<=": ">", ">": "<=", "<": ">="}
+
+
+def control_text(old, new):
+    """The new line with its changed comparison replaced by the complement."""
+    pairs = enumerate(zip(old, new))
+    split = next((i for i, (a, b) in pairs if a != b), min(len(old), len(new)))
+    for match in re.finditer(r"[<>]=?", new):
+        if match.start() <= split <= match.end():
+            return new[:match.start()] + COMPLEMENT[match.group()] + new[match.end():]
+    return None
+
+
+def file_list(unit):
+    lines = (ROOT / "rtl" / f"{unit}.f").read_text().split()
+    return [ROOT / name for name in lines if name.endswith(".sv")]
+
+
+def run_eqy(name, wanted, row, new, params, work, jobs):
+    tree = work / name
+    if tree.exists():
+        shutil.rmtree(tree)
+    (tree / row["file"]).parent.mkdir(parents=True)
+    shutil.copy2(ROOT / row["file"], tree / row["file"])
+    if not apply(dict(row, new=new), tree):
+        print(f"{row['id']}: line not found in {row['file']}")
+        return None
+
+    gold = file_list(row["unit"])
+    gate = [tree / row["file"] if path == ROOT / row["file"] else path for path in gold]
+    top = pathlib.Path(row["file"]).stem
+    template = (HERE / "equiv.eqy").read_text()
+    config = tree / f"{name}.eqy"
+    config.write_text(template.format(top=top,
+                                      params=" ".join(f"-G {p}" for p in params),
+                                      gold=" ".join(str(p) for p in gold),
+                                      gate=" ".join(str(p) for p in gate)))
+
+    start = time.monotonic()
+    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(tree / "eqy"), str(config)],
+                            cwd=tree, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    seconds = time.monotonic() - start
+    (tree / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        verdict = "proved"
+    elif "DONE (FAIL" in result.stdout and "partitions not equivalent" in result.stdout:
+        verdict = "refuted"
+    else:
+        verdict = "error"
+    if verdict == wanted:
+        shutil.rmtree(tree / "eqy")
+    return verdict, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mutant")
+    parser.add_argument("build")
+    parser.add_argument("-G", dest="params", action="append", default=[],
+                        help="NAME=VALUE parameter of the module")
+    parser.add_argument("--jobs", type=int, default=4, help="partitions run at once, each proof")
+    args = parser.parse_args()
+
+    with TABLE.open() as f:
+        rows = [r for r in csv.DictReader(f, delimiter="\t") if r["id"] == args.mutant]
+    if len(rows) != 1:
+        print(f"{args.mutant}: not one row in the table")
+        return 1
+    row = rows[0]
+
+    # The parser ignores an override of an unknown name, so every parameter
+    # must be named and no other
+    source = (ROOT / row["file"]).read_text()
+    declared = set(re.findall(r"^\s*parameter\s+(?:\w+\s+)*?(\w+)\s*=", source, re.MULTILINE))
+    given = {param.split("=")[0] for param in args.params}
+    if given != declared:
+        print(f"{args.mutant}: parameters given {sorted(given)}, declared {sorted(declared)}")
+        return 1
+
+    control = control_text(row["old"], row["new"])
+    if control is None:
+        print(f"{args.mutant}: no comparison changed, so no control can be made")
+        return 1
+
+    work = pathlib.Path(args.build).resolve() / "equiv" / args.mutant
+    work.mkdir(parents=True, exist_ok=True)
+    runs = (("mutant", row["new"], "proved"), ("control", control, "refuted"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+        futures = [pool.submit(run_eqy, name, wanted, row, new, args.params, work, args.jobs)
+                   for name, new, wanted in runs]
+        outcomes = [future.result() for future in futures]
+
+    status = 0
+    for (name, new, wanted), outcome in zip(runs, outcomes):
+        if outcome is None:
+            return 1
+        verdict, seconds = outcome
+        print(f"{args.mutant} {name}: {verdict} in {seconds:.0f} s ({new})")
+        if verdict != wanted:
+            print(f"    see {work / name / 'eqy.log'}")
+            status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
