@@ -9,5 +9,8 @@ set -u
 points=$1
 seed=$2
 shift 2
-exec poppy sim -f rtl/top.f -f rtl/chk.f -f dv/tb.f --top bmj_tb -GFFT_POINTS="$points" \
-  --seed "$seed" "$@"
+# SIM_THREADS caps the simulator's threads, for runs that go side by side
+threads=()
+[ -n "${SIM_THREADS:-}" ] && threads=(--threads "$SIM_THREADS" --build-threads "$SIM_THREADS")
+exec poppy sim "${threads[@]}" -f rtl/top.f -f rtl/chk.f -f dv/tb.f --top bmj_tb \
+  -GFFT_POINTS="$points" --seed "$seed" "$@"

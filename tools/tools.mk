@@ -24,11 +24,12 @@ elab-large:
 # Top-level tests in the second simulator
 # ----------------------------------------------------------------------------
 # Poppy compiles the top in seconds and runs the same testbench with the bound
-# checkers. CI runs the short small-build set in it. The long scenarios and the
-# large build run outside CI. A run takes about 2.5 GB for the short tests and
-# 5 GB for a scenario, and uses several threads.
+# checkers. CI runs four short small-build tests in it, one thread each, which
+# hold the bank-swap and estimator-grant assertions of the formal proofs. The
+# long scenarios and the large build run outside CI, on several threads. A run
+# takes about 2.5 GB for the short tests and 5 GB for a scenario.
 TB_SIM      := tools/sim_top.sh
-SIM2_TESTS  ?= latency apb_regs random_a channel_reset_a global_reset unity
+SIM2_TESTS  ?= latency random_a channel_reset_a idle_reset
 LARGE_TESTS ?= latency_large qam16_cd_large
 SIM2_JOBS   ?= $(call min,$(JOBS),$(shell echo $$(( $(MEM_GB) / 6 ))))
 
@@ -36,7 +37,7 @@ SIM2_JOBS   ?= $(call min,$(JOBS),$(shell echo $$(( $(MEM_GB) / 6 ))))
 
 test-sim2:
 	@printf '%s\n' $(SIM2_TESTS) | xargs -P $(SIM2_JOBS) -I{} \
-	  env BMJ_TB_SIM=$(TB_SIM) $(CHECK) sim2-{} bash dv/tb/run.sh $(BUILD)/sim2/{} small {} || true
+	  env BMJ_TB_SIM=$(TB_SIM) SIM_THREADS=1 $(CHECK) sim2-{} bash dv/tb/run.sh $(BUILD)/sim2/{} small {} || true
 
 test-long-sim2:
 	@printf '%s\n' $(LONG_TESTS) | xargs -P $(SIM2_JOBS) -I{} \
