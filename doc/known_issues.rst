@@ -58,5 +58,16 @@ none                                   Three CORDIC implementations (timing dete
                                        repeat one algorithm in three styles.
 none                                   Layout (``make pnr``) has reached a routed, checked and equivalent netlist only for the
                                        register block, the coefficient generator and the FEC framer. The other units have not
-                                       been laid out, and no netlist has been simulated from X.
+                                       been laid out.
+none                                   No netlist of the whole top exists, so the requirement that the synthesized netlist pass a
+                                       top-level test and leave reset from X with every control output known is met only in
+                                       part. ``make gls`` simulates the synthesized netlists of the register block, the FEC
+                                       framer and the coefficient generator from X against their unit testbenches and a reset
+                                       check, and runs three small-build top-level tests with those three netlists in place of
+                                       their RTL. The netlists have no delays, and no routed netlist was simulated.
+none                                   The RAM wrappers keep a hold register of the read word behind every macro-backed memory,
+                                       because the macros' Liberty views do not promise that the output holds. The MIMO
+                                       gradient delay reads every clock, so its 4,096 hold flops per channel are never needed.
+                                       The wrappers' read-valid flop has no reset, because the wrappers have no reset input. It
+                                       reloads every clock.
 =====================================  ==========================================================================================

@@ -107,10 +107,9 @@ clock after its transfer completes, so that set is the newest COMMIT completed a
 and a clock before the word, or a newer one completed at least two clocks before it. In the small
 build this leaves exactly one set for every word.
 A set may change only on a first word of a block. The modulation change of a scenario is checked
-exactly: on the last channel the COMMIT completes two clocks before the edge that samples word
-``m``, and words ``m - 1`` and ``m`` must carry the old and the new modulation. The other
-channels commit two clocks apart before it and are checked at the word that follows from the
-same rule.
+exactly on every channel. The COMMIT completes two clocks before the edge that samples word ``m``
+of the channel's own stream, and words ``m - 1`` and ``m`` must carry the old and the new
+modulation.
 
 Dispersion coefficients
 -----------------------
@@ -147,8 +146,11 @@ Soft-symbol SNR
 For a scenario with scoring windows, the testbench writes the soft symbols of every valid output
 word to a dump per channel, which must have exactly one line per input word, and runs
 ``dv/model/score.py`` on it. The script fails when any window's penalty against the model
-exceeds 0.3 dB. The cycle slip counter is compared with the model's count when the model counts
-zero or one slips.
+exceeds 0.3 dB. The cycle slips of each window are counted between snapshots taken as the
+window's first word and the word after its last leave the soft-symbol ports (scenario format
+document, section Model results), and the count must be zero where the model counts none. The
+channels start their streams four clocks apart, so that every snapshot falls on the exact edge of
+its own channel's word.
 
 Assertions
 ----------
@@ -276,11 +278,8 @@ data hold a bin of a plan group that the plan does not list, and when it finds n
 Result
 ------
 
-The small list and the long scenarios were run with ``BMJ_TB_COVERAGE`` set, on one build of the
-testbench with these cover groups, the port checker's cover property and ``idle_reset``. The
-following table gives the result of ``cover_points.py --build small`` over the 26 coverage files
-written. ``phase_step`` failed, because the testbench reported two of its timed commands as too
-late for their edges, and a failed run writes no coverage file.
+The following table gives the result of ``cover_points.py --build small`` in one CI run, over the
+27 coverage files of the small list, ``idle_reset`` and the 16 long scenarios.
 
 ==============  ========  ========  ===========
 Group           Enforced  Hit       Left out
@@ -304,60 +303,55 @@ Running
 ``BUILD_DIR/<build>/obj``, writes the scenarios it needs with ``dv/model/gen.py`` into
 ``BUILD_DIR/scenarios`` and runs the tests, each into its own folder. It prints one line per
 test and a final ``N passed, M failed`` line, and exits non-zero on any failure, a failed
-build or a missing scenario. The make fragment ``dv/tb/tests.mk`` wraps it. With
-``BMJ_TB_SIM`` set to a command, each test runs through that command instead of the Verilator
-binary, called as ``$BMJ_TB_SIM FFT_POINTS SEED PLUSARGS``.
+build or a missing scenario. With ``BMJ_TB_SIM`` set to a command, each test runs through that
+command instead of the Verilator binary, called as ``$BMJ_TB_SIM FFT_POINTS SEED PLUSARGS``.
+With ``BMJ_TB_REUSE`` set, the Verilator binary already in the build folder is run, and a test
+fails when there is none. With ``BMJ_TB_COVERAGE`` set to a folder, the cover points are
+recorded there.
+
+``make test`` builds the small top once in Verilator and runs the ten short tests, ``idle_reset``
+and the 16 long scenarios on that binary, several at a time, then four short tests
+(``latency``, ``random_a``, ``channel_reset_a`` and ``idle_reset``) in the event-driven simulator
+of the tool flow, which also runs every bound checker. ``make test-long-sim2`` runs the long
+scenarios in that simulator and ``make test-large`` the large build, both outside CI.
 
 Results
 =======
 
-The following table gives the runs against the design with the seeds of the test list, small
-build unless stated. Runs marked "simulator" used the event-driven simulator of the tool flow
-with the same testbench and seeds, and were made with the final testbench. The Verilator runs
-used the testbench before the estimator registers entered the register map.
+The following table gives the results of one CI run (``make ci`` in a fresh clone), small build
+in Verilator unless stated. The large-build rows come from ``make test-large``.
 
-===================  ==========  =======  ================================================================
-Test                 Simulator   Result   Measured
-===================  ==========  =======  ================================================================
-latency              Verilator   pass     ``L`` = 115 on both channels, unique lag, equal to ``LATENCY``;
-                                          target 150
-random_a, _b         Verilator   pass     ``L`` = 115 measured, every word against the committed sets
-channel_reset_a, _b  Verilator   pass     Commands at the edges around every reset as specified
-global_reset         Verilator   pass     Access in the first clock after both resets
-random_xinit         Verilator   pass     From random initial state
-unity                Verilator   pass     Round trip 57.8 dB and 57.9 dB, ``|x|^2+|y|^2`` 58.5 dB and
-                                          58.7 dB (limit 47 dB); transforms 58.0 dB minimum, 60.5 dB mean
-                                          over 384 blocks (limit 50 dB)
-pattern              Verilator   pass     600 words per channel, every mark exactly ``L`` clocks later,
-                                          15 bank swaps during the run
-idle_reset           Verilator   pass     MIMO_REINIT from decision-directed mode back to CMA, SWEEP_START
-                                          with ``BUSY`` and ``START_ERROR``, resets of an idle channel
-idle_reset           simulator   pass     Same checks
-apb_regs             simulator   pass     About 770 transfers against the register model, estimator
-                                          registers included
-random_a,            simulator   pass     Same results as with Verilator
-channel_reset_a/b,
-global_reset,
-unity, pattern
-timing_drift         simulator   pass     ADC model from the waveform in closed loop, equal to ``adc.hex``
-                                          at a fixed phase; SNR 13.66 dB against 13.66 dB of the model
-mod_change           simulator   pass     Modulation changes exactly with word 3000 on the last channel;
-                                          SNR penalty 0.01 dB and 0.00 dB in the two windows
-latency_large        simulator   pass     ``L`` = 131 on all four channels, target 200
-random (large,       simulator   pass     ``L`` = 131 measured on four channels, longest COMMIT wait 2
-seed 3, 600 clocks)                       clocks
-===================  ==========  =======  ================================================================
+=====================  ==========  =======  ==============================================================
+Test                   Simulator   Result   Measured
+=====================  ==========  =======  ==============================================================
+latency                Verilator   pass     ``L`` = 115 on both channels over about 300 tagged words each,
+                                            one lag fits, equal to ``LATENCY``; target 150
+apb_regs, random_a,    Verilator   pass     Register mirror, committed sets and latency on every word
+random_b, global_reset
+channel_reset_a, _b    Verilator   pass     Commands at the edges around every reset as specified
+random_xinit           Verilator   pass     From random initial state
+unity                  Verilator   pass     Round trip 57.9 dB on both channels, ``|x|^2+|y|^2`` 58.7 dB and
+                                            58.6 dB (limit 47 dB); transforms 57.9 dB minimum, 60.5 dB mean
+                                            over 384 blocks (limit 50 dB)
+pattern                Verilator   pass     Every mark exactly ``L`` clocks later, across bank swaps
+idle_reset             Verilator   pass     MIMO_REINIT, SWEEP_START, resets of an idle channel
+16 long scenarios      Verilator   pass     Penalty at most 0.01 dB in every scoring window (limit 0.3 dB);
+                                            zero slips wherever the model counts none
+qam16_cd               Verilator   pass     17.07 dB against 17.08 dB of the model, penalty 0.01 dB
+phase_step             Verilator   pass     Two adjacent windows at the step, 0 slips each, penalty 0.00 dB
+mod_change             Verilator   pass     Modulation changes exactly with word 3000 on both channels
+latency, random_a,     simulator   pass     Same checks, with every bound checker
+channel_reset_a,
+idle_reset
+latency_large          simulator   pass     ``L`` = 131 on all four channels, target 200
+qam16_cd_large         simulator   pass     0 slips in words 4000 to 5988 on all four channels, penalty
+                                            0.01 dB (17.25 dB against 17.26 dB)
+=====================  ==========  =======  ==============================================================
 
-The Verilator build of the small top takes about 25 minutes of C++ compilation on a loaded
-8-core machine, and the large build did not finish (the compiler was killed). The simulator
-compiles and starts the small top in about 20 seconds. A small-build test runs for 10 to 40
-seconds in Verilator and 1 to 4 minutes in the simulator on a loaded machine, and a scenario of
-6,000 words about 7 minutes in the simulator.
-
-Known issues
-============
-
-No test of the list fails against the design at the time of writing.
+The Verilator build of the small top takes three to four minutes on a loaded machine with the
+options of ``run.sh`` (loops kept, modules not inlined, ``-O1``). A short test runs for 5 to 40 seconds and a
+scenario of 6,000 words for about a minute in Verilator, and several minutes in the event-driven
+simulator.
 
 Not yet checked
 ===============
@@ -366,18 +360,18 @@ The following items are not covered by the tests above.
 
 * Back-to-back APPLY commands one clock apart cannot be made on one APB, because consecutive
   transfers complete two clocks apart. The storms use consecutive transfers.
-* The equalizer and carrier outputs are checked only through ``score.py`` on scenario runs,
-  which are in the ``long`` group of ``run.sh`` and not in the CI set, because one scenario takes
-  several minutes. ``qam16_cd`` and the frequency-offset, phase-noise and dispersion-limit
-  scenarios have not been run yet.
-* The large build has run only the latency test, and only in the simulator.
+* The large build runs only ``latency_large`` and ``qam16_cd_large``, in the event-driven
+  simulator and outside CI. Its Verilator build was not tried with the options of the small one.
 * A COMMIT pending while its channel enters reset is covered only where a channel reset meets a
-  pending set by chance. No directed case times it.
+  pending set by chance at the top level. The register unit test times it directly.
 * Only ``idle_reset`` starts a dispersion sweep at the top level, and it drops the sweep with a
-  channel reset. No top-level test runs a sweep to its result.
+  channel reset. No top-level test runs a sweep to its result. The estimator unit test and
+  ``make trials`` do.
 * The cover bins of wait states and of block phases 1 to 3 can occur only in the large build,
   which is not in the CI set, so they are not enforced.
 * ``reset_cg`` records the kind of reset that a test issues, not a kind decoded at the pins.
 * The interrupt line is checked only for known values, and ``IRQ_STATUS`` only for undefined
   bits. Event counters are read but their counts are not predicted.
 * ``SYNTH`` and the other status registers are checked for form, not value.
+* No top-level scenario produces a cycle slip, so a non-zero slip count is compared only in the
+  carrier unit test.

@@ -36,6 +36,10 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
   32 test phases per polarization, parallel-prefix unwrap and cycle-slip counting.
 - APB4 register block with shadow registers, COMMIT at block boundaries, 32-bit saturating
   statistics with snapshot, interrupt, and a C register header (`include/bmj_cde_regs.h`).
+- Shared dispersion estimator with per-channel capture, round-robin scheduler, its own 32-lane
+  FFT, coarse and fine CMA-cost sweep and a saturation count per sweep.
+- Memories over 4,096 bits (estimator capture, spectrum and hold, MIMO gradient delay) sit
+  behind RAM wrappers that tile the ASAP7 RAM and register-file macros.
 
 ## Using it
 
@@ -50,12 +54,13 @@ lists the targets.
 | `make test` | Unit testbenches (line and branch coverage recorded), the register header check, the small-build top-level tests and the long scenario tests in Verilator, and the short top-level tests again in the second simulator |
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
-| `make coverage` | Merges the coverage of the unit tests run by `make test` in the same build folder |
-| `make mutants` | The mutant table of the units that have joined, each mutant against its test |
+| `make coverage` | Line and branch coverage of the unit tests run by `make test` in the same build folder, and the test plan's cover points over the top-level runs |
+| `make mutants` | The mutant table of the units that have joined, each mutant against its test, and the equivalence proof of a survivor whose row has one |
 | `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator (outside CI) |
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
 | `make trials` | The estimator's 200 seeded accuracy trials (outside CI, about nine minutes) |
 | `make synth`, `make pnr` | Unit synthesis and timing, and layout of the small units (outside CI) |
+| `make gls` | Synthesized netlists of three units simulated from unknown state, alone and in the small top (outside CI) |
 
 The tool commands live in `tools/`, whose README gives the tool and version that runs each step
 and the synthesis and layout results. The interface is specified in `doc/interface.rst`, the
@@ -72,13 +77,14 @@ it.
 | Latency, small build | 150 clocks or fewer | 115 clocks, on every word of every test | `make test` |
 | Latency, large build | 200 clocks or fewer | 131 clocks | `make test-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.07 dB against 17.08 dB) | `make test` |
-| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, modulation change) | 0.3 dB or less | at most 0.01 dB in each of 36 scoring windows of 15 scenarios (the phase-step scenario is a known issue) | `make test` |
+| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 16 scenarios, on both channels | `make test` |
 | Estimator within ±100 ps/nm, 200 trials | 95% or more | 200 of 200 | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks | `make test` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more | `make test` |
-| Unity round trip at the top level | 47 dB or more | 57.8 dB, and 58.5 dB for \|x\|²+\|y\|² | `make test` |
+| Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.30e-4 turn | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 94.6% of lines, 93.2% of branches | `make coverage` |
+| Line and branch coverage of the RTL, unit tests | 90% | 94.7% of lines, 93.6% of branches | `make coverage` |
+| Cover points of the test plan, top-level runs | all hit | 65 of 65 bins (small build) | `make coverage` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
 
 Timing at 333.33 MHz on ASAP7 is given per unit in `tools/README.rst` (`make synth`), with the
