@@ -56,9 +56,16 @@ none                                   The MIMO and the phase search could not b
                                        32-phase window have not been timed.
 none                                   Three CORDIC implementations (timing detector, frequency estimator, dispersion estimator)
                                        repeat one algorithm in three styles.
-none                                   Layout (``make pnr``) has reached a routed, checked and equivalent netlist only for the
-                                       register block, the coefficient generator and the FEC framer. The other units have not
-                                       been laid out.
+none                                   Layout (``make pnr``) has reached a routed, checked and equivalent netlist for ten units:
+                                       the register block, the coefficient generator, the FEC framer, the phase search's distance
+                                       unit, the overlap-save framer and discard, and the four RAM wrapper sizes with their
+                                       macros. The units past 40,000 cells whose width the package sets (Farrow, ADC interface,
+                                       timing detector, frequency estimator, dispersion multiplier, both FFTs, MIMO and phase
+                                       search) have no reduced-size build and were not laid out.
+none                                   In the units whose registers and macros load straight from ports, hold repair adds most
+                                       of the routed cells (267,000 of the discard's 348,448), because the ports' minimum input
+                                       delay counts from an ideal clock edge while the clock reaches those registers 70 to
+                                       320 ps later. The port constraints do not model the sending register's clock latency.
 none                                   No netlist of the whole top exists, so the requirement that the synthesized netlist pass a
                                        top-level test and leave reset from X with every control output known is met only in
                                        part. ``make gls`` simulates the synthesized netlists of the register block, the FEC

@@ -25,8 +25,35 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
-export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# A RAM macro has all of its pins on one edge, 513 of them over 47 um, so
+# each macro keeps a 10 um channel around it for their wires to fan out.
+# With 2 um the router could not finish the 16 macros of the capture RAM.
+export MACRO_PLACE_HALO = 10 10
+
+# The window RAM places 60 small register-file macros. At the default
+# utilization their channels left 3,120 um^2 of rows and too few tracks
+# between them.
+ifeq ($(DESIGN_NAME),bmj_ram_1r1w)
+export CORE_UTILIZATION = 25
+endif
+
+# The overlap-save framer and discard have 24,648 ports, more than the
+# default pin layers hold around a die of their size. Their pins take two
+# layers each way, one track apart.
+ifneq ($(filter bmj_os_framer bmj_os_discard,$(DESIGN_NAME)),)
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# Hold repair finds 24,683 registers of the discard short of hold, nearly
+# all loaded straight from its ports. At 45% the rows ran out of room for
+# the hold cells, and the ports filled 99% of the pin slots.
+ifeq ($(DESIGN_NAME),bmj_os_discard)
+export CORE_UTILIZATION = 25
+endif
 
 # ----------------------------------------------------------------------------
 # RAM macros
@@ -44,3 +71,6 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_64x256.lib \
 # Hold is padded 10 ps past zero so that the fast corner keeps a margin after
 # the last detailed-route repair.
 export HOLD_SLACK_MARGIN = 10
+
+# Hold repair without the flow's buffer cap
+export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))cts_hold.tcl
