@@ -7,6 +7,7 @@
 # gatesyn builds the netlist, laypnr runs the stock OpenROAD-flow-scripts
 # from floorplan to GDS with syn/config.mk, and eqcheck proves the routed
 # netlist against the RTL. Exits 1 on any failed step or check.
+# PNR_CORES sets the layout's threads (default 4, for a shared host).
 set -euo pipefail
 unit=$1
 build=$2
@@ -41,7 +42,7 @@ start=$(date +%s)
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
   DESIGN_NAME="$top" VERILOG_FILES="$root/$out/netlist.v" \
-  OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$(nproc)" \
+  OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${PNR_CORES:-4}" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   finish >"$out/flow.log" 2>&1
 pnr_secs=$(( $(date +%s) - start ))

@@ -7,7 +7,8 @@
 
 SYN_BUILD ?= $(BUILD)/syn
 SYN_UNITS ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/units.txt)
-PNR_UNITS ?= regs cd_coef fec_framer
+PNR_UNITS ?= regs cd_coef fec_framer bps_dist os_framer os_discard ram_hold ram_capture \
+             ram_spectrum ram_window
 
 # ----------------------------------------------------------------------------
 # Libraries
