@@ -88,7 +88,9 @@ it.
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
 
 Timing at 333.33 MHz on ASAP7 is given per unit in `tools/README.rst` (`make synth`), with the
-units that miss it in the known-issues list.
+units that miss it in the known-issues list. Ten units, four of them RAM wrappers with their
+macros, are laid out with no routing or rule fault, positive setup and hold slack at both corners
+and an equivalent routed netlist (`make pnr`). The rest are listed there as not laid out.
 
 ## Known issues
 
