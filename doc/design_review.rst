@@ -28,14 +28,14 @@ R3     A DD error of ``d*exp(-j*theta) - y`` drives the taps to zero    High    
        under a phase offset.                                                      defined once in the package.
 R4     A second-order accumulator cannot step through the digit-        High      The estimator forms each lane's phase from a bin      ``unit-est`` coefficient check; ``est-trials``  
        ordered bins of the estimator, so the trial phases scramble.               index table and pipelined multiplies.
-R5     A bank select attached at the framer let a second APPLY          High      The multiplier, the only reader, swaps at its own     ``unit-cd`` APPLY at every block phase; ``formal`` (cd, cd_swap); ``top-random_a``, ``top-random_b``
+R5     A bank select attached at the framer let a second APPLY          High      The multiplier, the only reader, swaps at its own     ``unit-cd`` APPLY at every block phase; ``formal`` (cd, cd_swap); ``top-small`` (random_a), ``top-small`` (random_b)
        rewrite a bank that blocks in flight still needed.                         block boundary. An APPLY during generation restarts
                                                                                   it, and one while a bank waits is held until the
                                                                                   swap.
-R6     Commands to a channel in reset completed OK and were lost.       High      Commands and status reads of a channel in reset       ``unit-regs``; ``top-channel_reset_a``, ``top-channel_reset_b``
+R6     Commands to a channel in reset completed OK and were lost.       High      Commands and status reads of a channel in reset       ``unit-regs``; ``top-small`` (channel_reset_a), ``top-small`` (channel_reset_b)
                                                                                   complete with an error, decided from the channel's
                                                                                   synchronized reset.
-R7     A shadow write after COMMIT and before the boundary slipped     Medium    COMMIT copies the shadows into a pending set, and a   ``unit-regs`` COMMIT at every block phase; ``top-random_a``, ``top-random_b``
+R7     A shadow write after COMMIT and before the boundary slipped     Medium    COMMIT copies the shadows into a pending set, and a   ``unit-regs`` COMMIT at every block phase; ``top-small`` (random_a), ``top-small`` (random_b)
        into the committed set in the large build.                                 second COMMIT waits with ``pready`` low.
 R8     A frequency offset biased the estimator's cost minimum.          High      The trial filters are centred on the power-spectrum   ``est-trials`` (offsets to ±2 GHz)          
                                                                                   centroid.
@@ -51,7 +51,7 @@ The following table lists the cases of the second review.
 =====  ==============================================================  ========  ====================================================  ==============================================
 ID     Failing case                                                    Severity  Fix                                                   Covered by
 =====  ==============================================================  ========  ====================================================  ==============================================
-S1     A channel reset pin that cleared the channel's request flops    High      The pin is synchronized on both edges, and the        ``top-channel_reset_a``, ``top-channel_reset_b``; ``unit-est`` reset while all request
+S1     A channel reset pin that cleared the channel's request flops    High      The pin is synchronized on both edges, and the        ``top-small`` (channel_reset_a), ``top-small`` (channel_reset_b); ``unit-est`` reset while all request
        asynchronously fed untimed edges into shared logic, and the               channel's reset comes from one flop, which every
        error response was decided from the same raw pin.                         shared decision uses.
 S2     One invalid word in the phase search's window made the best     High      Invalid symbols are left out of the window sums.      ``unit-carrier`` invalid-word gap case
@@ -61,7 +61,7 @@ S2     One invalid word in the phase search's window made the best     High     
 S3     A completed COMMIT could be lost when the channel was reset     Medium    The pending set moves into the active set as the      ``unit-regs`` COMMIT pending at channel reset
        before the block boundary.                                                 channel enters reset. Only the global reset clears
                                                                                   it.
-S4     Latency and conservation checked on the valid marks alone       Medium    A pattern scenario with zero dispersion and frozen    ``top-pattern`` at the soft-symbol ports, across swaps
+S4     Latency and conservation checked on the valid marks alone       Medium    A pattern scenario with zero dispersion and frozen    ``top-small`` (pattern) at the soft-symbol ports, across swaps
        would pass a datapath that delivers data one clock late.                   loops requires each word's pattern at the output    
                                                                                   at exactly the latency, with no lag search.
 =====  ==============================================================  ========  ====================================================  ==============================================

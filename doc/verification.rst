@@ -327,7 +327,8 @@ Test                   Simulator   Result   Measured
 latency                Verilator   pass     ``L`` = 115 on both channels over about 300 tagged words each,
                                             one lag fits, equal to ``LATENCY``; target 150
 apb_regs, random_a,    Verilator   pass     Register mirror, committed sets and latency on every word
-random_b, global_reset
+random_b,
+global_reset
 channel_reset_a, _b    Verilator   pass     Commands at the edges around every reset as specified
 random_xinit           Verilator   pass     From random initial state
 unity                  Verilator   pass     Round trip 57.9 dB on both channels, ``|x|^2+|y|^2`` 58.7 dB and
