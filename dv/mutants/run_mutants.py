@@ -7,7 +7,8 @@
 
 Each row is applied to its own copy of the tree. A copy that fails to build
 is reported as not built (no kill). A copy whose test fails is killed. A
-wall-clock time-out is reported as such and is no kill. A survivor whose row
+wall-clock time-out, and a test that died of the host (a full disk, a kill
+for memory), are reported as such and are no kill. A survivor whose row
 carries a proof command is then proved equivalent if that command exits 0.
 Any other survivor fails the run unless its row carries a waiver. Prints one
 line per mutant and a total.
@@ -25,6 +26,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 JOINED = ROOT / "dv/mutants/joined.txt"
+HOST_FAULTS = ("No space left on device", "Cannot allocate memory", "virtual memory exhausted")
 
 
 def copy_tree(dest):
@@ -72,6 +74,10 @@ def run_row(row, build, timeout):
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     if result.returncode != 0:
+        # A test that died of the host (full disk, killed for memory) is no kill
+        output = result.stdout + result.stderr
+        if result.returncode in (137, -9) or any(text in output for text in HOST_FAULTS):
+            return row, "host-error", output[-400:]
         return row, "killed", ""
     if row.get("proof", "").strip():
         return prove(row, tree, timeout)
