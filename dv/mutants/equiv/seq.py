@@ -345,7 +345,7 @@ def query_step(net):
         if port != "D" or not enabled_by(net, cell, load[0]):
             problems.append(f"{net.register(cell)} reads the step on {port} "
                             "without the load bit as its enable")
-    return problems, [net.register(cell) for cell in readers]
+    return problems, sorted({net.register(cell) for cell in readers})
 
 
 def query_load(net):
