@@ -22,17 +22,20 @@ Check                                  Issue and reason
                                        degree step instead, and keeps the 90 degree case with zero slips expected. At the top
                                        level no scenario produced a slip at a channel step, because the pulse and the equalizer
                                        smooth the step over several symbols.
-``mutants``                            In the last run of the first 30 mutants, 19 were killed, 7 survived and 4 found no
-                                       line. Three of those lines were rewritten by a timing fix (the frequency estimator's
-                                       CORDIC) and left the table, three new rows were drawn for that unit, and the fourth
-                                       (M15) had moved and now carries its new line number. These four have not yet run.
-                                       The survivors are M01
-                                       (reset value of the FFT's overflow flag), M11 (reset value of the Farrow clamp flag),
-                                       M13 and M14 (a clamp taken at equality, giving the same value), M16 (reset value of
-                                       the output gain, reloaded from the loop state in the next clock), M17 (a magnitude
-                                       clamp at equality) and M24 (the frequency estimator's load enable). The first six read
-                                       as equivalent, but none has been proved so with eqy, and M24 points to a gap in the
-                                       test of ``foe_en``. No survivor is waived yet.
+``mutants``                            Of the 30 mutants, 21 are killed by their tests, 6 are proved equivalent (M13, M14, M17
+                                       and M31 by eqy, M01 and M11 by sequential miters) and 2 are waived (M24 and M32, the
+                                       frequency estimator's load enable, whose miters pass but whose netlist queries did not
+                                       finish). M16, the reset value of the ADC output gain, survives with neither. It scales
+                                       only words that leave marked invalid, as a probe of the front-end test showed, but a
+                                       miter of it needs both copies' 128-lane gain multipliers and was not built, and the
+                                       requirements allow no third waiver.
+none                                   The mutant runner counts a failing test as a kill. A test that fails for a reason of its
+                                       own, other than the host faults it recognizes (full disk, memory), would count too. One
+                                       run on a full disk showed this before the host faults were recognized.
+none                                   A CI run on two cores takes well over the half-hour aim. One run in a fresh clone on a
+                                       shared 8-core machine took 43 minutes before the mutant step, with 71 CPU minutes, and
+                                       the mutant step adds some 50 CPU minutes. The long scenarios and the mutants are the
+                                       largest parts.
 none                                   The top-level testbench takes a scenario window's cycle-slip count with snapshots on the
                                        edges where the window's first and last words leave the soft-symbol ports, but a word's
                                        slips reach the counter three clocks earlier. A window's count therefore covers the three

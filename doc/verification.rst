@@ -354,6 +354,49 @@ options of ``run.sh`` (loops kept, modules not inlined, ``-O1``). A short test r
 scenario of 6,000 words for about a minute in Verilator, and several minutes in the event-driven
 simulator.
 
+Mutants
+=======
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults on lines that
+``draw_mutants.py`` drew with ``shuf`` across the units, half of them in control logic. Each row
+gives the old and new text, the test that should catch it, and a waiver or a proof command where
+one applies. ``make mutants`` applies each row to its own copy of the tree and runs its test. A
+copy that does not build, a wall-clock time-out and a test that died of the host (full disk,
+memory) are no kill. A survivor whose row has a proof command is then proved equivalent or stays
+a survivor, and a survivor with a waiver passes.
+
+Four survivors change a clamp comparison to include equality, where both branches give the same
+value. ``equiv/prove.py`` proves each with eqy against the module that holds the line, at that
+module's own parameters. Only ports and register outputs keep their names, so every register is
+a cut point, and every partition is proved by SymbiYosys with the PDR engine, which gives an
+unbounded result. The sat strategy of eqy is not used, because at the installed version it
+passed a register partition of a mutant that is not equivalent.
+
+Two survivors change a reset value that no output shows. ``equiv/seq.py`` proves each with a
+SymbiYosys miter of the original module and its mutated copy, which start from one reset and take
+the same inputs. M11 is proved at the Farrow level with every output equal, by k-induction to
+depth 10. For M01 a netlist query first shows that the FFT's overflow sticky register reaches
+only ``out_ovf`` and that the two tag bits feeding the flag logic lie outside its fan-out. Those
+bits are then driven from one free input shared by both copies, and PDR proves ``out_ovf`` equal
+at four FFT sizes whose clocks per block match every FFT instance. This relies on both copies'
+datapaths, which are the same netlist and take no input from the mutated register, starting from
+the same power-up state.
+
+Every proof is paired with a control run, in which an edit that exposes the difference is applied,
+and which must be refuted, so a setup that proves everything cannot pass.
+
+The following table gives the outcome of the last run of all 30 rows.
+
+==================  =====  =======================================================================
+Outcome             Rows   Mutants
+==================  =====  =======================================================================
+Killed              21     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33
+Proved equivalent   6      M01, M11 (sequential miters), M13, M14, M17, M31 (eqy)
+Waived              2      M24, M32 (frequency estimator load enable; miters pass, netlist queries
+                           not finished)
+Survived            1      M16 (reset value of the ADC output gain), a listed known issue
+==================  =====  =======================================================================
+
 Not yet checked
 ===============
 

@@ -86,6 +86,7 @@ it.
 | Line and branch coverage of the RTL, unit tests | 90% | 94.7% of lines, 93.6% of branches | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 65 of 65 bins (small build) | `make coverage` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 6 proved equivalent, 2 waived, 1 survivor (listed) | `make mutants` |
 
 Timing at 333.33 MHz on ASAP7 is given per unit in `tools/README.rst` (`make synth`), with the
 units that miss it in the known-issues list. Ten units, four of them RAM wrappers with their
