@@ -32,10 +32,11 @@ Check                                  Issue and reason
 none                                   The mutant runner counts a failing test as a kill. A test that fails for a reason of its
                                        own, other than the host faults it recognizes (full disk, memory), would count too. One
                                        run on a full disk showed this before the host faults were recognized.
-none                                   A CI run on two cores takes well over the half-hour aim. One run in a fresh clone on a
-                                       shared 8-core machine took 43 minutes before the mutant step, with 71 CPU minutes, and
-                                       the mutant step adds some 50 CPU minutes. The long scenarios and the mutants are the
-                                       largest parts.
+none                                   A CI run on two cores takes well over the half-hour aim. The last run in a fresh clone on
+                                       an otherwise idle 8-core machine took 37.5 minutes and about 140 CPU minutes, so a
+                                       two-core run takes an estimated 70 minutes, inside the two-hour limit. The mutant step
+                                       (11.4 minutes there, the proofs included) and the long scenarios are the largest parts.
+                                       No run on a two-core machine was made.
 none                                   The top-level testbench takes a scenario window's cycle-slip count with snapshots on the
                                        edges where the window's first and last words leave the soft-symbol ports, but a word's
                                        slips reach the counter three clocks earlier. A window's count therefore covers the three
