@@ -41,6 +41,19 @@ def copy_tree(dest):
             shutil.copy2(src, dest / name)
 
 
+def unit_files(unit):
+    """Source files of a unit's file list, nested lists followed, as paths
+    relative to the tree."""
+    names = []
+    words = (ROOT / "rtl" / f"{unit}.f").read_text().split()
+    for index, word in enumerate(words):
+        if word == "-f":
+            names += unit_files(pathlib.Path(words[index + 1]).stem)
+        elif word.endswith(".sv"):
+            names.append(word)
+    return names
+
+
 def apply(row, tree):
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)

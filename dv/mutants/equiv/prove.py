@@ -27,7 +27,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(HERE.parent))
-from run_mutants import TABLE, apply  # noqa: E402
+from run_mutants import TABLE, apply, unit_files  # noqa: E402
 
 COMPLEMENT = {">=": "<", "<=": ">", ">": "<=", "<": ">="}
 
@@ -42,11 +42,6 @@ def control_text(old, new):
     return None
 
 
-def file_list(unit):
-    lines = (ROOT / "rtl" / f"{unit}.f").read_text().split()
-    return [ROOT / name for name in lines if name.endswith(".sv")]
-
-
 def run_eqy(name, wanted, row, new, params, work, jobs):
     tree = work / name
     if tree.exists():
@@ -57,7 +52,7 @@ def run_eqy(name, wanted, row, new, params, work, jobs):
         print(f"{row['id']}: line not found in {row['file']}")
         return None
 
-    gold = file_list(row["unit"])
+    gold = [ROOT / name for name in unit_files(row["unit"])]
     gate = [tree / row["file"] if path == ROOT / row["file"] else path for path in gold]
     top = pathlib.Path(row["file"]).stem
     template = (HERE / "equiv.eqy").read_text()

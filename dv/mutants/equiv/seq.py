@@ -32,7 +32,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(HERE.parent))
-from run_mutants import TABLE, apply  # noqa: E402
+from run_mutants import TABLE, apply, unit_files  # noqa: E402
 
 SUFFIX = "_mutant"
 
@@ -130,11 +130,6 @@ PROOFS = {
 HARNESS_ONLY = {"STEP_HELD"}
 
 
-def file_list(unit):
-    lines = (ROOT / "rtl" / f"{unit}.f").read_text().split()
-    return [name for name in lines if name.endswith(".sv")]
-
-
 def edit(path, old, new):
     """Replaces the one line whose text is old, keeping its indent."""
     lines = path.read_text().splitlines(keepends=True)
@@ -151,7 +146,7 @@ def write_copies(row, proof, tree, with_control, query_control=False):
     """Writes the sources of both copies, and returns (gold, gate) paths."""
     if tree.exists():
         shutil.rmtree(tree)
-    names = file_list(row["unit"])
+    names = unit_files(row["unit"])
     gate_names = [row["file"]] + proof["chain"]
 
     gold, gate = [], []
