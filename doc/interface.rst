@@ -336,9 +336,12 @@ last clock before the channel enters reset therefore completes without error but
 that is in reset, and is dropped with the rest of the channel's state.
 
 Statistics counters are 32 bits wide and saturate at ``0xFFFFFFFF``. Only their snapshots are
-readable. A word's cycle slips are added to ``CYCLE_SLIPS`` as the phase search hands the word to
-the FEC output framer, three clocks before the edge that samples the word at the soft-symbol
-ports.
+readable. A word's cycle slips are added to ``CYCLE_SLIPS`` at the edge that samples that word at
+the soft-symbol ports, which is the edge that ends the clock in which ``fec_x`` and ``fec_y`` carry
+the word. A ``SNAPSHOT`` whose write completes at edge ``E`` therefore holds the slips
+of every word sampled before ``E`` and of no word sampled at ``E`` or later. With ``CLEAR``, the
+word sampled at ``E`` is the first word of the new count. A channel reset discards the slips of
+the words still in the channel's pipeline, together with the counter.
 
 Field encodings: ``MIMO_CTRL.FORCE_MODE`` and ``STATUS.MIMO_MODE`` are 0 for CMA, 1 for radius
 directed and 2 for decision directed (3 is stored as written and runs as decision directed). ``FORCE_MU`` reads
