@@ -129,8 +129,9 @@ Port            Dir    Type                                Meaning
 ``out_side``    out    ``side_t``                          ``in_side`` delayed by 32 clocks
 ``out_grad``    out    ``grad_ret_t``                      Decisions and total phases of the
                                                            gradient symbols of the output word
-``out_slips``   out    ``logic [7:0]``                     Cycle slips counted in the output word,
-                                                           both polarizations
+``out_slips``   out    ``logic [7:0]``                     Cycle slips of both polarizations in the
+                                                           word that left ``out_x`` ``LAT_FEC``
+                                                           clocks earlier
 ==============  =====  ==================================  ===========================================
 
 Test phases and distance
@@ -172,6 +173,10 @@ whose phase change, in the top-byte phase unit (``2 * |change|``, a quarter turn
 than ``cfg.bps_slip_threshold``. Ordinary drift across ``plus or minus pi/4`` leaves a small phase
 change after the quarter turn and is not a slip. The default threshold of 28 counts changes of 15
 or 16 steps (42 and 45 degrees), where the direction of the quarter turn is ambiguous.
+
+``out_slips`` is delayed by the FEC framer latency behind its word, so it reaches the channel's
+statistics in the clock that the word is at the soft-symbol ports. The counter then adds a word's
+slips at the edge that samples the word there, as the interface specification requires.
 
 Invalid words
 -------------
@@ -245,6 +250,9 @@ Phase noise            QPSK at 12 dB and 16QAM at 20 dB with laser phase noise a
                        symbol a quadrant away. Slip count equal to the model's, which is zero.
 Forced slip            16QAM carrier step of 50 degrees on X. Exactly one slip, and the
                        removed phase ends a quarter turn from the carrier.
+Slip timing            In every phase-search case, the slips of each word against the
+                       model's slips of that word, on the output line ``LAT_BPS + LAT_FEC``
+                       after the word entered, and none on an earlier line.
 Quarter-turn step      QPSK carrier step of 90 degrees on X. No slip in model or unit.
 Invalid words          Near-zero invalid words at 0 degrees. No phase jump and no slip across
                        the gap, in the model and the unit.

@@ -309,9 +309,11 @@ module bmj_bps
       .out_data({theta_out[0], theta_out[1]})
   );
 
+  // Slips leave LAT_FEC clocks after their word, so that the counter adds
+  // them as the word is sampled at the soft-symbol ports
   bmj_delay_ctl #(
       .WIDTH (SLIP_CNT_W),
-      .STAGES(LAT_BPS - ST_UNWRAP - 1)
+      .STAGES(LAT_BPS + LAT_FEC - ST_UNWRAP - 1)
   ) u_slip_delay (
       .clk     (clk),
       .rst_n   (rst_n),

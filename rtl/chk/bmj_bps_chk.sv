@@ -17,16 +17,18 @@ module bmj_bps_chk
   // --------------------------------------------------------------------------
   // Reference delay line, cleared by reset
   // --------------------------------------------------------------------------
-  side_t side_q[LAT_BPS];
+  localparam int DEPTH = LAT_BPS + LAT_FEC;
+
+  side_t side_q[DEPTH];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k < LAT_BPS; k++) begin
+      for (int k = 0; k < DEPTH; k++) begin
         side_q[k] <= SIDE_IDLE;
       end
     end else begin
       side_q[0] <= in_side;
-      for (int k = 1; k < LAT_BPS; k++) begin
+      for (int k = 1; k < DEPTH; k++) begin
         side_q[k] <= side_q[k-1];
       end
     end
@@ -42,9 +44,11 @@ module bmj_bps_chk
   a_grad_valid :
   assert property (@(posedge clk) disable iff (!rst_n) grad_valid == out_side.valid);
 
-  // Slips are counted only in valid words, at most one per symbol
+  // Slips are counted only in valid words, at most one per symbol, and leave
+  // with the word at the framer output
   a_slips_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_side.valid |-> (out_slips == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !side_q[DEPTH-1].valid |-> (out_slips == '0));
 
   a_slips_bound :
   assert property (@(posedge clk) disable iff (!rst_n) out_slips <= SLIP_CNT_W'(2 * SYMS));

@@ -16,7 +16,8 @@ from carrier_vectors import check
 
 TURN = 65536.0
 LAT = model.BPS_LATENCY
-PAD = LAT + 2
+SLIP_LAT = LAT + model.FEC_LATENCY
+PAD = SLIP_LAT + 2
 STEP = model.BPS_STEP
 QPSK_LEVEL = 2896
 QAM_INNER = 1295
@@ -122,6 +123,13 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
     model_slips = int(ref[0]["slips"].sum() + ref[1]["slips"].sum())
     rtl_slips = int(slips.sum())
 
+    # A word's slips leave with the word at the framer output
+    word_slips = ref[0]["slips"] + ref[1]["slips"]
+    early = [int(m) for m in np.nonzero(slips[:SLIP_LAT])[0]]
+    check(not early, f"{name}: slips on output lines {early}, before any word can reach the framer output")
+    late = [int(m) for m in np.nonzero(slips[SLIP_LAT:] != word_slips[:total - SLIP_LAT])[0]]
+    check(not late, f"{name}: slips of words {late} not on the line where the word leaves the framer")
+
     worst = 0.0
     share = 1.0
     mismatched_quadrant = 0
@@ -164,7 +172,7 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
                 check(e_plus < 0.35 * model.SYM_UNIT and e_plus < e_minus,
                       f"{name}: theta sign, median error {e_plus:.0f} with +theta, {e_minus:.0f} with -theta")
 
-    slip_lines = [int(c) for c in np.nonzero(slips)[0] - LAT]
+    slip_lines = [int(c) for c in np.nonzero(slips)[0] - SLIP_LAT]
     report = (f"{name}: slips rtl {rtl_slips} (words {slip_lines}) model {model_slips}, phase within "
               f"{PHASE_MATCH_STEPS} steps {100 * share:.2f}%, worst {np.degrees(worst):.1f} deg")
     check(mismatched_quadrant == 0, report + f", {mismatched_quadrant} symbols a quadrant away from the model")
