@@ -2,9 +2,9 @@ rtl/pkg/bmj_pkg.sv
 rtl/foe/bmj_foe_tables_pkg.sv
 rtl/common/bmj_delay.sv
 rtl/common/bmj_delay_ctl.sv
+rtl/common/bmj_cordic_vec.sv
 rtl/foe/bmj_foe_sincos.sv
 rtl/foe/bmj_foe_rotate.sv
-rtl/foe/bmj_foe_cordic.sv
 rtl/foe/bmj_foe_est.sv
 rtl/foe/bmj_foe.sv
 rtl/bps/bmj_bps_dist.sv

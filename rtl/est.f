@@ -16,7 +16,7 @@ rtl/common/bmj_ram_sp.sv
 rtl/est/bmj_est_capture.sv
 rtl/est/bmj_est_sched.sv
 rtl/est/bmj_est_coef.sv
-rtl/est/bmj_est_cordic.sv
+rtl/common/bmj_cordic_vec.sv
 rtl/est/bmj_est_centroid.sv
 rtl/est/bmj_est_cost.sv
 rtl/est/bmj_est_engine.sv

@@ -7,7 +7,7 @@ rtl/adc/bmj_adc_dc.sv
 rtl/adc/bmj_adc_pol.sv
 rtl/adc/bmj_adc_pol_loop.sv
 rtl/adc/bmj_adc_if.sv
-rtl/ted/bmj_cordic_vec.sv
+rtl/common/bmj_cordic_vec.sv
 rtl/ted/bmj_ted_corr.sv
 rtl/ted/bmj_ted_loop.sv
 rtl/ted/bmj_ted.sv

@@ -11,6 +11,7 @@ rtl/regs/bmj_apb_regs_page.sv
 rtl/regs/bmj_apb_regs.sv
 rtl/common/bmj_delay.sv
 rtl/common/bmj_delay_ctl.sv
+rtl/common/bmj_cordic_vec.sv
 rtl/fft/bmj_fft_stage.sv
 rtl/fft/bmj_fft_commutator.sv
 rtl/fft/bmj_fft_twiddle.sv
@@ -26,7 +27,6 @@ rtl/adc/bmj_adc_dc.sv
 rtl/adc/bmj_adc_pol.sv
 rtl/adc/bmj_adc_pol_loop.sv
 rtl/adc/bmj_adc_if.sv
-rtl/ted/bmj_cordic_vec.sv
 rtl/ted/bmj_ted_corr.sv
 rtl/ted/bmj_ted_loop.sv
 rtl/ted/bmj_ted.sv
@@ -42,7 +42,6 @@ rtl/mimo/bmj_mimo_taps.sv
 rtl/mimo/bmj_mimo.sv
 rtl/foe/bmj_foe_sincos.sv
 rtl/foe/bmj_foe_rotate.sv
-rtl/foe/bmj_foe_cordic.sv
 rtl/foe/bmj_foe_est.sv
 rtl/foe/bmj_foe.sv
 rtl/bps/bmj_bps_dist.sv
@@ -58,7 +57,6 @@ rtl/common/bmj_ram_1r1w.sv
 rtl/est/bmj_est_capture.sv
 rtl/est/bmj_est_sched.sv
 rtl/est/bmj_est_coef.sv
-rtl/est/bmj_est_cordic.sv
 rtl/est/bmj_est_centroid.sv
 rtl/est/bmj_est_cost.sv
 rtl/est/bmj_est_engine.sv

@@ -24,6 +24,7 @@ module bmj_est_centroid
   localparam int TREE2_W = PRODUCT_W + 4;
   localparam int TREE3_W = PRODUCT_W + 5;
   localparam int ALIGN = COEF_LATENCY - 2;
+  localparam int CORDIC_STEPS = 18;
 
   // --------------------------------------------------------------------------
   // Bin power
@@ -172,10 +173,16 @@ module bmj_est_centroid
   assign cordic_re = sum_re_q[CORDIC_LOW+:CORDIC_IN_W];
   assign cordic_im = -sum_im_q[CORDIC_LOW+:CORDIC_IN_W];
 
-  bmj_est_cordic u_cordic (
+  bmj_cordic_vec #(
+      .IN_W         (CORDIC_IN_W),
+      .ANGLE_W      (FREQ_W),
+      .ITERATIONS   (CORDIC_STEPS),
+      .GUARD_W      (0),
+      .ANGLE_GUARD_W(4)
+  ) u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_start (cordic_start_q),
+      .in_valid (cordic_start_q),
       .in_re    (cordic_re),
       .in_im    (cordic_im),
       .out_valid(out_valid),

@@ -62,8 +62,12 @@ module bmj_foe
       .out_im      (avg_im)
   );
 
-  bmj_foe_cordic #(
-      .IN_W(AVG_W)
+  bmj_cordic_vec #(
+      .IN_W         (AVG_W),
+      .ANGLE_W      (ANGLE_W),
+      .ITERATIONS   (CORDIC_ITER),
+      .GUARD_W      (2),
+      .ANGLE_GUARD_W(0)
   ) u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -275,27 +275,32 @@ package bmj_pkg;
   // --------------------------------------------------------------------------
   // CORDIC arctangents
   // --------------------------------------------------------------------------
-  // atan(2**-i) for i = 0 to ATAN_STEPS-1, in turns scaled by 2**20
-  localparam int ATAN_STEPS = 18;
-  localparam logic [ATAN_STEPS-1:0][19:0] ATAN_TURNS = {
-    20'd1,
-    20'd3,
-    20'd5,
-    20'd10,
-    20'd20,
-    20'd41,
-    20'd81,
-    20'd163,
-    20'd326,
-    20'd652,
-    20'd1304,
-    20'd2607,
-    20'd5213,
-    20'd10417,
-    20'd20753,
-    20'd40884,
-    20'd77376,
-    20'd131072
+  // atan(2**-i) for i = 0 to ATAN_STEPS-1, in turns scaled by 2**ATAN_FRAC
+  localparam int ATAN_STEPS = 22;
+  localparam int ATAN_FRAC = 24;
+  localparam logic [ATAN_STEPS-1:0][ATAN_FRAC-1:0] ATAN_TURNS = {
+    24'd1,
+    24'd3,
+    24'd5,
+    24'd10,
+    24'd20,
+    24'd41,
+    24'd81,
+    24'd163,
+    24'd326,
+    24'd652,
+    24'd1304,
+    24'd2608,
+    24'd5215,
+    24'd10430,
+    24'd20860,
+    24'd41718,
+    24'd83416,
+    24'd166669,
+    24'd332050,
+    24'd654136,
+    24'd1238021,
+    24'd2097152
   };
 
 endpackage

@@ -141,9 +141,11 @@ module bmj_ted
   logic signed [PHASE_W-1:0] angle;
 
   bmj_cordic_vec #(
-      .IN_W      (ACC_W),
-      .ANGLE_W   (PHASE_W),
-      .ITERATIONS(16)
+      .IN_W         (ACC_W),
+      .ANGLE_W      (PHASE_W),
+      .ITERATIONS   (17),
+      .GUARD_W      (0),
+      .ANGLE_GUARD_W(4)
   ) u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
