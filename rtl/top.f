@@ -45,6 +45,7 @@ rtl/foe/bmj_foe_rotate.sv
 rtl/foe/bmj_foe_est.sv
 rtl/foe/bmj_foe.sv
 rtl/bps/bmj_bps_dist.sv
+rtl/bps/bmj_bps_window_phase.sv
 rtl/bps/bmj_bps_window.sv
 rtl/bps/bmj_bps_argmin.sv
 rtl/bps/bmj_bps_unwrap.sv

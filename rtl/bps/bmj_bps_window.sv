@@ -1,12 +1,11 @@
 // ============================================================================
 // bmj_bps_window.sv
-// Sliding window sums of distances across words
+// Sliding window sums of every test phase
 // ============================================================================
 
-// The window of symbol i is G(i + W) - G(i - W - 1), where G is a running
-// sum over all symbols taken modulo 2**SUM_W. The modulus is larger than any
-// window, so the difference is exact. Words n - 1 and n + 1 supply the
-// symbols that lie outside word n.
+// The test phases have no paths between them. Each one is a module of its
+// own with registered outputs, so synthesis can time one phase alone and
+// the rest of the search with the phases as black boxes.
 module bmj_bps_window
   import bmj_pkg::*;
 #(
@@ -21,131 +20,25 @@ module bmj_bps_window
     output logic [ SUM_W-1:0] out_sum        [SYMS][TEST_PHASES]
 );
 
-  localparam int WMAX = BPS_W_MAX;
-  localparam int SPAN = SYMS + 2 * WMAX + 1;
-  localparam int PART_W = SYMS + 12;
+  for (genvar t = 0; t < TEST_PHASES; t++) begin : g_phase
+    logic [DIST_W-1:0] phase_dist[SYMS];
+    logic [ SUM_W-1:0] phase_sum [SYMS];
 
-  // --------------------------------------------------------------------------
-  // Prefix sums within the word, two levels per stage
-  // --------------------------------------------------------------------------
-  logic [SUM_W-1:0] prefix_s1[SYMS][TEST_PHASES];
-  logic [SUM_W-1:0] prefix_s2[SYMS][TEST_PHASES];
-  logic [SUM_W-1:0] prefix_s3[SYMS][TEST_PHASES];
-
-  function automatic logic [SUM_W-1:0] pick(logic [SUM_W-1:0] value, int i, int distance);
-    return (i >= distance) ? value : '0;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < TEST_PHASES; t++) begin
-      for (int i = 0; i < SYMS; i++) begin
-        prefix_s1[i][t] <= SUM_W'(in_dist[i][t])
-                         + ((i >= 1) ? SUM_W'(in_dist[(i>=1)?i-1:0][t]) : '0)
-                         + ((i >= 2) ? SUM_W'(in_dist[(i>=2)?i-2:0][t]) : '0)
-                         + ((i >= 3) ? SUM_W'(in_dist[(i>=3)?i-3:0][t]) : '0);
-        prefix_s2[i][t] <= prefix_s1[i][t] + pick(
-            prefix_s1[(i>=4)?i-4 : 0][t], i, 4
-        ) + pick(
-            prefix_s1[(i>=8)?i-8 : 0][t], i, 8
-        ) + pick(
-            prefix_s1[(i>=12)?i-12 : 0][t], i, 12
-        );
-        prefix_s3[i][t] <= prefix_s2[i][t] + pick(
-            prefix_s2[(i>=16)?i-16 : 0][t], i, 16
-        ) + pick(
-            prefix_s2[(i>=32)?i-32 : 0][t], i, 32
-        ) + pick(
-            prefix_s2[(i>=48)?i-48 : 0][t], i, 48
-        );
-      end
+    for (genvar i = 0; i < SYMS; i++) begin : g_symbol
+      assign phase_dist[i] = in_dist[i][t];
+      assign out_sum[i][t] = phase_sum[i];
     end
-  end
 
-  // --------------------------------------------------------------------------
-  // Running sum
-  // --------------------------------------------------------------------------
-  logic [SUM_W-1:0] base_q[TEST_PHASES];
-  logic [SUM_W-1:0] run_s4[SYMS][TEST_PHASES];
-  logic [SUM_W-1:0] run_s5[SYMS][TEST_PHASES];
-  logic [SUM_W-1:0] tail_s6[WMAX+1][TEST_PHASES];
-
-  // The base is state carried from word to word, so it is reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int t = 0; t < TEST_PHASES; t++) begin
-        base_q[t] <= '0;
-      end
-    end else begin
-      for (int t = 0; t < TEST_PHASES; t++) begin
-        base_q[t] <= base_q[t] + prefix_s3[SYMS-1][t];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < TEST_PHASES; t++) begin
-      for (int i = 0; i < SYMS; i++) begin
-        run_s4[i][t] <= base_q[t] + prefix_s3[i][t];
-        run_s5[i][t] <= run_s4[i][t];
-      end
-      for (int k = 0; k <= WMAX; k++) begin
-        tail_s6[k][t] <= run_s5[SYMS-1-WMAX+k][t];
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Window ends, shifted by W in two steps
-  // --------------------------------------------------------------------------
-  // span[k] is G at position k - WMAX - 1 of the centre word (run_s5)
-  logic [SUM_W-1:0] span       [  SPAN][TEST_PHASES];
-  logic [SUM_W-1:0] hi_part_s6 [PART_W][TEST_PHASES];
-  logic [SUM_W-1:0] lo_part_s6 [PART_W][TEST_PHASES];
-  logic [SUM_W-1:0] hi_s7      [  SYMS][TEST_PHASES];
-  logic [SUM_W-1:0] lo_s7      [  SYMS][TEST_PHASES];
-  logic [      1:0] shift_low;
-  logic [      1:0] shift_high;
-
-  assign shift_low  = cfg_half_window[1:0];
-  assign shift_high = cfg_half_window[3:2];
-
-  always_comb begin
-    for (int t = 0; t < TEST_PHASES; t++) begin
-      for (int k = 0; k <= WMAX; k++) begin
-        span[k][t] = tail_s6[k][t];
-      end
-      for (int i = 0; i < SYMS; i++) begin
-        span[WMAX+1+i][t] = run_s5[i][t];
-      end
-      for (int k = 0; k < WMAX; k++) begin
-        span[WMAX+1+SYMS+k][t] = run_s4[k][t];
-      end
-    end
-  end
-
-  // hi(i) = span[i + W + WMAX + 1], lo(i) = span[i - W + WMAX]
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < TEST_PHASES; t++) begin
-      for (int k = 0; k < PART_W; k++) begin
-        hi_part_s6[k][t] <= span[k+WMAX+1+32'(shift_low)][t];
-        lo_part_s6[k][t] <= span[k+3-32'(shift_low)][t];
-      end
-      for (int i = 0; i < SYMS; i++) begin
-        hi_s7[i][t] <= hi_part_s6[i+4*32'(shift_high)][t];
-        lo_s7[i][t] <= lo_part_s6[i+12-4*32'(shift_high)][t];
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Window sums
-  // --------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < TEST_PHASES; t++) begin
-      for (int i = 0; i < SYMS; i++) begin
-        out_sum[i][t] <= hi_s7[i][t] - lo_s7[i][t];
-      end
-    end
+    bmj_bps_window_phase #(
+        .DIST_W(DIST_W),
+        .SUM_W (SUM_W)
+    ) u_phase (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .cfg_half_window(cfg_half_window),
+        .in_dist        (phase_dist),
+        .out_sum        (phase_sum)
+    );
   end
 
 endmodule
