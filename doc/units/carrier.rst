@@ -69,9 +69,9 @@ saturation to 16 bits after each squaring:
 * ``c = (z4 * conj(z4_prev)) / 2^12``.
 
 The 64 correlations of a word are summed. Words whose ``side.valid`` is low are skipped. The sums
-of ``2^foe_avg_log2`` valid words are added, divided by that count with an arithmetic shift, and a
-pipelined vectoring CORDIC (22 micro-rotations, one per stage) gives the angle ``A`` in turns
-scaled by 2^24. The step per symbol is ``step = floor(A / 4)`` in turns scaled by 2^24, so the
+of ``2^foe_avg_log2`` valid words are added, divided by that count with an arithmetic shift, and
+the vectoring CORDIC of section 5 (22 micro-rotations, one per stage, 23 clocks) gives the angle
+``A`` in turns scaled by 2^24. The step per symbol is ``step = floor(A / 4)`` in turns scaled by 2^24, so the
 step covers a quarter turn each way. At 21.33 GBd this is plus or minus 2.67 GHz, and 2 GHz is a
 step of 33.75 degrees.
 
@@ -225,6 +225,38 @@ an invalid word. All outputs are registered.
 The default ``fec_scale`` is 96 (``0x60``). It puts the outer 16QAM level (3886) at 91 and the QPSK
 level (2896) at 68. A component saturates above 5419 at the symbol scale, which is 4.2 standard
 deviations of the noise beyond the outer level at Es/N0 = 18 dB.
+
+Vectoring CORDIC
+================
+
+``bmj_cordic_vec`` takes the angle of a complex value for the frequency-offset unit, the
+timing-error detector and the dispersion estimator. A value with a negative real part is negated
+first and its angle starts at a half turn. Micro-rotation ``i`` then turns the vector toward the
+positive real axis by ``atan(2^-i)``, in the direction given by the sign of the imaginary part,
+and adds or subtracts that angle. The angles come from one table in ``bmj_pkg``
+(``ATAN_TURNS``, turns scaled by 2^24), rounded half up to the fraction of the angle register.
+The angle register has ``ANGLE_GUARD_W`` bits below the output and starts at half an output LSB,
+so the output, which is the top ``ANGLE_W`` bits, is rounded half up. The angle is modulo one
+turn. The latency is ``1 + ceil(ITERATIONS / ROTATIONS_PER_STAGE)`` clocks, and ``out_valid`` is
+``in_valid`` delayed by that much.
+
+The following table lists the parameters and the values of the three users.
+
+=======================  ===========================================  =========  ==========  =========
+Parameter                Meaning                                      FOE        Timing      Estimator
+=======================  ===========================================  =========  ==========  =========
+``IN_W``                 Input width, signed                          27         56, 58      36
+``ANGLE_W``              Output width, one turn is ``2^ANGLE_W``      24         16          16
+``ITERATIONS``           Micro-rotations                              22         17          18
+``GUARD_W``              Fraction bits added below the input          2          0           0
+``ANGLE_GUARD_W``        Angle bits below the output                  0          4           4
+``ROTATIONS_PER_STAGE``  Micro-rotations between registers            1          1           1
+Latency                  Clocks from ``in_valid`` to ``out_valid``    23         18          19
+=======================  ===========================================  =========  ==========  =========
+
+The timing detector's input is its whole average, 56 bits in the small build and 58 in the large
+build. One micro-rotation per register is needed at 333.33 MHz on ASAP7, because a second one waits for
+the sign of the first.
 
 Verification
 ============

@@ -120,8 +120,9 @@ polarization, clock.
 
 During the same pass the engine sums ``P(k) * exp(-j 2 pi k / N)`` over every bin of every block,
 where ``P(k) = (re^2 + im^2) / 2^10`` truncated. The coefficient comes from the trial coefficient
-path (below) with the phase ``k / N``. An iterative vectoring CORDIC of 18 steps takes the angle of
-the conjugate sum, which is ``k_hat / N`` turns, rounded to 16 bits.
+path (below) with the phase ``k / N``. The shared vectoring CORDIC (Carrier recovery and FEC
+output units, section 5), with 18 micro-rotations, one per stage, takes the angle of the
+conjugate sum, which is ``k_hat / N`` turns, rounded half up to 16 bits.
 
 Trials
 ------

@@ -23,7 +23,7 @@ Module                      Contents
 ``bmj_adc_pol_loop``        Statistics and the gain and I/Q loops of one polarization
 ``bmj_sum_tree``            Pipelined signed adder tree, two adder levels per stage
 ``bmj_ted_corr``            Band-edge window, bin products and their sum per clock word
-``bmj_cordic_vec``          Pipelined vectoring CORDIC, 16 micro-rotations
+``bmj_cordic_vec``          Shared pipelined vectoring CORDIC, 17 micro-rotations
 ``bmj_ted_loop``            Proportional-integral filter and synthesizer word
 ``bmj_farrow_coef``         Delay select, clamp and the powers of the delay
 ``bmj_farrow_path``         Five-tap cubic Farrow filter for one real stream
@@ -193,8 +193,9 @@ synthesizer word definition in the interface specification. A delay of ``tau`` m
 
 ``out_tau`` changes 29 clocks after the last word of the final block of an average enters: 8
 clocks of window, products and sum, 2 of block and average sums, 18 of CORDIC and 1 of output
-register. The CORDIC keeps every bit of the sum (58 bits in the large build) and its angle is
-within 2 LSB of the exact angle.
+register. The CORDIC is the shared vectoring CORDIC (Carrier recovery and FEC output units,
+section 5) with 17 micro-rotations and four angle guard bits. It keeps every bit of the sum
+(58 bits in the large build), and its angle is within 2 LSB of the exact angle.
 
 3.3 Feed-forward delay
 ~~~~~~~~~~~~~~~~~~~~~~
