@@ -6,33 +6,36 @@
 module bmj_bps
   import bmj_pkg::*;
   import bmj_foe_tables_pkg::*;
-(
+#(
+    parameter int SYMBOLS     = SYMS,
+    parameter int TEST_PHASES = 32
+) (
     input  logic                       clk,
     input  logic                       rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The unit reads only its own fields of the configuration
     input  ch_cfg_t                    cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  cpx_t      [      SYMS-1:0] in_x,
-    input  cpx_t      [      SYMS-1:0] in_y,
+    input  cpx_t      [   SYMBOLS-1:0] in_x,
+    input  cpx_t      [   SYMBOLS-1:0] in_y,
     input  side_t                      in_side,
-    input  theta_t    [      SYMS-1:0] in_phase,
-    output cpx_t      [      SYMS-1:0] out_x,
-    output cpx_t      [      SYMS-1:0] out_y,
+    input  theta_t    [   SYMBOLS-1:0] in_phase,
+    output cpx_t      [   SYMBOLS-1:0] out_x,
+    output cpx_t      [   SYMBOLS-1:0] out_y,
     output side_t                      out_side,
     output grad_ret_t                  out_grad,
     output logic      [SLIP_CNT_W-1:0] out_slips
 );
 
-  localparam int TEST_PHASES = 32;
   localparam int INDEX_W = $clog2(TEST_PHASES);
   localparam int DIST_W = 17;
   localparam int SUM_W = 22;
   localparam int COEF_W = 16;
-  localparam int COUNT_W = $clog2(SYMS) + 1;
+  localparam int COUNT_W = $clog2(SYMBOLS) + 1;
   localparam int TABLE_STEP = (1 << SIN_INDEX_BITS) / TEST_PHASES;
-  localparam int STEP_SHIFT = PHASE_W - 7;  // pi/64 is 2**9 phase units
+  localparam int STEP_SHIFT = PHASE_W - 2 - INDEX_W;  // pi/64 is 2**9 phase units
   localparam int TURN_SHIFT = PHASE_W - 2;  // quarter turn
+  localparam int GRAD_STEP = SYMBOLS / GRAD_SYMS;
 
   // Stage of each result, counted from the input port
   localparam int ST_INDEX = 19;
@@ -74,31 +77,31 @@ module bmj_bps
   // --------------------------------------------------------------------------
   // Input registers
   // --------------------------------------------------------------------------
-  cpx_t   [     SYMS-1:0] x_s1;
-  cpx_t   [     SYMS-1:0] y_s1;
+  cpx_t   [  SYMBOLS-1:0] x_s1;
+  cpx_t   [  SYMBOLS-1:0] y_s1;
   theta_t [GRAD_SYMS-1:0] grad_phase_s1;
 
   always_ff @(posedge clk) begin
     x_s1 <= in_x;
     y_s1 <= in_y;
     for (int g = 0; g < GRAD_SYMS; g++) begin
-      grad_phase_s1[g] <= in_phase[g*GRAD_STRIDE];
+      grad_phase_s1[g] <= in_phase[g*GRAD_STEP];
     end
   end
 
   // --------------------------------------------------------------------------
   // Search, one per polarization
   // --------------------------------------------------------------------------
-  logic signed [INDEX_W-1:0] search_s24  [2] [SYMS];
-  logic        [        1:0] quadrant_s24[2] [SYMS];
+  logic signed [INDEX_W-1:0] search_s24  [2] [SYMBOLS];
+  logic        [        1:0] quadrant_s24[2] [SYMBOLS];
   logic        [COUNT_W-1:0] slips_s24   [2];
 
   for (genvar p = 0; p < 2; p++) begin : g_pol
-    logic [ DIST_W-1:0] dist_s8  [SYMS] [TEST_PHASES];
-    logic [  SUM_W-1:0] sum_s16  [SYMS] [TEST_PHASES];
-    logic [INDEX_W-1:0] index_s19[SYMS];
+    logic [ DIST_W-1:0] dist_s8  [SYMBOLS] [TEST_PHASES];
+    logic [  SUM_W-1:0] sum_s16  [SYMBOLS] [TEST_PHASES];
+    logic [INDEX_W-1:0] index_s19[SYMBOLS];
 
-    for (genvar i = 0; i < SYMS; i++) begin : g_symbol
+    for (genvar i = 0; i < SYMBOLS; i++) begin : g_symbol
       bmj_bps_dist #(
           .TEST_PHASES(TEST_PHASES),
           .DIST_W     (DIST_W)
@@ -121,6 +124,7 @@ module bmj_bps
     end
 
     bmj_bps_window #(
+        .SYMBOLS    (SYMBOLS),
         .TEST_PHASES(TEST_PHASES),
         .DIST_W     (DIST_W),
         .SUM_W      (SUM_W)
@@ -133,6 +137,7 @@ module bmj_bps
     );
 
     bmj_bps_unwrap #(
+        .SYMBOLS(SYMBOLS),
         .INDEX_W(INDEX_W)
     ) u_unwrap (
         .clk               (clk),
@@ -149,12 +154,12 @@ module bmj_bps
   // --------------------------------------------------------------------------
   // Symbols and phases delayed to the estimates
   // --------------------------------------------------------------------------
-  cpx_t   [     SYMS-1:0] x_s24;
-  cpx_t   [     SYMS-1:0] y_s24;
+  cpx_t   [  SYMBOLS-1:0] x_s24;
+  cpx_t   [  SYMBOLS-1:0] y_s24;
   theta_t [GRAD_SYMS-1:0] grad_phase_s24;
 
   bmj_delay #(
-      .WIDTH ($bits(cpx_t) * SYMS * 2),
+      .WIDTH ($bits(cpx_t) * SYMBOLS * 2),
       .STAGES(ST_UNWRAP - 1)
   ) u_data_delay (
       .clk     (clk),
@@ -203,14 +208,14 @@ module bmj_bps
                         : COEF_W'(SIN_QUARTER[TABLE_STEP*int'(magnitude)]);
   endfunction
 
-  cpx_t        [      SYMS-1:0] turned_s25[2];
-  logic signed [    COEF_W-1:0] cos_s25   [2] [SYMS];
-  logic signed [    COEF_W-1:0] sin_s25   [2] [SYMS];
+  cpx_t        [   SYMBOLS-1:0] turned_s25[2];
+  logic signed [    COEF_W-1:0] cos_s25   [2] [SYMBOLS];
+  logic signed [    COEF_W-1:0] sin_s25   [2] [SYMBOLS];
   theta_t      [ GRAD_SYMS-1:0] theta_s25 [2];
   logic        [SLIP_CNT_W-1:0] slips_s25;
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       turned_s25[0][i] <= quarter_turn(x_s24[i], quadrant_s24[0][i]);
       turned_s25[1][i] <= quarter_turn(y_s24[i], quadrant_s24[1][i]);
       for (int p = 0; p < 2; p++) begin
@@ -221,8 +226,8 @@ module bmj_bps
     for (int p = 0; p < 2; p++) begin
       for (int g = 0; g < GRAD_SYMS; g++) begin
         theta_s25[p][g] <= grad_phase_s24[g]
-                         + (PHASE_W'(quadrant_s24[p][g*GRAD_STRIDE]) << TURN_SHIFT)
-                         + (PHASE_W'(search_s24[p][g*GRAD_STRIDE]) << STEP_SHIFT);
+                         + (PHASE_W'(quadrant_s24[p][g*GRAD_STEP]) << TURN_SHIFT)
+                         + (PHASE_W'(search_s24[p][g*GRAD_STEP]) << STEP_SHIFT);
       end
     end
     slips_s25 <= SLIP_CNT_W'(slips_s24[0]) + SLIP_CNT_W'(slips_s24[1]);
@@ -231,10 +236,10 @@ module bmj_bps
   // --------------------------------------------------------------------------
   // Rotation by the search phase
   // --------------------------------------------------------------------------
-  cpx_t [SYMS-1:0] rotated_s28[2];
+  cpx_t [SYMBOLS-1:0] rotated_s28[2];
 
   for (genvar p = 0; p < 2; p++) begin : g_rotate_pol
-    for (genvar i = 0; i < SYMS; i++) begin : g_rotate
+    for (genvar i = 0; i < SYMBOLS; i++) begin : g_rotate
       bmj_foe_rotate #(
           .COEF_W(COEF_W)
       ) u_rotate (
@@ -270,8 +275,8 @@ module bmj_bps
   always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       for (int g = 0; g < GRAD_SYMS; g++) begin
-        decision_s29[p][g].re <= decide(rotated_s28[p][g*GRAD_STRIDE].re, modulation_q[ST_ROTATE]);
-        decision_s29[p][g].im <= decide(rotated_s28[p][g*GRAD_STRIDE].im, modulation_q[ST_ROTATE]);
+        decision_s29[p][g].re <= decide(rotated_s28[p][g*GRAD_STEP].re, modulation_q[ST_ROTATE]);
+        decision_s29[p][g].im <= decide(rotated_s28[p][g*GRAD_STEP].im, modulation_q[ST_ROTATE]);
       end
     end
   end
@@ -283,7 +288,7 @@ module bmj_bps
   theta_t [GRAD_SYMS-1:0] theta_out   [2];
 
   bmj_delay #(
-      .WIDTH ($bits(cpx_t) * SYMS * 2),
+      .WIDTH ($bits(cpx_t) * SYMBOLS * 2),
       .STAGES(LAT_BPS - ST_ROTATE)
   ) u_out_delay (
       .clk     (clk),

@@ -3,7 +3,9 @@
 // Index of the smallest window sum
 // ============================================================================
 
-// Ties go to the lower index. Two compare levels per stage.
+// Ties go to the lower index. Two compare levels per stage. Fewer than 32
+// test phases are padded with the largest sum, which never wins, so the
+// latency stays three clocks.
 module bmj_bps_argmin #(
     parameter int TEST_PHASES = 32,
     parameter int SUM_W       = 22
@@ -14,12 +16,14 @@ module bmj_bps_argmin #(
 );
 
   localparam int INDEX_W = $clog2(TEST_PHASES);
-  localparam int LEVEL1_SIZE = TEST_PHASES / 4;
+  localparam int TREE_SIZE = 32;
+  localparam int TREE_INDEX_W = $clog2(TREE_SIZE);
+  localparam int LEVEL1_SIZE = TREE_SIZE / 4;
   localparam int LEVEL2_SIZE = LEVEL1_SIZE / 4;
 
   typedef struct packed {
-    logic [SUM_W-1:0]   sum;
-    logic [INDEX_W-1:0] index;
+    logic [SUM_W-1:0]        sum;
+    logic [TREE_INDEX_W-1:0] index;
   } cand_t;
 
   function automatic cand_t better(cand_t low, cand_t high);
@@ -29,13 +33,16 @@ module bmj_bps_argmin #(
   // --------------------------------------------------------------------------
   // Compare tree
   // --------------------------------------------------------------------------
-  cand_t level0[TEST_PHASES];
+  cand_t level0[TREE_SIZE];
   cand_t level1_s1[LEVEL1_SIZE];
   cand_t level2_s2[LEVEL2_SIZE];
 
   always_comb begin
+    for (int t = 0; t < TREE_SIZE; t++) begin
+      level0[t] = '{sum: '1, index: TREE_INDEX_W'(t)};
+    end
     for (int t = 0; t < TEST_PHASES; t++) begin
-      level0[t] = '{sum: in_sum[t], index: INDEX_W'(t)};
+      level0[t].sum = in_sum[t];
     end
   end
 
@@ -48,7 +55,7 @@ module bmj_bps_argmin #(
       level2_s2[k] <= better(better(level1_s1[4*k], level1_s1[4*k+1]),
                              better(level1_s1[4*k+2], level1_s1[4*k+3]));
     end
-    out_index <= better(level2_s2[0], level2_s2[1]).index;
+    out_index <= INDEX_W'(better(level2_s2[0], level2_s2[1]).index);
   end
 
 endmodule

@@ -6,24 +6,26 @@
 module bmj_bps_unwrap
   import bmj_pkg::*;
 #(
+    parameter int SYMBOLS = SYMS,
     parameter int INDEX_W = 5
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic        [           7:0] cfg_slip_threshold,
-    input  logic        [   INDEX_W-1:0] in_index          [SYMS],
-    input  logic                         in_valid,
-    output logic signed [   INDEX_W-1:0] out_search        [SYMS],
-    output logic        [           1:0] out_quadrant      [SYMS],
-    output logic        [$clog2(SYMS):0] out_slips
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic        [              7:0] cfg_slip_threshold,
+    input  logic        [      INDEX_W-1:0] in_index          [SYMBOLS],
+    input  logic                            in_valid,
+    output logic signed [      INDEX_W-1:0] out_search        [SYMBOLS],
+    output logic        [              1:0] out_quadrant      [SYMBOLS],
+    output logic        [$clog2(SYMBOLS):0] out_slips
 );
 
   localparam int JUMP_W = INDEX_W + 1;
   localparam int HALF = 1 << (INDEX_W - 1);
   localparam int QUARTER = 2 * HALF;
-  localparam int COUNT_W = $clog2(SYMS) + 1;
+  localparam int PHASE_SHIFT = 6 - INDEX_W;  // a quarter turn is 64 in the top byte
+  localparam int COUNT_W = $clog2(SYMBOLS) + 1;
   localparam int GROUP = 8;
-  localparam int GROUPS = SYMS / GROUP;
+  localparam int GROUPS = SYMBOLS / GROUP;
   localparam int GROUP_W = $clog2(GROUP) + 1;
 
   // --------------------------------------------------------------------------
@@ -31,14 +33,14 @@ module bmj_bps_unwrap
   // --------------------------------------------------------------------------
   // The search phase is index - 16 in steps of pi/64. Flipping the top bit
   // gives it as a signed number.
-  logic signed [INDEX_W-1:0] search   [SYMS];
+  logic signed [INDEX_W-1:0] search   [SYMBOLS];
   logic signed [INDEX_W-1:0] held_q;
-  logic signed [INDEX_W-1:0] search_s1[SYMS];
-  logic signed [ JUMP_W-1:0] jump_s1  [SYMS];
+  logic signed [INDEX_W-1:0] search_s1[SYMBOLS];
+  logic signed [ JUMP_W-1:0] jump_s1  [SYMBOLS];
   logic                      valid_s1;
 
   always_comb begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       search[i] = {~in_index[i][INDEX_W-1], in_index[i][INDEX_W-2:0]};
     end
   end
@@ -47,17 +49,17 @@ module bmj_bps_unwrap
     if (!rst_n) begin
       held_q <= '0;
     end else if (in_valid) begin
-      held_q <= search[SYMS-1];
+      held_q <= search[SYMBOLS-1];
     end
   end
 
   always_ff @(posedge clk) begin
     valid_s1 <= in_valid;
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       search_s1[i] <= in_valid ? search[i] : held_q;
     end
     jump_s1[0] <= in_valid ? JUMP_W'(search[0]) - JUMP_W'(held_q) : '0;
-    for (int i = 1; i < SYMS; i++) begin
+    for (int i = 1; i < SYMBOLS; i++) begin
       jump_s1[i] <= in_valid ? JUMP_W'(search[i]) - JUMP_W'(search[i-1]) : '0;
     end
   end
@@ -68,14 +70,14 @@ module bmj_bps_unwrap
   // A jump beyond a quarter of the search range is taken as a quarter turn
   // the other way. What is left after that decision is the phase change, and
   // a change larger than the threshold is counted as a slip.
-  logic        [       1:0] turn_s2   [SYMS];
-  logic        [  SYMS-1:0] slip_s2;
-  logic signed [JUMP_W-1:0] rest      [SYMS];
-  logic        [       1:0] turn      [SYMS];
-  logic        [       7:0] rest_phase[SYMS];
+  logic        [        1:0] turn_s2   [SYMBOLS];
+  logic        [SYMBOLS-1:0] slip_s2;
+  logic signed [ JUMP_W-1:0] rest      [SYMBOLS];
+  logic        [        1:0] turn      [SYMBOLS];
+  logic        [        7:0] rest_phase[SYMBOLS];
 
   always_comb begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       if (jump_s1[i] < -JUMP_W'(HALF)) begin
         turn[i] = 2'd1;
         rest[i] = jump_s1[i] + JUMP_W'(QUARTER);
@@ -86,12 +88,12 @@ module bmj_bps_unwrap
         turn[i] = 2'd0;
         rest[i] = jump_s1[i];
       end
-      rest_phase[i] = (rest[i] < 0) ? 8'(-rest[i]) << 1 : 8'(rest[i]) << 1;
+      rest_phase[i] = (rest[i] < 0) ? 8'(-rest[i]) << PHASE_SHIFT : 8'(rest[i]) << PHASE_SHIFT;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       turn_s2[i] <= turn[i];
       slip_s2[i] <= valid_s1 && (rest_phase[i] > cfg_slip_threshold);
     end
@@ -100,11 +102,11 @@ module bmj_bps_unwrap
   // --------------------------------------------------------------------------
   // Parallel prefix of quarter turns, modulo 4
   // --------------------------------------------------------------------------
-  logic [1:0] prefix_s3[SYMS];
-  logic [1:0] prefix_s4[SYMS];
+  logic [1:0] prefix_s3[SYMBOLS];
+  logic [1:0] prefix_s4[SYMBOLS];
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       prefix_s3[i] <= turn_s2[i]
                     + ((i >= 1) ? turn_s2[(i>=1)?i-1:0] : 2'd0)
                     + ((i >= 2) ? turn_s2[(i>=2)?i-2:0] : 2'd0)
@@ -114,7 +116,7 @@ module bmj_bps_unwrap
                     + ((i >= 6) ? turn_s2[(i>=6)?i-6:0] : 2'd0)
                     + ((i >= 7) ? turn_s2[(i>=7)?i-7:0] : 2'd0);
     end
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       prefix_s4[i] <= prefix_s3[i]
                     + ((i >= 8) ? prefix_s3[(i>=8)?i-8:0] : 2'd0)
                     + ((i >= 16) ? prefix_s3[(i>=16)?i-16:0] : 2'd0)
@@ -151,20 +153,20 @@ module bmj_bps_unwrap
   // Quadrant carried from word to word
   // --------------------------------------------------------------------------
   logic        [        1:0] quadrant_base_q;
-  logic signed [INDEX_W-1:0] search_s2       [SYMS];
-  logic signed [INDEX_W-1:0] search_s3       [SYMS];
-  logic signed [INDEX_W-1:0] search_s4       [SYMS];
+  logic signed [INDEX_W-1:0] search_s2       [SYMBOLS];
+  logic signed [INDEX_W-1:0] search_s3       [SYMBOLS];
+  logic signed [INDEX_W-1:0] search_s4       [SYMBOLS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quadrant_base_q <= '0;
     end else begin
-      quadrant_base_q <= quadrant_base_q + prefix_s4[SYMS-1];
+      quadrant_base_q <= quadrant_base_q + prefix_s4[SYMBOLS-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       search_s2[i]    <= search_s1[i];
       search_s3[i]    <= search_s2[i];
       search_s4[i]    <= search_s3[i];

@@ -9,6 +9,7 @@
 module bmj_bps_window
   import bmj_pkg::*;
 #(
+    parameter int SYMBOLS     = SYMS,
     parameter int TEST_PHASES = 32,
     parameter int DIST_W      = 17,
     parameter int SUM_W       = 22
@@ -16,22 +17,23 @@ module bmj_bps_window
     input  logic              clk,
     input  logic              rst_n,
     input  logic [       3:0] cfg_half_window,
-    input  logic [DIST_W-1:0] in_dist        [SYMS][TEST_PHASES],
-    output logic [ SUM_W-1:0] out_sum        [SYMS][TEST_PHASES]
+    input  logic [DIST_W-1:0] in_dist        [SYMBOLS][TEST_PHASES],
+    output logic [ SUM_W-1:0] out_sum        [SYMBOLS][TEST_PHASES]
 );
 
   for (genvar t = 0; t < TEST_PHASES; t++) begin : g_phase
-    logic [DIST_W-1:0] phase_dist[SYMS];
-    logic [ SUM_W-1:0] phase_sum [SYMS];
+    logic [DIST_W-1:0] phase_dist[SYMBOLS];
+    logic [ SUM_W-1:0] phase_sum [SYMBOLS];
 
-    for (genvar i = 0; i < SYMS; i++) begin : g_symbol
+    for (genvar i = 0; i < SYMBOLS; i++) begin : g_symbol
       assign phase_dist[i] = in_dist[i][t];
       assign out_sum[i][t] = phase_sum[i];
     end
 
     bmj_bps_window_phase #(
-        .DIST_W(DIST_W),
-        .SUM_W (SUM_W)
+        .SYMBOLS(SYMBOLS),
+        .DIST_W (DIST_W),
+        .SUM_W  (SUM_W)
     ) u_phase (
         .clk            (clk),
         .rst_n          (rst_n),

@@ -6,37 +6,39 @@
 // The window of symbol i is G(i + W) - G(i - W - 1), where G is a running
 // sum over all symbols taken modulo 2**SUM_W. The modulus is larger than any
 // window, so the difference is exact. Words n - 1 and n + 1 supply the
-// symbols that lie outside word n.
+// symbols that lie outside word n, so SYMBOLS must be larger than the
+// largest half-window.
 module bmj_bps_window_phase
   import bmj_pkg::*;
 #(
-    parameter int DIST_W = 17,
-    parameter int SUM_W  = 22
+    parameter int SYMBOLS = SYMS,
+    parameter int DIST_W  = 17,
+    parameter int SUM_W   = 22
 ) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic [       3:0] cfg_half_window,
-    input  logic [DIST_W-1:0] in_dist        [SYMS],
-    output logic [ SUM_W-1:0] out_sum        [SYMS]
+    input  logic [DIST_W-1:0] in_dist        [SYMBOLS],
+    output logic [ SUM_W-1:0] out_sum        [SYMBOLS]
 );
 
   localparam int WMAX = BPS_W_MAX;
-  localparam int SPAN = SYMS + 2 * WMAX + 1;
-  localparam int PART_W = SYMS + 12;
+  localparam int SPAN = SYMBOLS + 2 * WMAX + 1;
+  localparam int PART_W = SYMBOLS + 12;
 
   // --------------------------------------------------------------------------
   // Prefix sums within the word, two levels per stage
   // --------------------------------------------------------------------------
-  logic [SUM_W-1:0] prefix_s1[SYMS];
-  logic [SUM_W-1:0] prefix_s2[SYMS];
-  logic [SUM_W-1:0] prefix_s3[SYMS];
+  logic [SUM_W-1:0] prefix_s1[SYMBOLS];
+  logic [SUM_W-1:0] prefix_s2[SYMBOLS];
+  logic [SUM_W-1:0] prefix_s3[SYMBOLS];
 
   function automatic logic [SUM_W-1:0] pick(logic [SUM_W-1:0] value, int i, int distance);
     return (i >= distance) ? value : '0;
   endfunction
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       prefix_s1[i] <= SUM_W'(in_dist[i])
                     + ((i >= 1) ? SUM_W'(in_dist[(i>=1)?i-1:0]) : '0)
                     + ((i >= 2) ? SUM_W'(in_dist[(i>=2)?i-2:0]) : '0)
@@ -62,26 +64,26 @@ module bmj_bps_window_phase
   // Running sum
   // --------------------------------------------------------------------------
   logic [SUM_W-1:0] base_q;
-  logic [SUM_W-1:0] run_s4 [  SYMS];
-  logic [SUM_W-1:0] run_s5 [  SYMS];
-  logic [SUM_W-1:0] tail_s6[WMAX+1];
+  logic [SUM_W-1:0] run_s4 [SYMBOLS];
+  logic [SUM_W-1:0] run_s5 [SYMBOLS];
+  logic [SUM_W-1:0] tail_s6[ WMAX+1];
 
   // The base is state carried from word to word, so it is reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q <= '0;
     end else begin
-      base_q <= base_q + prefix_s3[SYMS-1];
+      base_q <= base_q + prefix_s3[SYMBOLS-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       run_s4[i] <= base_q + prefix_s3[i];
       run_s5[i] <= run_s4[i];
     end
     for (int k = 0; k <= WMAX; k++) begin
-      tail_s6[k] <= run_s5[SYMS-1-WMAX+k];
+      tail_s6[k] <= run_s5[SYMBOLS-1-WMAX+k];
     end
   end
 
@@ -89,11 +91,11 @@ module bmj_bps_window_phase
   // Window ends, shifted by W in two steps
   // --------------------------------------------------------------------------
   // span[k] is G at position k - WMAX - 1 of the centre word (run_s5)
-  logic [SUM_W-1:0] span       [  SPAN];
-  logic [SUM_W-1:0] hi_part_s6 [PART_W];
-  logic [SUM_W-1:0] lo_part_s6 [PART_W];
-  logic [SUM_W-1:0] hi_s7      [  SYMS];
-  logic [SUM_W-1:0] lo_s7      [  SYMS];
+  logic [SUM_W-1:0] span       [   SPAN];
+  logic [SUM_W-1:0] hi_part_s6 [ PART_W];
+  logic [SUM_W-1:0] lo_part_s6 [ PART_W];
+  logic [SUM_W-1:0] hi_s7      [SYMBOLS];
+  logic [SUM_W-1:0] lo_s7      [SYMBOLS];
   logic [      1:0] shift_low;
   logic [      1:0] shift_high;
 
@@ -104,11 +106,11 @@ module bmj_bps_window_phase
     for (int k = 0; k <= WMAX; k++) begin
       span[k] = tail_s6[k];
     end
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       span[WMAX+1+i] = run_s5[i];
     end
     for (int k = 0; k < WMAX; k++) begin
-      span[WMAX+1+SYMS+k] = run_s4[k];
+      span[WMAX+1+SYMBOLS+k] = run_s4[k];
     end
   end
 
@@ -118,7 +120,7 @@ module bmj_bps_window_phase
       hi_part_s6[k] <= span[k+WMAX+1+32'(shift_low)];
       lo_part_s6[k] <= span[k+3-32'(shift_low)];
     end
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       hi_s7[i] <= hi_part_s6[i+4*32'(shift_high)];
       lo_s7[i] <= lo_part_s6[i+12-4*32'(shift_high)];
     end
@@ -128,7 +130,7 @@ module bmj_bps_window_phase
   // Window sums
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       out_sum[i] <= hi_s7[i] - lo_s7[i];
     end
   end

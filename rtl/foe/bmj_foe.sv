@@ -6,20 +6,22 @@
 module bmj_foe
   import bmj_pkg::*;
   import bmj_foe_tables_pkg::*;
-(
+#(
+    parameter int SYMBOLS = SYMS
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The unit reads only its own fields of the configuration
     input  ch_cfg_t                   cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  cpx_t        [   SYMS-1:0] in_x,
-    input  cpx_t        [   SYMS-1:0] in_y,
+    input  cpx_t        [SYMBOLS-1:0] in_x,
+    input  cpx_t        [SYMBOLS-1:0] in_y,
     input  side_t                     in_side,
-    output cpx_t        [   SYMS-1:0] out_x,
-    output cpx_t        [   SYMS-1:0] out_y,
+    output cpx_t        [SYMBOLS-1:0] out_x,
+    output cpx_t        [SYMBOLS-1:0] out_y,
     output side_t                     out_side,
-    output theta_t      [   SYMS-1:0] out_phase,
+    output theta_t      [SYMBOLS-1:0] out_phase,
     output logic signed [PHASE_W-1:0] out_step
 );
 
@@ -48,14 +50,22 @@ module bmj_foe
   logic                      angle_valid;
   logic signed [ANGLE_W-1:0] angle;
 
+  // A reduced SYMBOLS gives the estimator zeros for the other symbols, and
+  // synthesis removes their logic
+  cpx_t        [   SYMS-1:0] est_x;
+  cpx_t        [   SYMS-1:0] est_y;
+
+  assign est_x = $bits(est_x)'(in_x);
+  assign est_y = $bits(est_y)'(in_y);
+
   bmj_foe_est #(
       .AVG_W(AVG_W)
   ) u_est (
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg_avg_log2(cfg.foe_avg_log2),
-      .in_x        (in_x),
-      .in_y        (in_y),
+      .in_x        (est_x),
+      .in_y        (est_y),
       .in_valid    (in_side.valid),
       .out_valid   (avg_valid),
       .out_re      (avg_re),
@@ -109,9 +119,9 @@ module bmj_foe
   // --------------------------------------------------------------------------
   // The offsets and the applied step change in the same clock, so every word
   // sees one step and phi_word stays continuous.
-  logic [STEP_W-1:0] offset_low_q   [SYMS];
-  logic [STEP_W-1:0] offset_high_q  [SYMS];
-  logic [STEP_W-1:0] offset_q       [SYMS];
+  logic [STEP_W-1:0] offset_low_q   [SYMBOLS];
+  logic [STEP_W-1:0] offset_high_q  [SYMBOLS];
+  logic [STEP_W-1:0] offset_q       [SYMBOLS];
   logic [STEP_W-1:0] pend_step_q;
   logic [STEP_W-1:0] applied_step_q;
   logic              offset_load_q;
@@ -127,13 +137,13 @@ module bmj_foe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_step_q <= '0;
-      for (int i = 0; i < SYMS; i++) begin
+      for (int i = 0; i < SYMBOLS; i++) begin
         offset_low_q[i]  <= '0;
         offset_high_q[i] <= '0;
       end
     end else if (est_load_q) begin
       pend_step_q <= est_step_q;
-      for (int i = 0; i < SYMS; i++) begin
+      for (int i = 0; i < SYMBOLS; i++) begin
         offset_low_q[i]  <= est_step_q * STEP_W'(i % (1 << LOW_W));
         offset_high_q[i] <= est_step_q * STEP_W'(i >> LOW_W);
       end
@@ -143,12 +153,12 @@ module bmj_foe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_step_q <= '0;
-      for (int i = 0; i < SYMS; i++) begin
+      for (int i = 0; i < SYMBOLS; i++) begin
         offset_q[i] <= '0;
       end
     end else if (offset_load_q) begin
       applied_step_q <= pend_step_q;
-      for (int i = 0; i < SYMS; i++) begin
+      for (int i = 0; i < SYMBOLS; i++) begin
         offset_q[i] <= offset_low_q[i] + (offset_high_q[i] << LOW_W);
       end
     end
@@ -170,15 +180,15 @@ module bmj_foe
   // --------------------------------------------------------------------------
   // Symbol phase and table index
   // --------------------------------------------------------------------------
-  logic [       STEP_W-1:0] symbol_phase_s1[SYMS];
-  logic [PHASE_INDEX_W-1:0] phase_index_s2 [SYMS];
-  cpx_t [         SYMS-1:0] x_s1;
-  cpx_t [         SYMS-1:0] y_s1;
+  logic [       STEP_W-1:0] symbol_phase_s1[SYMBOLS];
+  logic [PHASE_INDEX_W-1:0] phase_index_s2 [SYMBOLS];
+  cpx_t [      SYMBOLS-1:0] x_s1;
+  cpx_t [      SYMBOLS-1:0] y_s1;
 
   always_ff @(posedge clk) begin
     x_s1 <= in_x;
     y_s1 <= in_y;
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       symbol_phase_s1[i] <= word_phase_q + offset_q[i];
       phase_index_s2[i] <= PHASE_INDEX_W'((symbol_phase_s1[i] + (STEP_W'(1) << (INDEX_SHIFT - 1)))
                                           >> INDEX_SHIFT);
@@ -188,13 +198,13 @@ module bmj_foe
   // --------------------------------------------------------------------------
   // Derotation
   // --------------------------------------------------------------------------
-  cpx_t [SYMS-1:0] x_s4;
-  cpx_t [SYMS-1:0] y_s4;
-  cpx_t [SYMS-1:0] x_s7;
-  cpx_t [SYMS-1:0] y_s7;
+  cpx_t [SYMBOLS-1:0] x_s4;
+  cpx_t [SYMBOLS-1:0] y_s4;
+  cpx_t [SYMBOLS-1:0] x_s7;
+  cpx_t [SYMBOLS-1:0] y_s7;
 
   bmj_delay #(
-      .WIDTH ($bits(cpx_t) * SYMS * 2),
+      .WIDTH ($bits(cpx_t) * SYMBOLS * 2),
       .STAGES(3)
   ) u_data_delay (
       .clk     (clk),
@@ -202,7 +212,7 @@ module bmj_foe
       .out_data({x_s4, y_s4})
   );
 
-  for (genvar i = 0; i < SYMS; i++) begin : g_symbol
+  for (genvar i = 0; i < SYMBOLS; i++) begin : g_symbol
     logic signed [COEF_W-1:0] cos_s4;
     logic signed [COEF_W-1:0] sin_s4;
 
@@ -239,16 +249,16 @@ module bmj_foe
   // --------------------------------------------------------------------------
   // Output alignment
   // --------------------------------------------------------------------------
-  theta_t [SYMS-1:0] phase_s2;
+  theta_t [SYMBOLS-1:0] phase_s2;
 
   always_comb begin
-    for (int i = 0; i < SYMS; i++) begin
+    for (int i = 0; i < SYMBOLS; i++) begin
       phase_s2[i] = {phase_index_s2[i], (PHASE_W - PHASE_INDEX_W)'(0)};
     end
   end
 
   bmj_delay #(
-      .WIDTH ($bits(cpx_t) * SYMS * 2),
+      .WIDTH ($bits(cpx_t) * SYMBOLS * 2),
       .STAGES(TAIL)
   ) u_out_delay (
       .clk     (clk),
@@ -257,7 +267,7 @@ module bmj_foe
   );
 
   bmj_delay #(
-      .WIDTH ($bits(theta_t) * SYMS),
+      .WIDTH ($bits(theta_t) * SYMBOLS),
       .STAGES(PHASE_OUT)
   ) u_phase_delay (
       .clk     (clk),

@@ -6,25 +6,26 @@
 module bmj_ted
   import bmj_pkg::*;
 #(
-    parameter int POINTS = 1024
+    parameter int POINTS = 1024,
+    parameter int BIN_LANES = FFT_LANES
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Only the timing fields of the configuration are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ch_cfg_t                   cfg,
+    input  ch_cfg_t                     cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      in_valid,
-    input  logic                      in_first,
-    input  cpx_t        [      255:0] in_x,
-    input  cpx_t        [      255:0] in_y,
-    output logic signed [   MU_W-1:0] out_mu,
-    output logic        [SYNTH_W-1:0] out_synth_word,
-    output logic signed [PHASE_W-1:0] out_tau
+    input  logic                        in_valid,
+    input  logic                        in_first,
+    input  cpx_t        [BIN_LANES-1:0] in_x,
+    input  cpx_t        [BIN_LANES-1:0] in_y,
+    output logic signed [     MU_W-1:0] out_mu,
+    output logic        [  SYNTH_W-1:0] out_synth_word,
+    output logic signed [  PHASE_W-1:0] out_tau
 );
 
   localparam int BLOCK_CLOCKS = POINTS / FFT_LANES;
-  localparam int CORR_W = 2 * SAMPLE_W + 2 + $clog2(FFT_LANES / 2);
+  localparam int CORR_W = 2 * SAMPLE_W + 2 + $clog2(BIN_LANES / 2);
   localparam int AVG_MAX_LOG2 = 15;
   localparam int BLOCK_W = CORR_W + ((BLOCK_CLOCKS > 1) ? $clog2(BLOCK_CLOCKS) : 0);
   localparam int ACC_W = BLOCK_W + AVG_MAX_LOG2;
@@ -44,8 +45,9 @@ module bmj_ted
 
   bmj_ted_corr #(
       .POINTS(POINTS),
-      .TAG_W (AVG_W),
-      .SUM_W (CORR_W)
+      .BIN_LANES(BIN_LANES),
+      .TAG_W(AVG_W),
+      .SUM_W(CORR_W)
   ) u_corr (
       .clk       (clk),
       .rst_n     (rst_n),

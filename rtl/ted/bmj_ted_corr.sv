@@ -7,35 +7,38 @@ module bmj_ted_corr
   import bmj_pkg::*;
 #(
     parameter int POINTS = 1024,
-    parameter int TAG_W  = 4,
-    parameter int SUM_W  = 2 * SAMPLE_W + 2 + $clog2(FFT_LANES / 2)
+    parameter int BIN_LANES = FFT_LANES,
+    parameter int TAG_W = 4,
+    parameter int SUM_W = 2 * SAMPLE_W + 2 + $clog2(BIN_LANES / 2)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic        [      7:0] cfg_window,
-    input  logic                    in_valid,
-    input  logic                    in_first,
-    input  logic        [TAG_W-1:0] in_tag,
-    input  cpx_t        [    255:0] in_x,
-    input  cpx_t        [    255:0] in_y,
-    output logic signed [SUM_W-1:0] out_re,
-    output logic signed [SUM_W-1:0] out_im,
-    output logic                    out_valid,
-    output logic                    out_first,
-    output logic                    out_last,
-    output logic        [TAG_W-1:0] out_tag
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic        [          7:0] cfg_window,
+    input  logic                        in_valid,
+    input  logic                        in_first,
+    input  logic        [    TAG_W-1:0] in_tag,
+    input  cpx_t        [BIN_LANES-1:0] in_x,
+    input  cpx_t        [BIN_LANES-1:0] in_y,
+    output logic signed [    SUM_W-1:0] out_re,
+    output logic signed [    SUM_W-1:0] out_im,
+    output logic                        out_valid,
+    output logic                        out_first,
+    output logic                        out_last,
+    output logic        [    TAG_W-1:0] out_tag
 );
 
   localparam int LOG2_POINTS = $clog2(POINTS);
   localparam int BLOCK_CLOCKS = POINTS / FFT_LANES;
   localparam int COUNT_W = (BLOCK_CLOCKS > 1) ? $clog2(BLOCK_CLOCKS) : 1;
-  localparam int PAIRS = FFT_LANES / 2;
+  localparam int PAIRS = BIN_LANES / 2;
   localparam int BIN_W = LOG2_POINTS + 2;
   localparam int PROD_W = 2 * SAMPLE_W;
   localparam int PAIR_W = PROD_W + 2;
   localparam int CTL_W = 3 + TAG_W;
 
-  // Lower bin of pair j at clock c of a block
+  // Lower bin of pair j at clock c of a block. A reduced BIN_LANES keeps the
+  // first lanes of the full word, so the block and its bins stay those of
+  // the full FFT.
   function automatic logic signed [BIN_W-1:0] pair_bin(input int clock, input int pair);
     return BIN_W'(perm_bin(clock * FFT_LANES + 2 * pair, LOG2_POINTS));
   endfunction
@@ -43,12 +46,12 @@ module bmj_ted_corr
   // --------------------------------------------------------------------------
   // Input register and clock of block
   // --------------------------------------------------------------------------
-  cpx_t [      255:0] bins_x_s0;
-  cpx_t [      255:0] bins_y_s0;
-  logic               valid_s0;
-  logic               first_s0;
-  logic [  TAG_W-1:0] tag_s0;
-  logic [COUNT_W-1:0] clock_s0;
+  cpx_t [BIN_LANES-1:0] bins_x_s0;
+  cpx_t [BIN_LANES-1:0] bins_y_s0;
+  logic                 valid_s0;
+  logic                 first_s0;
+  logic [    TAG_W-1:0] tag_s0;
+  logic [  COUNT_W-1:0] clock_s0;
 
   always_ff @(posedge clk) begin
     bins_x_s0 <= in_x;
@@ -76,11 +79,11 @@ module bmj_ted_corr
   // --------------------------------------------------------------------------
   // Window mask, bins lo to lo + window - 1 around N/4
   // --------------------------------------------------------------------------
-  logic signed [BIN_W-1:0] window_lo_q;
-  logic signed [BIN_W-1:0] window_hi_q;
-  logic        [PAIRS-1:0] pair_mask_s1;
-  cpx_t        [    255:0] bins_x_s1;
-  cpx_t        [    255:0] bins_y_s1;
+  logic signed [    BIN_W-1:0] window_lo_q;
+  logic signed [    BIN_W-1:0] window_hi_q;
+  logic        [    PAIRS-1:0] pair_mask_s1;
+  cpx_t        [BIN_LANES-1:0] bins_x_s1;
+  cpx_t        [BIN_LANES-1:0] bins_y_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
