@@ -156,6 +156,11 @@ stream, crossing word boundaries, with ``W = cfg.bps_half_window`` (0 to 15). Th
 exact. The estimate ``b_i`` is the test phase with the smallest sum, and ties go to the smaller
 ``t``.
 
+The test phases share no logic in the window, so each test phase of each polarization has its own
+window module (``bmj_bps_window_phase``, 64 per channel). Its outputs are registers, and its inputs
+are driven straight from the output registers of the distance units. Synthesis can therefore time
+one window module alone and the rest of the phase search with the window modules as black boxes.
+
 Unwrap and cycle slips
 ----------------------
 
