@@ -31,6 +31,20 @@ the phase removed, so a recovered symbol is ``z = y * exp(-j * theta)``. Control
 pipelines, accumulators, phase and quadrant registers) is reset by ``rst_n``. Data registers are
 not reset and are flushed by a reset of at least ten clocks.
 
+Layout at reduced size uses the parameters in the following table. Their defaults are the package
+values, which every shipped build uses. A reduced value keeps all control logic and takes the first
+symbols of each word, and the word phase of the frequency-offset unit still advances by 64 steps
+per word. The frequency estimator keeps its 64 inputs and gets zeros for the symbols beyond
+``SYMBOLS``.
+
+============  ===============  =======  =============================================================
+Unit          Parameter        Default  Allowed values
+============  ===============  =======  =============================================================
+``bmj_foe``   ``SYMBOLS``      64       1 to 64
+``bmj_bps``   ``SYMBOLS``      64       Multiples of 8 from 16 to 64, above the largest half-window
+``bmj_bps``   ``TEST_PHASES``  32       4, 8, 16 or 32, spread over a quarter turn
+============  ===============  =======  =============================================================
+
 Frequency-offset unit
 =====================
 

@@ -154,7 +154,10 @@ disabled and while no accepted word is in the 24-clock window that can reach an 
 ~~~~~~~~~
 
 The ports are listed below. ``POINTS`` is the FFT size of the build (1024 or 256), and a block
-is ``B = POINTS / 256`` clock words.
+is ``B = POINTS / 256`` clock words. The parameter ``BIN_LANES`` (default ``FFT_LANES``, 256) sets
+the width of ``in_x`` and ``in_y``. It is reduced only for layout, where the detector keeps all of
+its control and correlates the first ``BIN_LANES`` lanes of each word with the bin numbers of the
+full word, so a block is still ``B`` words.
 
 ==================== ===== ===================== ================================================
 Port                 Dir   Type                  Description
