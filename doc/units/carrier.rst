@@ -273,16 +273,20 @@ Parameter                Meaning                                      FOE       
 Latency                  Clocks from ``in_valid`` to ``out_valid``    23         18          19
 =======================  ===========================================  =========  ==========  =========
 
-The timing detector's input is its whole average, 56 bits in the small build and 58 in the large
+The angle error stays within the sum of the last residual angle ``atan(2^-(ITERATIONS-1))``, a
+truncation term of ``ITERATIONS * 2 * sqrt(2) * 2^-GUARD_W`` input LSB over the input magnitude,
+half an angle-register LSB per table entry, and the output rounding. Small inputs therefore lose
+accuracy, because the shifts truncate. The timing detector's input is its whole average, 56 bits in the small build and 58 in the large
 build. One micro-rotation per register is needed at 333.33 MHz on ASAP7, because a second one waits for
 the sign of the first.
 
 Verification
 ============
 
-The unit tests drive vector files through Verilator testbenches and compare the outputs with
-NumPy models written from this section. They run with ``dv/unit/carrier/run.sh BUILD`` on fixed
-seeds and exit non-zero on any failure. The following table lists what they check.
+The unit tests drive vector files through Verilator testbenches and compare the outputs with NumPy
+models written from this section, and the CORDIC with NumPy's exact angle. They run with
+``dv/unit/carrier/run.sh BUILD`` on fixed seeds and exit non-zero on any failure. The following
+table lists what they check.
 
 =====================  ====================================================================
 Test                   Checks
@@ -314,6 +318,9 @@ FEC framer             16QAM at 18 dB with the default scale, full-range symbols
                        scales, ties at half an LSB. Every soft value and saturation count
                        exactly, frame valid timing.
 Latency                Every sideband field of every word at exactly the unit latency.
+CORDIC                 The settings of the three users on 4,000 random inputs over all
+                       magnitudes and 12 corner values. Every angle within the error bound of
+                       the vectoring CORDIC section, and ``out_valid`` at exactly the latency.
 =====================  ====================================================================
 
 The bound checkers of the three units assert the sideband latency, the gradient-return timing,

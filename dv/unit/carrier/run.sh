@@ -20,13 +20,13 @@ jobs="${CARRIER_JOBS:-2}"
 # Coverage options when BMJ_COVERAGE is set
 source "$root/dv/coverage/hooks.sh"
 
-# CARRIER_PARTS selects the units by name, all three by default
-parts="${CARRIER_PARTS:-fec foe bps}"
+# CARRIER_PARTS selects the units by name, all four by default
+parts="${CARRIER_PARTS:-fec foe bps cordic}"
 for unit in $parts; do
   case "$unit" in
-    fec | foe | bps) ;;
+    fec | foe | bps | cordic) ;;
     *)
-      echo "unknown part $unit (fec, foe, bps)" >&2
+      echo "unknown part $unit (fec, foe, bps, cordic)" >&2
       exit 1
       ;;
   esac
