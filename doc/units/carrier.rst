@@ -31,6 +31,20 @@ the phase removed, so a recovered symbol is ``z = y * exp(-j * theta)``. Control
 pipelines, accumulators, phase and quadrant registers) is reset by ``rst_n``. Data registers are
 not reset and are flushed by a reset of at least ten clocks.
 
+Layout at reduced size uses the parameters in the following table. Their defaults are the package
+values, which every shipped build uses. A reduced value keeps all control logic and takes the first
+symbols of each word, and the word phase of the frequency-offset unit still advances by 64 steps
+per word. The frequency estimator keeps its 64 inputs and gets zeros for the symbols beyond
+``SYMBOLS``.
+
+============  ===============  =======  =============================================================
+Unit          Parameter        Default  Allowed values
+============  ===============  =======  =============================================================
+``bmj_foe``   ``SYMBOLS``      64       1 to 64
+``bmj_bps``   ``SYMBOLS``      64       Multiples of 8 from 16 to 64, above the largest half-window
+``bmj_bps``   ``TEST_PHASES``  32       4, 8, 16 or 32, spread over a quarter turn
+============  ===============  =======  =============================================================
+
 Frequency-offset unit
 =====================
 
@@ -69,9 +83,9 @@ saturation to 16 bits after each squaring:
 * ``c = (z4 * conj(z4_prev)) / 2^12``.
 
 The 64 correlations of a word are summed. Words whose ``side.valid`` is low are skipped. The sums
-of ``2^foe_avg_log2`` valid words are added, divided by that count with an arithmetic shift, and a
-pipelined vectoring CORDIC (22 micro-rotations, one per stage) gives the angle ``A`` in turns
-scaled by 2^24. The step per symbol is ``step = floor(A / 4)`` in turns scaled by 2^24, so the
+of ``2^foe_avg_log2`` valid words are added, divided by that count with an arithmetic shift, and
+the vectoring CORDIC of section 5 (22 micro-rotations, one per stage, 23 clocks) gives the angle
+``A`` in turns scaled by 2^24. The step per symbol is ``step = floor(A / 4)`` in turns scaled by 2^24, so the
 step covers a quarter turn each way. At 21.33 GBd this is plus or minus 2.67 GHz, and 2 GHz is a
 step of 33.75 degrees.
 
@@ -129,8 +143,9 @@ Port            Dir    Type                                Meaning
 ``out_side``    out    ``side_t``                          ``in_side`` delayed by 32 clocks
 ``out_grad``    out    ``grad_ret_t``                      Decisions and total phases of the
                                                            gradient symbols of the output word
-``out_slips``   out    ``logic [7:0]``                     Cycle slips counted in the output word,
-                                                           both polarizations
+``out_slips``   out    ``logic [7:0]``                     Cycle slips of both polarizations in the
+                                                           word that left ``out_x`` ``LAT_FEC``
+                                                           clocks earlier
 ==============  =====  ==================================  ===========================================
 
 Test phases and distance
@@ -155,6 +170,11 @@ stream, crossing word boundaries, with ``W = cfg.bps_half_window`` (0 to 15). Th
 exact. The estimate ``b_i`` is the test phase with the smallest sum, and ties go to the smaller
 ``t``.
 
+The test phases share no logic in the window, so each test phase of each polarization has its own
+window module (``bmj_bps_window_phase``, 64 per channel). Its outputs are registers, and its inputs
+are driven straight from the output registers of the distance units. Synthesis can therefore time
+one window module alone and the rest of the phase search with the window modules as black boxes.
+
 Unwrap and cycle slips
 ----------------------
 
@@ -172,6 +192,10 @@ whose phase change, in the top-byte phase unit (``2 * |change|``, a quarter turn
 than ``cfg.bps_slip_threshold``. Ordinary drift across ``plus or minus pi/4`` leaves a small phase
 change after the quarter turn and is not a slip. The default threshold of 28 counts changes of 15
 or 16 steps (42 and 45 degrees), where the direction of the quarter turn is ambiguous.
+
+``out_slips`` is delayed by the FEC framer latency behind its word, so it reaches the channel's
+statistics in the clock that the word is at the soft-symbol ports. The counter then adds a word's
+slips at the edge that samples the word there, as the interface specification requires.
 
 Invalid words
 -------------
@@ -221,12 +245,48 @@ The default ``fec_scale`` is 96 (``0x60``). It puts the outer 16QAM level (3886)
 level (2896) at 68. A component saturates above 5419 at the symbol scale, which is 4.2 standard
 deviations of the noise beyond the outer level at Es/N0 = 18 dB.
 
+Vectoring CORDIC
+================
+
+``bmj_cordic_vec`` takes the angle of a complex value for the frequency-offset unit, the
+timing-error detector and the dispersion estimator. A value with a negative real part is negated
+first and its angle starts at a half turn. Micro-rotation ``i`` then turns the vector toward the
+positive real axis by ``atan(2^-i)``, in the direction given by the sign of the imaginary part,
+and adds or subtracts that angle. The angles come from one table in ``bmj_pkg``
+(``ATAN_TURNS``, turns scaled by 2^24), rounded half up to the fraction of the angle register.
+The angle register has ``ANGLE_GUARD_W`` bits below the output and starts at half an output LSB,
+so the output, which is the top ``ANGLE_W`` bits, is rounded half up. The angle is modulo one
+turn. The latency is ``1 + ceil(ITERATIONS / ROTATIONS_PER_STAGE)`` clocks, and ``out_valid`` is
+``in_valid`` delayed by that much.
+
+The following table lists the parameters and the values of the three users.
+
+=======================  ===========================================  =========  ==========  =========
+Parameter                Meaning                                      FOE        Timing      Estimator
+=======================  ===========================================  =========  ==========  =========
+``IN_W``                 Input width, signed                          27         56, 58      36
+``ANGLE_W``              Output width, one turn is ``2^ANGLE_W``      24         16          16
+``ITERATIONS``           Micro-rotations                              22         17          18
+``GUARD_W``              Fraction bits added below the input          2          0           0
+``ANGLE_GUARD_W``        Angle bits below the output                  0          4           4
+``ROTATIONS_PER_STAGE``  Micro-rotations between registers            1          1           1
+Latency                  Clocks from ``in_valid`` to ``out_valid``    23         18          19
+=======================  ===========================================  =========  ==========  =========
+
+The angle error stays within the sum of the last residual angle ``atan(2^-(ITERATIONS-1))``, a
+truncation term of ``ITERATIONS * 2 * sqrt(2) * 2^-GUARD_W`` input LSB over the input magnitude,
+half an angle-register LSB per table entry, and the output rounding. Small inputs therefore lose
+accuracy, because the shifts truncate. The timing detector's input is its whole average, 56 bits in the small build and 58 in the large
+build. One micro-rotation per register is needed at 333.33 MHz on ASAP7, because a second one waits for
+the sign of the first.
+
 Verification
 ============
 
-The unit tests drive vector files through Verilator testbenches and compare the outputs with
-NumPy models written from this section. They run with ``dv/unit/carrier/run.sh BUILD`` on fixed
-seeds and exit non-zero on any failure. The following table lists what they check.
+The unit tests drive vector files through Verilator testbenches and compare the outputs with NumPy
+models written from this section, and the CORDIC with NumPy's exact angle. They run with
+``dv/unit/carrier/run.sh BUILD`` on fixed seeds and exit non-zero on any failure. The following
+table lists what they check.
 
 =====================  ====================================================================
 Test                   Checks
@@ -245,6 +305,9 @@ Phase noise            QPSK at 12 dB and 16QAM at 20 dB with laser phase noise a
                        symbol a quadrant away. Slip count equal to the model's, which is zero.
 Forced slip            16QAM carrier step of 50 degrees on X. Exactly one slip, and the
                        removed phase ends a quarter turn from the carrier.
+Slip timing            In every phase-search case, the slips of each word against the
+                       model's slips of that word, on the output line ``LAT_BPS + LAT_FEC``
+                       after the word entered, and none on an earlier line.
 Quarter-turn step      QPSK carrier step of 90 degrees on X. No slip in model or unit.
 Invalid words          Near-zero invalid words at 0 degrees. No phase jump and no slip across
                        the gap, in the model and the unit.
@@ -255,6 +318,9 @@ FEC framer             16QAM at 18 dB with the default scale, full-range symbols
                        scales, ties at half an LSB. Every soft value and saturation count
                        exactly, frame valid timing.
 Latency                Every sideband field of every word at exactly the unit latency.
+CORDIC                 The settings of the three users on 4,000 random inputs over all
+                       magnitudes and 12 corner values. Every angle within the error bound of
+                       the vectoring CORDIC section, and ``out_valid`` at exactly the latency.
 =====================  ====================================================================
 
 The bound checkers of the three units assert the sideband latency, the gradient-return timing,
