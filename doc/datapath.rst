@@ -27,7 +27,7 @@ FFT, overlap-save framer and discard                   ``bmj_os_framer``, ``bmj_
 Dispersion compensation unit                           ``bmj_cd_coef``, ``bmj_cd_mult``                        5
 Front end: ADC interface, timing recovery and Farrow   ``bmj_ted`` (beside the path), ``bmj_farrow``           8
 interpolator
-MIMO equalizer                                         ``bmj_mimo``                                            14
+MIMO equalizer                                         ``bmj_mimo``                                            6
 Carrier recovery and FEC output units                  ``bmj_foe``, ``bmj_bps``, ``bmj_fec_framer``            12, 32, 3
 Register block                                         ``bmj_apb_regs``                                        none
 =====================================================  ======================================================  ============

@@ -17,7 +17,7 @@ The unit is split into the submodules below.
 ============================ ===================================================================
 Module                       Contents
 ============================ ===================================================================
-``bmj_mimo_filter``          Input pad, sample windows, 3,840 complex products, adder tree
+``bmj_mimo_filter``          Sample windows, 3,840 complex products, adder tree
 ``bmj_mimo_ctrl``            Update periods, mode sequencing, tags of the output words
 ``bmj_mimo_grad_delay``      Gradient symbols, their windows and tags until the return
 ``bmj_mimo_error``           CMA, radius-directed and decision-directed errors
@@ -27,6 +27,9 @@ Module                       Contents
 ============================ ===================================================================
 
 Every stage holds one multiply or at most two adder levels and every product is registered. The
+latency of 6 clocks is the input word register, the product stage, three adder stages and the
+rounding stage. The first six samples of the next word are taken straight from the input port,
+which the Farrow interpolator drives from a register, so no word waits for its successor. The
 gradient delay keeps its windows (52 words of 3,840 bits) and its gradient symbols (42 words of
 256 bits) in two circular buffers behind the 1R1W RAM wrapper, each 64 words deep, with registered
 write and read data. Their tags stay in flops.
@@ -54,7 +57,7 @@ Port             Dir    Type                    Description
 ``out_updates``  out    logic [15:0]            Updates in effect on the current output word
 ================ ====== ======================= ==================================================
 
-``out_side`` and the data leave exactly ``LAT_MIMO`` = 14 clocks after ``in_side`` and the data
+``out_side`` and the data leave exactly ``LAT_MIMO`` = 6 clocks after ``in_side`` and the data
 that entered with it. ``in_grad`` for the word that left at clock t is sampled at clock
 t + ``LAT_GRAD_RET`` (t + 44). Its ``valid`` must equal the ``out_side.valid`` of that word.
 
@@ -191,14 +194,14 @@ row. Y therefore starts from the polarization orthogonal to X. Negation saturate
 -------------------
 
 ``in_reinit`` asserted for one clock at clock r acts on the input word that enters at r. The
-output word that leaves at r + 14 is the first built with centre spikes, ``out_mode`` is CMA and
+output word that leaves at r + 6 is the first built with centre spikes, ``out_mode`` is CMA and
 ``out_updates`` is 0 from that clock, and the period count restarts with the first valid word
-that leaves at r + 14 or later. Every update of a period whose last word left before r + 14 that
-has not taken effect by r + 14 is dropped, and so is the partial period. A reinit during the 14
+that leaves at r + 6 or later. Every update of a period whose last word left before r + 6 that
+has not taken effect by r + 6 is dropped, and so is the partial period. A reinit during the 6
 clocks after another one simply restarts from the later one.
 
 ``rst_n`` resets the tap registers to centre spikes and all control state (periods, mode, counts,
-tags, sideband). Data registers are not reset, so the outputs of the first 14 clocks after reset
+tags, sideband). Data registers are not reset, so the outputs of the first 6 clocks after reset
 are not defined while ``out_side.valid`` is low.
 
 9. Verification
@@ -209,7 +212,7 @@ a behavioural carrier return that answers every valid output word, 44 clocks lat
 transmitted symbols as decisions and the channel's constant phase as theta. A NumPy model written
 from this section checks the results:
 
-* the sideband of every word against the input sideband 14 clocks earlier (latency);
+* the sideband of every word against the input sideband 6 clocks earlier (latency);
 * every output word bit-exact against section 4, using the tap registers of the design;
 * every tap register change against section 5 and 7 bit-exact, at exactly t_last + 55 (the
   register change that the output sees at t_last + 60), and no change at any other clock;
@@ -237,7 +240,7 @@ qpsk_sequence     QPSK, Es/N0 12 dB, CMA 100, then DD, 9,000 clocks            D
                                                                                model 11.85 dB
 controls          Forced DD from the start (phase 2.2 rad), freeze, forced     DD SNR 16.22 dB,
                   RDE and CMA, release, two reinits five clocks apart, and a   model 16.22 dB
-                  third reinit ten clocks ahead of a pending tap write
+                  third reinit three clocks ahead of a pending tap write
 guard             QPSK, CMA only, rotation near 45 degrees, guard at update 32 Both outputs
                                                                                separated
 ================= ============================================================ =================

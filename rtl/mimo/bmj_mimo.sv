@@ -22,9 +22,9 @@ module bmj_mimo
     output logic      [     15:0] out_updates
 );
 
-  // Reinit reaches the tap registers with its own input word, and the
-  // period counter one clock before that word leaves
-  localparam int REINIT_LOAD = PAD_WORDS;
+  // Reinit loads the tap registers as its own input word enters, so that word
+  // is the first filtered with centre spikes. The period counter restarts one
+  // clock before that word leaves.
   localparam int REINIT_RESTART = LAT_MIMO - 1;
 
   // --------------------------------------------------------------------------
@@ -53,8 +53,8 @@ module bmj_mimo
     end
   end
 
-  assign taps_load      = reinit_q[REINIT_LOAD];
-  assign taps_hold      = |reinit_q[REINIT_RESTART:REINIT_LOAD];
+  assign taps_load      = in_reinit;
+  assign taps_hold      = in_reinit || (|reinit_q);
   assign period_restart = reinit_q[REINIT_RESTART];
 
   // --------------------------------------------------------------------------

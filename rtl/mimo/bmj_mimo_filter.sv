@@ -41,26 +41,16 @@ module bmj_mimo_filter
   endfunction
 
   // --------------------------------------------------------------------------
-  // Input pad and word history
+  // Word history
   // --------------------------------------------------------------------------
-  // Eight words of input delay pad the unit to its fixed latency. They sit
-  // ahead of the taps so that a tap change reaches the output sooner.
-  cpx_t [PAD_WORDS-1:0][LANES-1:0] pad_x_q;
-  cpx_t [PAD_WORDS-1:0][LANES-1:0] pad_y_q;
-  cpx_t [    LANES-1:0]            center_x_s0;
-  cpx_t [    LANES-1:0]            center_y_s0;
-  cpx_t [     TAIL-1:0]            tail_x_s0;
-  cpx_t [     TAIL-1:0]            tail_y_s0;
+  cpx_t [LANES-1:0] center_x_s0;
+  cpx_t [LANES-1:0] center_y_s0;
+  cpx_t [ TAIL-1:0] tail_x_s0;
+  cpx_t [ TAIL-1:0] tail_y_s0;
 
   always_ff @(posedge clk) begin
-    pad_x_q[0] <= in_x;
-    pad_y_q[0] <= in_y;
-    for (int s = 1; s < PAD_WORDS; s++) begin
-      pad_x_q[s] <= pad_x_q[s-1];
-      pad_y_q[s] <= pad_y_q[s-1];
-    end
-    center_x_s0 <= pad_x_q[PAD_WORDS-1];
-    center_y_s0 <= pad_y_q[PAD_WORDS-1];
+    center_x_s0 <= in_x;
+    center_y_s0 <= in_y;
     tail_x_s0   <= center_x_s0[LANES-1-:TAIL];
     tail_y_s0   <= center_y_s0[LANES-1-:TAIL];
   end
@@ -68,6 +58,9 @@ module bmj_mimo_filter
   // --------------------------------------------------------------------------
   // Sample window, index n holds sample n - 7 of the center word
   // --------------------------------------------------------------------------
+  // The head of the next word is taken straight from the input port, which
+  // the Farrow drives from its output register. Registering it would cost
+  // one more word of latency.
   cpx_t window_s0[POLS][WINDOW];
 
   always_comb begin
@@ -80,8 +73,8 @@ module bmj_mimo_filter
       window_s0[1][TAIL+n] = center_y_s0[n];
     end
     for (int n = 0; n < HEAD; n++) begin
-      window_s0[0][TAIL+LANES+n] = pad_x_q[PAD_WORDS-1][n];
-      window_s0[1][TAIL+LANES+n] = pad_y_q[PAD_WORDS-1][n];
+      window_s0[0][TAIL+LANES+n] = in_x[n];
+      window_s0[1][TAIL+LANES+n] = in_y[n];
     end
   end
 

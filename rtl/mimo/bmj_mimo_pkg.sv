@@ -15,7 +15,6 @@ package bmj_mimo_pkg;
   localparam int POLS = 2;  // X, Y
   localparam int PATHS = 4;  // xx, xy, yx, yy (output, input)
   localparam int WINDOW = LANES + TAPS - 1;  // samples -7 to 133 of a word
-  localparam int PAD_WORDS = 8;  // input delay ahead of the taps
 
   // --------------------------------------------------------------------------
   // Tap formats

@@ -195,7 +195,7 @@ package bmj_pkg;
   localparam int LAT_ADC_IF  = 10;
   localparam int LAT_CD_MULT = 5;
   localparam int LAT_FARROW  = 8;
-  localparam int LAT_MIMO    = 14;
+  localparam int LAT_MIMO    = 6;
   localparam int LAT_FOE     = 12;
   localparam int LAT_BPS     = 32;
   localparam int LAT_FEC     = 3;

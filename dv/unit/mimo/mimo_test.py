@@ -150,12 +150,12 @@ def build(name):
     ctrl["valid"] = valid
     ctrl["modulation"] = np.full(cycles, scenario["modulation"])
     if "reinit_on_write" in scenario:
-        # A reinit placed so that a tap write falls ten clocks after it,
-        # inside the window in which the write must be dropped
+        # A reinit placed so that a tap write falls three clocks after it,
+        # inside the window in which the write must be held
         plan = m.control(ctrl)
         write = min(p["t_last"] + m.TAP_VISIBLE - 1 for p in plan["periods"]
                     if p["apply"] and p["t_last"] > scenario["reinit_on_write"])
-        ctrl["reinit"][write - 10] = 1
+        ctrl["reinit"][write - 3] = 1
 
     theta = int(round(scenario["phase"] / (2 * np.pi) * 65536)) % 65536
     records = {}
