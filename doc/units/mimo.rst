@@ -32,7 +32,8 @@ rounding stage. The first six samples of the next word are taken straight from t
 which the Farrow interpolator drives from a register, so no word waits for its successor. The
 gradient delay keeps its windows (52 words of 3,840 bits) and its gradient symbols (42 words of
 256 bits) in two circular buffers behind the 1R1W RAM wrapper, each 64 words deep, with registered
-write and read data. Their tags stay in flops.
+write and read data. Their tags stay in flops. Both buffers are read on every clock from the second
+clock after reset, so their wrappers are built without the output hold register.
 
 2. Ports
 --------

@@ -5,9 +5,11 @@
 
 module bmj_ram_chk #(
     parameter int DEPTH = 64,
-    parameter int WIDTH = 64
+    parameter int WIDTH = 64,
+    parameter bit HOLD  = 1'b1
 ) (
     input logic                     clk,
+    input logic                     rst_n,
     input logic                     in_write_enable,
     input logic [$clog2(DEPTH)-1:0] in_write_address,
     input logic                     in_read_enable,
@@ -39,17 +41,23 @@ module bmj_ram_chk #(
   assign read_data_known = !$isunknown(out_read_data);
   assign read_data_held  = (out_read_data == read_data_q);
 
-  a_read_hold :
-  assert property (@(posedge clk) !in_read_enable && read_data_known |=> read_data_held)
-  else $error("bmj_ram_chk: read data changed without a read");
+  // Without the hold only the word after a read is defined
+  if (HOLD) begin : g_hold
+    a_read_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !in_read_enable && read_data_known |=> read_data_held)
+    else $error("bmj_ram_chk: read data changed without a read");
+  end
 
 endmodule
 
 bind bmj_ram_1r1w bmj_ram_chk #(
     .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .HOLD (HOLD)
 ) u_ram_chk (
     .clk             (clk),
+    .rst_n           (rst_n),
     .in_write_enable (in_write_enable),
     .in_write_address(in_write_address),
     .in_read_enable  (in_read_enable),

@@ -4,9 +4,11 @@
 // ============================================================================
 
 module bmj_ram_sp_chk #(
-    parameter int WIDTH = 256
+    parameter int WIDTH = 256,
+    parameter bit HOLD  = 1'b1
 ) (
     input logic             clk,
+    input logic             rst_n,
     input logic             in_enable,
     input logic             in_write,
     input logic [WIDTH-1:0] out_read_data
@@ -29,16 +31,22 @@ module bmj_ram_sp_chk #(
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
-  a_read_hold :
-  assert property (@(posedge clk) !(in_enable && !in_write) && read_data_known |=> read_data_held)
-  else $error("bmj_ram_sp_chk: read data changed without a read");
+  // Without the hold only the word after a read is defined
+  if (HOLD) begin : g_hold
+    a_read_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(in_enable && !in_write) && read_data_known |=> read_data_held)
+    else $error("bmj_ram_sp_chk: read data changed without a read");
+  end
 
 endmodule
 
 bind bmj_ram_sp bmj_ram_sp_chk #(
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .HOLD (HOLD)
 ) u_ram_sp_chk (
     .clk          (clk),
+    .rst_n        (rst_n),
     .in_enable    (in_enable),
     .in_write     (in_write),
     .out_read_data(out_read_data)

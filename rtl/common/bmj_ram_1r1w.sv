@@ -5,9 +5,14 @@
 
 module bmj_ram_1r1w #(
     parameter int DEPTH = 64,
-    parameter int WIDTH = 64
+    parameter int WIDTH = 64,
+    parameter bit HOLD  = 1'b1
 ) (
     input  logic                     clk,
+    // Arrays kept in flops have no control flop to reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                     rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     in_write_enable,
     input  logic [$clog2(DEPTH)-1:0] in_write_address,
     input  logic [        WIDTH-1:0] in_write_data,
@@ -106,9 +111,11 @@ module bmj_ram_1r1w #(
     bmj_ram_out #(
         .BANKS   (BANKS),
         .PADDED_W(PADDED_W),
-        .WIDTH   (WIDTH)
+        .WIDTH   (WIDTH),
+        .HOLD    (HOLD)
     ) u_out (
         .clk          (clk),
+        .rst_n        (rst_n),
         .in_read      (in_read_enable),
         .in_bank      (ram_macro_read_bank),
         .in_macro_data(macro_ram_read_data),

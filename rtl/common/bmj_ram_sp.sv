@@ -5,9 +5,14 @@
 
 module bmj_ram_sp #(
     parameter int DEPTH = 64,
-    parameter int WIDTH = 256
+    parameter int WIDTH = 256,
+    parameter bit HOLD  = 1'b1
 ) (
     input  logic                     clk,
+    // Arrays kept in flops have no control flop to reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                     rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     in_enable,
     input  logic                     in_write,
     input  logic [$clog2(DEPTH)-1:0] in_address,
@@ -111,9 +116,11 @@ module bmj_ram_sp #(
     bmj_ram_out #(
         .BANKS   (BANKS),
         .PADDED_W(PADDED_W),
-        .WIDTH   (WIDTH)
+        .WIDTH   (WIDTH),
+        .HOLD    (HOLD)
     ) u_out (
         .clk          (clk),
+        .rst_n        (rst_n),
         .in_read      (ram_macro_read),
         .in_bank      (ram_macro_bank),
         .in_macro_data(macro_ram_read_data),

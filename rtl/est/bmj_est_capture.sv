@@ -146,6 +146,7 @@ module bmj_est_capture
       .WIDTH(CAPTURE_WORD_W)
   ) u_ram (
       .clk          (clk),
+      .rst_n        (rst_n),
       .in_enable    (capture_write || in_read_enable),
       .in_write     (capture_write),
       .in_address   (capture_write ? write_address_q : in_read_address),

@@ -116,6 +116,7 @@ module bmj_est_cost
       .WIDTH($bits(power_word_t))
   ) u_hold (
       .clk          (clk),
+      .rst_n        (rst_n),
       .in_enable    (hold_write || hold_read),
       .in_write     (hold_write),
       .in_address   (hold_address),

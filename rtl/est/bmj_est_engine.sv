@@ -373,6 +373,7 @@ module bmj_est_engine
       .WIDTH(EST_LANES * $bits(cpx_t))
   ) u_spectrum (
       .clk          (clk),
+      .rst_n        (rst_n),
       .in_enable    (fft_live || spectrum_read),
       .in_write     (fft_live),
       .in_address   (fft_live ? spectrum_write_row_q : spectrum_read_row),

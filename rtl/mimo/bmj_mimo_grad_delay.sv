@@ -75,7 +75,8 @@ module bmj_mimo_grad_delay
   // Every pointer steps once a clock, so write and read stay one lead apart
   // and the read never meets the address being written. Reads wait for the
   // first clock out of reset because pointers that have not yet seen a reset
-  // edge could collide.
+  // edge could collide. The RAMs read on every later clock, so their wrappers
+  // keep no output hold.
   logic                     ram_read_enable_q;
   logic [WINDOW_ADDR_W-1:0] window_write_address_q;
   logic [WINDOW_ADDR_W-1:0] window_read_address_q;
@@ -117,9 +118,11 @@ module bmj_mimo_grad_delay
 
   bmj_ram_1r1w #(
       .DEPTH(WINDOW_DEPTH),
-      .WIDTH(WINDOW_W)
+      .WIDTH(WINDOW_W),
+      .HOLD (1'b0)
   ) u_window_ram (
       .clk             (clk),
+      .rst_n           (rst_n),
       .in_write_enable (1'b1),
       .in_write_address(window_write_address_q),
       .in_write_data   (window_write_data_q),
@@ -142,9 +145,11 @@ module bmj_mimo_grad_delay
 
   bmj_ram_1r1w #(
       .DEPTH(OUT_DEPTH),
-      .WIDTH(OUT_W)
+      .WIDTH(OUT_W),
+      .HOLD (1'b0)
   ) u_out_ram (
       .clk             (clk),
+      .rst_n           (rst_n),
       .in_write_enable (1'b1),
       .in_write_address(out_write_address_q),
       .in_write_data   (out_write_data_q),

@@ -8,9 +8,11 @@ module tb_ram_1r1w_case #(
     parameter int WIDTH     = 64,
     parameter int CYCLES    = 4000,
     parameter int SEED      = 1,
-    parameter bit COLLISION = 1'b0
+    parameter bit COLLISION = 1'b0,
+    parameter bit HOLD      = 1'b1
 ) (
     input  logic clk,
+    input  logic rst_n,
     output logic out_done,
     output int   out_errors,
     output int   out_checks
@@ -18,6 +20,10 @@ module tb_ram_1r1w_case #(
 
   localparam int ADDRESS_W = $clog2(DEPTH);
   localparam int WORDS = (WIDTH + 31) / 32;
+
+  // Arrays over 4,096 bits map onto macros, whose output needs the hold
+  localparam bit USE_MACROS = (DEPTH * WIDTH) > 4096;
+  localparam bit CHECK_HOLD = HOLD || !USE_MACROS;
 
   // --------------------------------------------------------------------------
   // Device under test
@@ -31,9 +37,11 @@ module tb_ram_1r1w_case #(
 
   bmj_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .HOLD (HOLD)
   ) u_dut (
       .clk             (clk),
+      .rst_n           (rst_n),
       .in_write_enable (write_enable),
       .in_write_address(write_address),
       .in_write_data   (write_data),
@@ -48,6 +56,8 @@ module tb_ram_1r1w_case #(
   logic [WIDTH-1:0] model          [int];
   logic [WIDTH-1:0] expected;
   bit               expected_known;
+  bit               expected_fresh;
+  int               unheld;
 
   // Stimulus generator, xorshift so that every simulator draws the same
   // sequence from a seed
@@ -107,6 +117,8 @@ module tb_ram_1r1w_case #(
     read_address   = '0;
     expected       = '0;
     expected_known = 1'b0;
+    expected_fresh = 1'b0;
+    unheld         = 0;
     out_done       = 1'b0;
     out_errors     = 0;
     out_checks     = 0;
@@ -115,9 +127,14 @@ module tb_ram_1r1w_case #(
   end
 
   always @(posedge clk) begin
-    if (!out_done) begin
-      // Check the output of the last clock
-      if (expected_known) begin
+    if (!out_done && rst_n) begin
+      // Check the output of the last clock. Without the hold only the word
+      // after a read is compared, and an idle clock must show the macro's
+      // own output at least once.
+      if (expected_known && !CHECK_HOLD && !expected_fresh && read_data !== expected) begin
+        unheld++;
+      end
+      if (expected_known && (CHECK_HOLD || expected_fresh)) begin
         out_checks <= out_checks + 1;
         if (read_data !== expected) begin
           out_errors <= out_errors + 1;
@@ -129,6 +146,7 @@ module tb_ram_1r1w_case #(
       end
 
       // Model the operations that this edge takes, read before write
+      expected_fresh = read_enable;
       if (read_enable) begin
         expected_known = model.exists(int'(read_address));
         if (expected_known) begin
@@ -169,8 +187,46 @@ module tb_ram_1r1w_case #(
         read_enable  <= 1'b0;
         write_enable <= 1'b0;
         out_done     <= 1'b1;
+        if (!CHECK_HOLD && unheld == 0) begin
+          out_errors <= out_errors + 1;
+          $display("tb_ram_1r1w %0dx%0d: output held without the hold", DEPTH, WIDTH);
+        end
       end
       cycle <= cycle + 1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read valid of the hold
+  // --------------------------------------------------------------------------
+  // The flag must clear as the reset asserts, before any clock, and stay low
+  // until the first read after the reset.
+  if (USE_MACROS && HOLD) begin : g_read_valid
+    logic read_valid;
+    bit   read_seen;
+
+    assign read_valid = u_dut.g_macros.u_out.g_hold.read_valid_s1;
+
+    initial begin
+      read_seen = 1'b0;
+      @(negedge rst_n);
+      #1;
+      if (read_valid !== 1'b0) begin
+        out_errors = out_errors + 1;
+        $display("tb_ram_1r1w %0dx%0d: read valid %b in reset before any clock", DEPTH, WIDTH,
+                 read_valid);
+      end
+    end
+
+    always @(posedge clk) begin
+      if (!out_done && !read_seen && read_valid !== 1'b0) begin
+        out_errors <= out_errors + 1;
+        $display("tb_ram_1r1w %0dx%0d: cycle %0d read valid %b before the first read", DEPTH,
+                 WIDTH, cycle, read_valid);
+      end
+      if (rst_n && (read_enable)) begin
+        read_seen = 1'b1;
+      end
     end
   end
 
