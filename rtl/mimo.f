@@ -5,6 +5,7 @@ rtl/common/bmj_delay_ctl.sv
 rtl/common/bmj_ram_out.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/cd/bmj_sincos_rom.sv
+rtl/mimo/bmj_mimo_filter_slice.sv
 rtl/mimo/bmj_mimo_filter.sv
 rtl/mimo/bmj_mimo_ctrl.sv
 rtl/mimo/bmj_mimo_grad_delay.sv

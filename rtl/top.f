@@ -33,6 +33,7 @@ rtl/ted/bmj_ted.sv
 rtl/farrow/bmj_farrow_coef.sv
 rtl/farrow/bmj_farrow_path.sv
 rtl/farrow/bmj_farrow.sv
+rtl/mimo/bmj_mimo_filter_slice.sv
 rtl/mimo/bmj_mimo_filter.sv
 rtl/mimo/bmj_mimo_ctrl.sv
 rtl/mimo/bmj_mimo_grad_delay.sv

@@ -17,7 +17,8 @@ The unit is split into the submodules below.
 ============================ ===================================================================
 Module                       Contents
 ============================ ===================================================================
-``bmj_mimo_filter``          Sample windows, 3,840 complex products, adder tree
+``bmj_mimo_filter``          Word registers, sample and gradient windows, 16 filter slices
+``bmj_mimo_filter_slice``    240 complex products and adder trees of four output symbols
 ``bmj_mimo_ctrl``            Update periods, mode sequencing, tags of the output words
 ``bmj_mimo_grad_delay``      Gradient symbols, their windows and tags until the return
 ``bmj_mimo_error``           CMA, radius-directed and decision-directed errors
@@ -26,11 +27,15 @@ Module                       Contents
 ``bmj_mimo_pkg``             Constants, formats and types of the unit
 ============================ ===================================================================
 
+The filter is built from slices of ``SLICE_SYMS`` = 4 output symbols on both polarizations. A slice
+takes 21 samples of each input polarization and the whole tap bank, and registers its products and
+its outputs, so synthesis can take one slice alone and time the filter with its slices as boxes.
 Every stage holds one multiply or at most two adder levels and every product is registered. The
 latency of 6 clocks is the input word register, the product stage, three adder stages and the
-rounding stage. The first six samples of the next word are taken straight from the input port,
-which the Farrow interpolator drives from a register, so no word waits for its successor. The
-gradient delay keeps its windows (52 words of 3,840 bits) and its gradient symbols (42 words of
+rounding stage. The first six samples of the next word are taken straight from the input port, which
+the Farrow interpolator drives from a register, so no word waits for its successor.
+
+The gradient delay keeps its windows (52 words of 3,840 bits) and its gradient symbols (42 words of
 256 bits) in two circular buffers behind the 1R1W RAM wrapper, each 64 words deep, with registered
 write and read data. Their tags stay in flops. Both buffers are read on every clock from the second
 clock after reset, so their wrappers are built without the output hold register.

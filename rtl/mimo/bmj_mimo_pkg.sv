@@ -14,7 +14,7 @@ package bmj_mimo_pkg;
   localparam int TAP_CENTER = 7;
   localparam int POLS = 2;  // X, Y
   localparam int PATHS = 4;  // xx, xy, yx, yy (output, input)
-  localparam int WINDOW = LANES + TAPS - 1;  // samples -7 to 133 of a word
+  localparam int SLICE_SYMS = 4;  // output symbols of a filter slice
 
   // --------------------------------------------------------------------------
   // Tap formats
