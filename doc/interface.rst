@@ -23,10 +23,13 @@ Parameter                     Large build      Small build
 ``DISP_MAX`` (ps/nm)          50000            12000
 Clocks per FFT block          4                1
 Latency target (clocks)       200 or fewer     150 or fewer
+Latency ``L`` (clocks)        123              107
 ============================  ===============  ===============
 
 The achieved latency ``L`` is exported by the top level as the localparam ``LATENCY`` and by the
 function ``bmj_build_pkg::latency(FFT_POINTS)``, and it is readable in the ``LATENCY`` register.
+The latency test measures it on tagged samples, in the small build under ``make test`` and in the
+large build under ``make test-large``.
 The Bermejo-CDE datapath specification gives the algorithms,
 formats and accuracy of every unit in its unit sections.
 
