@@ -43,7 +43,7 @@ clock after reset, so their wrappers are built without the output hold register.
 2. Ports
 --------
 
-The ports are listed below. Types are those of ``bmj_pkg``.
+The ports are listed below at the default width. Types are those of ``bmj_pkg``.
 
 ================ ====== ======================= ==================================================
 Port             Dir    Type                    Description
@@ -66,6 +66,20 @@ Port             Dir    Type                    Description
 ``out_side`` and the data leave exactly ``LAT_MIMO`` = 6 clocks after ``in_side`` and the data
 that entered with it. ``in_grad`` for the word that left at clock t is sampled at clock
 t + ``LAT_GRAD_RET`` (t + 44). Its ``valid`` must equal the ``out_side.valid`` of that word.
+
+The width is set by the parameter below. The shipped builds use its default.
+
+=============== ============== =================================================================
+Parameter       Default        Description
+=============== ============== =================================================================
+``SYMBOLS``     64 (``SYMS``)  Symbols per clock and polarization, a multiple of 4. The input
+                               ports take 2 x ``SYMBOLS`` samples.
+=============== ============== =================================================================
+
+A reduced width of 4 or 8 symbols keeps the control path, the gradient delay, the errors, the
+gradient and the taps whole, with one or two filter slices, and serves to lay the unit out. The
+gradient symbols are then the outputs g x ``SYMBOLS``/4. The unit test elaborates the unit at 4
+symbols per clock.
 
 3. Formats
 ----------

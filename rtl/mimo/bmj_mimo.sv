@@ -6,26 +6,35 @@
 module bmj_mimo
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
-(
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  ch_cfg_t               cfg,
-    input  logic                  in_reinit,
-    input  cpx_t      [LANES-1:0] in_x,
-    input  cpx_t      [LANES-1:0] in_y,
-    input  side_t                 in_side,
-    output cpx_t      [ SYMS-1:0] out_x,
-    output cpx_t      [ SYMS-1:0] out_y,
-    output side_t                 out_side,
-    input  grad_ret_t             in_grad,
-    output eq_mode_e              out_mode,
-    output logic      [     15:0] out_updates
+#(
+    parameter  int SYMBOLS = SYMS,        // symbols per clock and polarization
+    localparam int SAMPLES = 2 * SYMBOLS
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  ch_cfg_t                 cfg,
+    input  logic                    in_reinit,
+    input  cpx_t      [SAMPLES-1:0] in_x,
+    input  cpx_t      [SAMPLES-1:0] in_y,
+    input  side_t                   in_side,
+    output cpx_t      [SYMBOLS-1:0] out_x,
+    output cpx_t      [SYMBOLS-1:0] out_y,
+    output side_t                   out_side,
+    input  grad_ret_t               in_grad,
+    output eq_mode_e                out_mode,
+    output logic      [       15:0] out_updates
 );
 
   // Reinit loads the tap registers as its own input word enters, so that word
   // is the first filtered with centre spikes. The period counter restarts one
   // clock before that word leaves.
   localparam int REINIT_RESTART = LAT_MIMO - 1;
+  localparam int STRIDE = SYMBOLS / GRAD_SYMS;
+
+  // A reduced width keeps every gradient symbol and whole filter slices
+  if (SYMBOLS % GRAD_SYMS != 0 || SYMBOLS % SLICE_SYMS != 0) begin : g_bad_width
+    $error("bmj_mimo: %0d symbols per clock split into no whole slices", SYMBOLS);
+  end
 
   // --------------------------------------------------------------------------
   // Sideband and reinit delay
@@ -64,7 +73,9 @@ module bmj_mimo
   grad_window_t filter_window_x;
   grad_window_t filter_window_y;
 
-  bmj_mimo_filter u_filter (
+  bmj_mimo_filter #(
+      .SYMBOLS(SYMBOLS)
+  ) u_filter (
       .clk         (clk),
       .in_x        (in_x),
       .in_y        (in_y),
@@ -103,8 +114,8 @@ module bmj_mimo
 
   always_comb begin
     for (int g = 0; g < GRAD_SYMS; g++) begin
-      grad_out_x[g] = out_x[g*GRAD_STRIDE];
-      grad_out_y[g] = out_y[g*GRAD_STRIDE];
+      grad_out_x[g] = out_x[g*STRIDE];
+      grad_out_y[g] = out_y[g*STRIDE];
     end
   end
 

@@ -6,40 +6,44 @@
 module bmj_mimo_filter
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
-(
-    input  logic                     clk,
-    input  cpx_t         [LANES-1:0] in_x,
-    input  cpx_t         [LANES-1:0] in_y,
-    input  tap_bank_t                in_taps,
-    output cpx_t         [ SYMS-1:0] out_x,
-    output cpx_t         [ SYMS-1:0] out_y,
-    output grad_window_t             out_window_x,
-    output grad_window_t             out_window_y
+#(
+    parameter  int SYMBOLS = SYMS,
+    localparam int SAMPLES = 2 * SYMBOLS
+) (
+    input  logic                       clk,
+    input  cpx_t         [SAMPLES-1:0] in_x,
+    input  cpx_t         [SAMPLES-1:0] in_y,
+    input  tap_bank_t                  in_taps,
+    output cpx_t         [SYMBOLS-1:0] out_x,
+    output cpx_t         [SYMBOLS-1:0] out_y,
+    output grad_window_t               out_window_x,
+    output grad_window_t               out_window_y
 );
 
   localparam int TAIL = TAP_CENTER;  // samples of the word before
   localparam int HEAD = TAPS - TAP_CENTER - 2;  // samples of the word after
-  localparam int SPAN = TAIL + LANES + HEAD;
-  localparam int SLICES = SYMS / SLICE_SYMS;
+  localparam int SPAN = TAIL + SAMPLES + HEAD;
+  localparam int SLICES = SYMBOLS / SLICE_SYMS;
+  localparam int STRIDE = SYMBOLS / GRAD_SYMS;
   localparam int SLICE_SPAN = 2 * SLICE_SYMS + TAPS - 2;
 
-  if (SYMS % SLICE_SYMS != 0) begin : g_bad_slices
-    $error("bmj_mimo_filter: %0d symbols do not split into slices of %0d", SYMS, SLICE_SYMS);
+  if (SYMBOLS % SLICE_SYMS != 0) begin : g_bad_slices
+    $error("bmj_mimo_filter: %0d symbols do not split into slices of %0d", SYMBOLS, SLICE_SYMS);
   end
 
   // --------------------------------------------------------------------------
   // Word history
   // --------------------------------------------------------------------------
-  cpx_t [LANES-1:0] center_x_s0;
-  cpx_t [LANES-1:0] center_y_s0;
-  cpx_t [ TAIL-1:0] tail_x_s0;
-  cpx_t [ TAIL-1:0] tail_y_s0;
+  cpx_t [SAMPLES-1:0] center_x_s0;
+  cpx_t [SAMPLES-1:0] center_y_s0;
+  cpx_t [   TAIL-1:0] tail_x_s0;
+  cpx_t [   TAIL-1:0] tail_y_s0;
 
   always_ff @(posedge clk) begin
     center_x_s0 <= in_x;
     center_y_s0 <= in_y;
-    tail_x_s0   <= center_x_s0[LANES-1-:TAIL];
-    tail_y_s0   <= center_y_s0[LANES-1-:TAIL];
+    tail_x_s0   <= center_x_s0[SAMPLES-1-:TAIL];
+    tail_y_s0   <= center_y_s0[SAMPLES-1-:TAIL];
   end
 
   // --------------------------------------------------------------------------
@@ -57,8 +61,8 @@ module bmj_mimo_filter
   // Gradient windows leave beside the products
   always_ff @(posedge clk) begin
     for (int g = 0; g < GRAD_SYMS; g++) begin
-      out_window_x[g] <= window_x_s0[2*g*GRAD_STRIDE+:TAPS];
-      out_window_y[g] <= window_y_s0[2*g*GRAD_STRIDE+:TAPS];
+      out_window_x[g] <= window_x_s0[2*g*STRIDE+:TAPS];
+      out_window_y[g] <= window_y_s0[2*g*STRIDE+:TAPS];
     end
   end
 

@@ -77,6 +77,20 @@ else
   status=1
 fi
 
+# ----------------------------------------------------------------------------
+# Reduced width
+# ----------------------------------------------------------------------------
+# Four symbols per clock is one filter slice beside the whole control path
+if verilator --lint-only -Wall -Wno-fatal --top-module bmj_mimo -GSYMBOLS=4 -f rtl/mimo.f \
+  "${checkers[@]}" rtl/lint_waivers.vlt > "$build/reduced_lint.log" 2>&1 &&
+  ! grep -q "^%Warning\|^%Error" "$build/reduced_lint.log"; then
+  echo "mimo: reduced width of 4 symbols elaborates"
+else
+  grep "^%Warning\|^%Error" "$build/reduced_lint.log" | head -10
+  echo "mimo: reduced width of 4 symbols FAILED"
+  status=1
+fi
+
 for name in "${names[@]}"; do
   grep -h "tb_mimo\|Error\|error\|Assert" "$build/$name.sim.log" 2>/dev/null | head -5 || true
   if [ -f "$build/$name.check.log" ]; then
