@@ -3,22 +3,73 @@
 # Netlist simulation in Poppy
 # ============================================================================
 # Included from tools.mk after synth.mk, whose libraries it uses. Outside CI.
+# GLS_THREADS caps the threads of synthesis and simulation (2 by default).
 
-GLS_BUILD     ?= $(BUILD)/gls
-GLS_UNITS     ?= regs fec_framer cd_coef
-GLS_TOP_TESTS ?= latency global_reset channel_reset_a
+GLS_BUILD       ?= $(BUILD)/gls
+GLS_UNITS       ?= $(shell awk '!/^\#/ && NF && $$0 !~ /: *skip /{print $$1}' tools/gls_units.txt)
+GLS_TESTBENCHES ?= regs fec cd ram fft est adc farrow ted foe bps mimo
+GLS_TOP_TESTS   ?= latency
+GLS_TOP_MODULES ?= bmj_apb_regs bmj_cd_coef bmj_fec_framer bmj_os_framer bmj_os_discard \
+                   bmj_cd_mult bmj_fft bmj_ted bmj_adc_if bmj_foe bmj_farrow bmj_est bmj_mimo bmj_bps
 
-.PHONY: gls
+# Routed netlists of make pnr, each in place of the synthesized netlist of
+# the same parameters. The register testbench runs at its own latency, which
+# no layout has, so the register block gets the reset check alone.
+GLS_ROUTED_DIR   ?= $(SYN_BUILD)/pnr
+GLS_ROUTED_UNITS ?= regs cd_coef fec_framer
+GLS_ROUTED_TBS   ?= fec cd
+
+.PHONY: gls gls-units gls-tb gls-top gls-routed
+
+gls: gls-units gls-tb gls-top
 
 # ----------------------------------------------------------------------------
-# Unit testbenches and reset from unknown state on each unit's netlist, then
-# top-level tests with those netlists in the small top
+# Reset from unknown state, every unit at its synthesis size
 # ----------------------------------------------------------------------------
-gls:
+gls-units:
 	@mkdir -p $(GLS_BUILD)
+	@awk '!/^#/ && / : *skip /{sub(/ +: *skip /, ": "); print "not checked: " $$0}' tools/gls_units.txt
 	@status=0; \
 	for unit in $(GLS_UNITS); do \
-	  $(CHECK) gls-$$unit tools/gls_unit.sh $$unit $(GLS_BUILD) || status=1; \
+	  $(CHECK) gls-reset-$$unit tools/gls_unit.sh $$unit $(GLS_BUILD)/unit || status=1; \
 	done; \
-	$(CHECK) gls-top tools/gls_top.sh $(GLS_BUILD)/top $(GLS_TOP_TESTS) || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Unit testbenches with their units as netlists
+# ----------------------------------------------------------------------------
+gls-tb:
+	@mkdir -p $(GLS_BUILD)
+	@status=0; \
+	for bench in $(GLS_TESTBENCHES); do \
+	  $(CHECK) gls-tb-$$bench tools/gls_tb.sh $$bench $(GLS_BUILD)/tb || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Small-build top-level tests with unit netlists in place
+# ----------------------------------------------------------------------------
+gls-top:
+	@mkdir -p $(GLS_BUILD)
+	@GLS_TOP_MODULES="$(GLS_TOP_MODULES)" \
+	  $(CHECK) gls-top tools/gls_top.sh $(GLS_BUILD)/top $(GLS_TOP_TESTS)
+
+# ----------------------------------------------------------------------------
+# Routed netlists of make pnr
+# ----------------------------------------------------------------------------
+gls-routed:
+	@mkdir -p $(GLS_BUILD)/routed
+	@for unit in $(GLS_ROUTED_UNITS); do \
+	  read -r _ top _ params < <(awk -v u="$$unit" '$$1 == u' syn/units.txt); \
+	  echo "$$top $$(printf '%s\n' $$params | sort | xargs) : $(abspath $(GLS_ROUTED_DIR))/$$unit/flow/results/asap7/$$top/base/6_final.v"; \
+	done >$(GLS_BUILD)/routed/netlists.txt
+	@status=0; \
+	for unit in $(GLS_ROUTED_UNITS); do \
+	  GLS_ROUTED=$(abspath $(GLS_BUILD))/routed/netlists.txt \
+	    $(CHECK) gls-routed-reset-$$unit tools/gls_unit.sh $$unit $(GLS_BUILD)/routed/unit || status=1; \
+	done; \
+	for bench in $(GLS_ROUTED_TBS); do \
+	  GLS_ROUTED=$(abspath $(GLS_BUILD))/routed/netlists.txt \
+	    $(CHECK) gls-routed-tb-$$bench tools/gls_tb.sh $$bench $(GLS_BUILD)/routed/tb || status=1; \
+	done; \
 	exit $$status

@@ -1,0 +1,239 @@
+# ============================================================================
+# gls_lib.sh
+# Shared steps of the netlist simulations
+# ============================================================================
+# Sourced by gls_unit.sh, gls_tb.sh and gls_top.sh from the repository root.
+# Needs WC_LIBS and LEFS in the environment (tools/synth.mk) and FLOW_HOME.
+# GLS_THREADS caps the threads of synthesis and simulation (2 by default).
+
+export TMPDIR=/tmp
+gls_threads=${GLS_THREADS:-2}
+
+fail() {
+  echo "$(basename "$0"): $*" >&2
+  exit 1
+}
+
+# ----------------------------------------------------------------------------
+# Tools, libraries and cell models
+# ----------------------------------------------------------------------------
+for tool in gatesyn poppy python3; do
+  command -v "$tool" >/dev/null || fail "$tool not found"
+done
+[ -n "${WC_LIBS:-}" ] && [ -n "${LEFS:-}" ] || fail "WC_LIBS and LEFS not set (tools/synth.mk)"
+for file in $WC_LIBS $LEFS; do
+  [ -f "$file" ] || fail "missing $file"
+done
+gls_cells=${FLOW_HOME:?FLOW_HOME not set}/platforms/asap7/verilog/stdcell
+shopt -s nullglob
+gls_models=("$gls_cells"/*RVT*.v "$gls_cells/empty.v")
+shopt -u nullglob
+[ -f "$gls_cells/empty.v" ] && [ "${#gls_models[@]}" -ge 6 ] ||
+  fail "ASAP7 cell models missing in $gls_cells"
+gls_cell_args=()
+for model in "${gls_models[@]}"; do gls_cell_args+=(-v "$model"); done
+
+# Zero-delay runs from unknown state, every thread count capped
+gls_poppy=(poppy sim -nospecify --timescale 1ns/1ps --threads "$gls_threads"
+  --build-threads "$gls_threads")
+
+# ----------------------------------------------------------------------------
+# File lists
+# ----------------------------------------------------------------------------
+# gls_expand LIST..: the files of the lists, nested lists in place, one a line
+gls_expand() {
+  local list line
+  for list in "$@"; do
+    while read -r line; do
+      line=${line%%#*}
+      line=${line%%//*}
+      [ -n "${line// /}" ] || continue
+      if [[ $line =~ ^-f[[:space:]]+([^[:space:]]+) ]]; then
+        gls_expand "${BASH_REMATCH[1]}"
+      else
+        echo "$line"
+      fi
+    done <"$list"
+  done
+}
+
+# gls_defining_file MODULE FILE..: the one source that declares MODULE
+gls_defining_file() {
+  local module=$1
+  shift
+  local found
+  found=$(grep -l -E "^module[[:space:]]+$module([[:space:]]|$|\(|#)" "$@" 2>/dev/null | sort -u)
+  [ "$(wc -l <<<"$found")" = 1 ] && [ -n "$found" ] || fail "module $module declared in: ${found:-no file}"
+  echo "$found"
+}
+
+# gls_unit_list MODULE: the block file list of rtl/ that holds MODULE
+gls_unit_list() {
+  local module=$1 list file
+  for list in rtl/*.f; do
+    case $list in rtl/top.f | rtl/chk.f | rtl/macros.f) continue ;; esac
+    for file in $(gls_expand "$list" | grep -v '^[-+]'); do
+      if grep -q -E "^module[[:space:]]+$module([[:space:]]|$|\(|#)" "$file" 2>/dev/null; then
+        echo "$list"
+        return 0
+      fi
+    done
+  done
+  fail "no file list of rtl/ holds $module"
+}
+
+# gls_bound_internals MODULE FILE: true when FILE binds a checker to MODULE
+# and connects it to an instance or generate block inside MODULE (u_ or g_),
+# which a netlist does not keep
+gls_bound_internals() {
+  awk -v m="$1" '
+    $1 == "bind" && $2 == m { inside = 1 }
+    inside && /\([[:space:]]*[ug]_[a-z0-9_]*\.[a-z_]/ { found = 1 }
+    inside && /\);/ { inside = 0 }
+    END { exit !found }' "$2"
+}
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# gls_synthesize DIR TOP LIST NAME PARAM..: flat netlist of TOP in DIR/gates.v
+# with its module renamed NAME, so that a shell can take the RTL module's name.
+# With GLS_REUSE=1 a netlist of the same words from an earlier run is kept.
+gls_synthesize() {
+  local dir=$1 top=$2 list=$3 name=$4
+  shift 4
+  local words param start cells memory key
+  key="$top $list $name $*"
+  if [ "${GLS_REUSE:-0}" = 1 ] && [ -s "$dir/gates.v" ] && [ "$(cat "$dir/key.txt" 2>/dev/null)" = "$key" ]; then
+    echo "synthesis of $top ($*): $(cat "$dir/cells.txt") cells, netlist of an earlier run"
+    return 0
+  fi
+  rm -rf "$dir"
+  mkdir -p "$dir"
+
+  # A routed netlist of the same top and parameters stands in when
+  # GLS_ROUTED names a list of lines: TOP NAME=VALUE.. (sorted) : NETLIST
+  if [ -n "${GLS_ROUTED:-}" ]; then
+    local sorted routed
+    sorted=$(printf '%s\n' "$@" | sort | xargs)
+    routed=$(awk -F' : ' -v key="$(xargs <<<"$top $sorted")" '$1 == key {print $2}' "$GLS_ROUTED")
+    if [ -n "$routed" ]; then
+      [ -s "$routed" ] || fail "routed netlist $routed missing"
+      [ "$(grep -c '^module ' "$routed")" = 1 ] || fail "routed netlist $routed is not flat"
+      sed "s/^module $top *(/module $name(/" "$routed" >"$dir/gates.v"
+      grep -q "^module $name(" "$dir/gates.v" || fail "module $top not found in $routed"
+      grep -c -E '^ *[A-Za-z][A-Za-z0-9_]* +[^ ]+ *\( *$' "$dir/gates.v" >"$dir/cells.txt" || true
+      echo "$key routed" >"$dir/key.txt"
+      echo "routed netlist of $top ($*): $(cat "$dir/cells.txt") instances, $routed"
+      return 0
+    fi
+  fi
+
+  words=(threads="$gls_threads" top="$top" list="$list" out="$dir/synth" sdc=syn/constraints.sdc)
+  for lib in $WC_LIBS; do words+=(lib="$lib"); done
+  for lef in $LEFS; do words+=(lef="$lef"); done
+  for param in "$@"; do words+=(param="$param"); done
+  start=$(date +%s)
+  gatesyn tools/gls_synth.tcl "${words[@]}" </dev/null >"$dir/synth.log" 2>&1 ||
+    { tail -20 "$dir/synth.log"; fail "synthesis of $top ($*) failed"; }
+  [ -s "$dir/synth/netlist.v" ] || fail "no netlist written for $top ($*)"
+  [ "$(grep -c '^module ' "$dir/synth/netlist.v")" = 1 ] || fail "netlist of $top ($*) is not flat"
+  sed "s/^module $top(/module $name(/" "$dir/synth/netlist.v" >"$dir/gates.v"
+  grep -q "^module $name(" "$dir/gates.v" || fail "netlist module $top not found"
+  cells=$(awk '$1 == "cells" {print $2}' "$dir/synth/results.txt")
+  memory=$(awk '$1 == "peak" && $2 == "memory" {print $3, $4}' "$dir/synth/results.txt")
+  echo "$cells" >"$dir/cells.txt"
+  echo "$key" >"$dir/key.txt"
+  echo "synthesis of $top ($*): $cells cells, $(( $(date +%s) - start )) s, peak $memory"
+}
+
+# gls_run LOG PASS_TEXT POPPY_WORDS..: one run, passing when Poppy exits 0 and
+# the log holds PASS_TEXT. Sets status to 1 on a failure.
+gls_run() {
+  local log=$1 text=$2
+  shift 2
+  local start result
+  start=$(date +%s)
+  result=0
+  /usr/bin/time -f "%M" -o "$log.rss" "${gls_poppy[@]}" "$@" >"$log" 2>&1 || result=$?
+  local seconds=$(( $(date +%s) - start ))
+  local peak=$(( $(tail -1 "$log.rss" 2>/dev/null || echo 0) / 1024 ))
+  if [ $result = 0 ] && grep -q "$text" "$log"; then
+    echo "PASS $(basename "$log" .log), $seconds s, $peak MB: $(grep -m1 "$text" "$log")"
+  else
+    tail -n 20 "$log"
+    echo "FAIL $(basename "$log" .log), exit $result, $seconds s, $peak MB"
+    status=1
+  fi
+}
+
+# ----------------------------------------------------------------------------
+# Netlists in place of RTL modules
+# ----------------------------------------------------------------------------
+# gls_replace DIR TOP "MODULES" FILE_LIST -- POPPY_WORDS..
+# Probes the parameters of every instance of MODULES that TOP places,
+# synthesizes one netlist for each set, writes a shell for each module and
+# writes DIR/gates.f: cell models, netlists, shells and the sources of
+# FILE_LIST without the replaced modules or the checkers that reach inside
+# them. POPPY_WORDS (parameters and plusargs) serve the probe run.
+gls_replace() {
+  local dir=$1 top=$2 modules=$3 file_list=$4
+  shift 5
+  local sources=() keep=() module file defining probes=() variants
+  mkdir -p "$dir"
+  mapfile -t sources < <(gls_expand "$file_list")
+  local plain=()
+  for file in "${sources[@]}"; do [[ $file == [-+]* ]] || plain+=("$file"); done
+
+  declare -A drop=()
+  for module in $modules; do
+    defining=$(gls_defining_file "$module" "${plain[@]}")
+    drop[$defining]=1
+    python3 tools/gls_shell.py probe --module "$module" --rtl "$defining" \
+      --out "$dir/probe_$module.sv" || fail "probe of $module"
+    probes+=("$dir/probe_$module.sv")
+    for file in "${plain[@]}"; do
+      if gls_bound_internals "$module" "$file"; then
+        drop[$file]=1
+        echo "checker $file left out: it connects to names inside $module"
+      fi
+    done
+  done
+  for file in "${sources[@]}"; do
+    [ -n "${drop[$file]:-}" ] || keep+=("$file")
+  done
+  printf '%s\n' "${keep[@]}" >"$dir/rtl_kept.f"
+
+  # Parameter sets, one line a set
+  "${gls_poppy[@]}" --lint-only -f "$dir/rtl_kept.f" "${probes[@]}" --top "$top" "$@" \
+    >"$dir/probe.log" 2>&1 || true
+  grep -o 'GLS_PARAMS .*' "$dir/probe.log" | sed 's/ *$//' | sort -u >"$dir/params.txt"
+  for module in $modules; do
+    grep -q -E "^GLS_PARAMS $module( |$)" "$dir/params.txt" ||
+      { tail -20 "$dir/probe.log"; fail "no instance of $module found by the probe"; }
+  done
+
+  # Packages first, because the shells import them
+  cp "$dir/rtl_kept.f" "$dir/gates.f"
+  gls_expand rtl/macros.f >>"$dir/gates.f"
+  printf '%s\n' "${gls_cell_args[@]}" | paste -d' ' - - >>"$dir/gates.f"
+  for module in $modules; do
+    defining=$(gls_defining_file "$module" "${plain[@]}")
+    local list number=0
+    list=$(gls_unit_list "$module")
+    variants=()
+    while read -r _ _ params; do
+      local name=${module}_gates_$number
+      local build="$dir/$module/$number"
+      # shellcheck disable=SC2086
+      gls_synthesize "$build" "$module" "$list" "$name" $params
+      echo "$build/gates.v" >>"$dir/gates.f"
+      variants+=(--variant "$name,$build/gates.v,${params// /,}")
+      number=$((number + 1))
+    done < <(grep -E "^GLS_PARAMS $module( |$)" "$dir/params.txt")
+    python3 tools/gls_shell.py shell --module "$module" --rtl "$defining" "${variants[@]}" \
+      --out "$dir/shell_$module.sv" || fail "shell of $module"
+    echo "$dir/shell_$module.sv" >>"$dir/gates.f"
+  done
+  awk '!seen[$0]++' "$dir/gates.f" >"$dir/gates.f.tmp" && mv "$dir/gates.f.tmp" "$dir/gates.f"
+}
