@@ -4,8 +4,10 @@
 # ============================================================================
 # Included from tools.mk after synth.mk, whose libraries it uses. Outside CI.
 # GLS_THREADS caps the threads of synthesis and simulation (2 by default).
+# Netlists are kept in GLS_CACHE under a digest of their sources.
 
 GLS_BUILD       ?= $(BUILD)/gls
+export GLS_CACHE ?= $(abspath $(GLS_BUILD))/netlists
 GLS_UNITS       ?= $(shell awk '!/^\#/ && NF && $$0 !~ /: *skip /{print $$1}' tools/gls_units.txt)
 GLS_TESTBENCHES ?= regs fec cd ram fft est adc farrow ted foe bps mimo
 GLS_TOP_TESTS   ?= latency

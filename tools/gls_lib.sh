@@ -5,6 +5,7 @@
 # Sourced by gls_unit.sh, gls_tb.sh and gls_top.sh from the repository root.
 # Needs WC_LIBS and LEFS in the environment (tools/synth.mk) and FLOW_HOME.
 # GLS_THREADS caps the threads of synthesis and simulation (2 by default).
+# GLS_CACHE names a folder that keeps netlists between runs.
 
 export TMPDIR=/tmp
 gls_threads=${GLS_THREADS:-2}
@@ -67,9 +68,15 @@ gls_defining_file() {
   echo "$found"
 }
 
-# gls_unit_list MODULE: the block file list of rtl/ that holds MODULE
+# gls_unit_list MODULE: the file list of MODULE in syn/units.txt, or else
+# the block file list of rtl/ that holds it
 gls_unit_list() {
   local module=$1 list file
+  list=$(awk -v m="$module" '!/^#/ && $2 == m {print $3; exit}' syn/units.txt)
+  if [ -n "$list" ]; then
+    echo "$list"
+    return 0
+  fi
   for list in rtl/*.f; do
     case $list in rtl/top.f | rtl/chk.f | rtl/macros.f) continue ;; esac
     for file in $(gls_expand "$list" | grep -v '^[-+]'); do
@@ -82,49 +89,57 @@ gls_unit_list() {
   fail "no file list of rtl/ holds $module"
 }
 
-# gls_bound_internals MODULE FILE: true when FILE binds a checker to MODULE
-# and connects it to an instance or generate block inside MODULE (u_ or g_),
-# which a netlist does not keep
-gls_bound_internals() {
-  awk -v m="$1" '
-    $1 == "bind" && $2 == m { inside = 1 }
-    inside && /\([[:space:]]*[ug]_[a-z0-9_]*\.[a-z_]/ { found = 1 }
-    inside && /\);/ { inside = 0 }
-    END { exit !found }' "$2"
-}
-
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
+# gls_cache_key TOP LIST PARAM..: digest of a netlist's inputs
+gls_cache_key() {
+  local top=$1 list=$2
+  shift 2
+  {
+    echo "$top $(printf '%s\n' "$@" | sort | xargs) $WC_LIBS"
+    gls_expand "$list" | grep -v '^[-+]' | xargs cat
+    cat tools/synth.tcl syn/constraints.sdc
+  } | md5sum | cut -c1-16
+}
+
 # gls_synthesize DIR TOP LIST NAME PARAM..: flat netlist of TOP in DIR/gates.v
 # with its module renamed NAME, so that a shell can take the RTL module's name.
-# With GLS_REUSE=1 a netlist of the same words from an earlier run is kept.
+# Netlists are kept in GLS_CACHE, when it is set, under a digest of the top,
+# the sorted parameters, the libraries and every source of LIST, so the reset
+# check and the testbenches share one build and a changed source builds anew.
 gls_synthesize() {
   local dir=$1 top=$2 list=$3 name=$4
   shift 4
-  local words param start cells memory key
-  key="$top $list $name $*"
-  if [ "${GLS_REUSE:-0}" = 1 ] && [ -s "$dir/gates.v" ] && [ "$(cat "$dir/key.txt" 2>/dev/null)" = "$key" ]; then
-    echo "synthesis of $top ($*): $(cat "$dir/cells.txt") cells, netlist of an earlier run"
-    return 0
-  fi
+  local words start cells memory sorted
+  sorted=$(printf '%s\n' "$@" | sort | xargs)
   rm -rf "$dir"
   mkdir -p "$dir"
 
   # A routed netlist of the same top and parameters stands in when
   # GLS_ROUTED names a list of lines: TOP NAME=VALUE.. (sorted) : NETLIST
   if [ -n "${GLS_ROUTED:-}" ]; then
-    local sorted routed
-    sorted=$(printf '%s\n' "$@" | sort | xargs)
+    local routed
     routed=$(awk -F' : ' -v key="$(xargs <<<"$top $sorted")" '$1 == key {print $2}' "$GLS_ROUTED")
     if [ -n "$routed" ]; then
       [ -s "$routed" ] || fail "routed netlist $routed missing"
       [ "$(grep -c '^module ' "$routed")" = 1 ] || fail "routed netlist $routed is not flat"
       sed "s/^module $top *(/module $name(/" "$routed" >"$dir/gates.v"
       grep -q "^module $name(" "$dir/gates.v" || fail "module $top not found in $routed"
-      grep -c -E '^ *[A-Za-z][A-Za-z0-9_]* +[^ ]+ *\( *$' "$dir/gates.v" >"$dir/cells.txt" || true
-      echo "$key routed" >"$dir/key.txt"
+      grep -c -E '^ *([A-Za-z0-9_]+_ASAP7_75t_R|fakeram[0-9a-z_]+|fakeregfile[0-9a-z_]+) ' \
+        "$dir/gates.v" >"$dir/cells.txt" || true
       echo "routed netlist of $top ($*): $(cat "$dir/cells.txt") instances, $routed"
+      return 0
+    fi
+  fi
+
+  local cached=
+  if [ -n "${GLS_CACHE:-}" ]; then
+    cached=$GLS_CACHE/$top/$(gls_cache_key "$top" "$list" "$@")
+    if [ -s "$cached/netlist.v" ] && [ -s "$cached/results.txt" ]; then
+      sed "s/^module $top(/module $name(/" "$cached/netlist.v" >"$dir/gates.v"
+      awk '$1 == "cells" {print $2}' "$cached/results.txt" >"$dir/cells.txt"
+      echo "synthesis of $top ($*): $(cat "$dir/cells.txt") cells, netlist of an earlier run"
       return 0
     fi
   fi
@@ -143,7 +158,10 @@ gls_synthesize() {
   cells=$(awk '$1 == "cells" {print $2}' "$dir/synth/results.txt")
   memory=$(awk '$1 == "peak" && $2 == "memory" {print $3, $4}' "$dir/synth/results.txt")
   echo "$cells" >"$dir/cells.txt"
-  echo "$key" >"$dir/key.txt"
+  if [ -n "$cached" ]; then
+    mkdir -p "$cached"
+    cp "$dir/synth/netlist.v" "$dir/synth/results.txt" "$cached/"
+  fi
   echo "synthesis of $top ($*): $cells cells, $(( $(date +%s) - start )) s, peak $memory"
 }
 
@@ -192,10 +210,14 @@ gls_replace() {
     python3 tools/gls_shell.py probe --module "$module" --rtl "$defining" \
       --out "$dir/probe_$module.sv" || fail "probe of $module"
     probes+=("$dir/probe_$module.sv")
-    for file in "${plain[@]}"; do
-      if gls_bound_internals "$module" "$file"; then
+    # A checker bound to the module that connects names other than its
+    # ports and parameters would read undeclared nets in the shell
+    local names
+    for file in $(grep -l -E "^bind[[:space:]]+$module\b" "${plain[@]}" 2>/dev/null || true); do
+      if names=$(python3 tools/gls_shell.py bound --module "$module" --rtl "$defining" \
+        --checker "$file"); then
         drop[$file]=1
-        echo "checker $file left out: it connects to names inside $module"
+        echo "checker $file left out: it connects $names inside $module"
       fi
     done
   done
@@ -205,9 +227,10 @@ gls_replace() {
   printf '%s\n' "${keep[@]}" >"$dir/rtl_kept.f"
 
   # Parameter sets, one line a set
-  "${gls_poppy[@]}" --lint-only -f "$dir/rtl_kept.f" "${probes[@]}" --top "$top" "$@" \
-    >"$dir/probe.log" 2>&1 || true
-  grep -o 'GLS_PARAMS .*' "$dir/probe.log" | sed 's/ *$//' | sort -u >"$dir/params.txt"
+  # The probes end the run after one time step and print at its end, which
+  # comes also after a stop of the testbench at time zero
+  "${gls_poppy[@]}" -f "$dir/rtl_kept.f" "${probes[@]}" --top "$top" "$@" >"$dir/probe.log" 2>&1 || true
+  grep '^GLS_PARAMS ' "$dir/probe.log" | sed 's/ *$//' | sort -u >"$dir/params.txt"
   for module in $modules; do
     grep -q -E "^GLS_PARAMS $module( |$)" "$dir/params.txt" ||
       { tail -20 "$dir/probe.log"; fail "no instance of $module found by the probe"; }

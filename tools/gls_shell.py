@@ -48,6 +48,65 @@ def header_parameters(header):
     return re.findall(r"\bparameter\s+(?:\w+\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*=", header)
 
 
+def split_top_level(text):
+    """Text split at commas outside brackets."""
+    parts, depth, start = [], 0, 0
+    for index, char in enumerate(text):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif char == "," and depth == 0:
+            parts.append(text[start:index])
+            start = index + 1
+    parts.append(text[start:])
+    return parts
+
+
+def header_ports(header):
+    """Port names of an ANSI header: the last name of each declaration."""
+    body = header[:header.rfind(")")]
+    depth = 0
+    for index in range(len(body) - 1, -1, -1):
+        if body[index] == ")":
+            depth += 1
+        elif body[index] == "(":
+            if depth == 0:
+                body = body[index + 1:]
+                break
+            depth -= 1
+    names = []
+    for declaration in split_top_level(body):
+        declaration = re.sub(r"\[[^\]]*\]", " ", declaration)
+        words = re.findall(r"[A-Za-z_]\w*", declaration)
+        if words:
+            names.append(words[-1])
+    return names
+
+
+def bound_inside(args):
+    """Exit 0 when a checker file binds to the module and connects a name
+    that is neither a port nor a parameter of it, which a netlist lacks."""
+    header = rtl_header(args.rtl, args.module)
+    known = set(header_ports(header)) | set(header_parameters(header))
+    text = strip_comments(Path(args.checker).read_text())
+    found = []
+    for match in re.finditer(rf"\bbind\s+{args.module}\b", text):
+        end = text.find(";", match.end())
+        statement = text[match.end():end]
+        for expression in re.findall(r"\.\w+\s*\(([^()]*(?:\([^()]*\)[^()]*)*)\)", statement):
+            expression = re.sub(r"\w+::\w+", " ", expression)
+            expression = re.sub(r"\.\w+", " ", expression)
+            expression = re.sub(r"\$\w+|\d+'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_]+|\b\d+\b", " ", expression)
+            for name in re.findall(r"[A-Za-z_]\w*", expression):
+                if name not in known:
+                    found.append(name)
+    if found:
+        print(" ".join(sorted(set(found))))
+        sys.exit(0)
+    sys.exit(1)
+
+
 def netlist_ports(path, module):
     """Ports of the netlist module in order, as (direction, width, name)."""
     ports = {}
@@ -130,9 +189,9 @@ def write_probe(args):
 
 {header}
 
-  if (1) begin : g_probe
-    $info("GLS_PARAMS {args.module} {formats}"{values});
-  end
+  initial #1 $finish;
+
+  final $display("GLS_PARAMS {args.module} {formats}"{values});
 
 endmodule
 """
@@ -234,7 +293,7 @@ def main():
     shell.add_argument("--out", required=True)
 
     probe = sub.add_parser(
-        "probe", help="module of the RTL name that prints its parameters when elaborated")
+        "probe", help="module of the RTL name that prints its parameters at the end of the run")
     probe.add_argument("--module", required=True)
     probe.add_argument("--rtl", required=True)
     probe.add_argument("--out", required=True)
@@ -250,8 +309,15 @@ def main():
     reset.add_argument("--check-clocks", type=int, default=64)
     reset.add_argument("--out", required=True)
 
+    bound = sub.add_parser(
+        "bound", help="exit 0 when a checker reaches names inside the module")
+    bound.add_argument("--module", required=True)
+    bound.add_argument("--rtl", required=True)
+    bound.add_argument("--checker", required=True)
+
     args = parser.parse_args()
-    {"shell": write_shell, "probe": write_probe, "reset": write_reset}[args.command](args)
+    commands = {"shell": write_shell, "probe": write_probe, "reset": write_reset, "bound": bound_inside}
+    commands[args.command](args)
 
 
 if __name__ == "__main__":
