@@ -9,7 +9,7 @@
 GLS_BUILD       ?= $(BUILD)/gls
 export GLS_CACHE ?= $(abspath $(GLS_BUILD))/netlists
 GLS_UNITS       ?= $(shell awk '!/^\#/ && NF && $$0 !~ /: *skip /{print $$1}' tools/gls_units.txt)
-GLS_TESTBENCHES ?= regs fec cd ram fft est adc farrow ted foe bps mimo
+GLS_TESTBENCHES ?= regs fec cd ram est adc ted foe farrow
 GLS_TOP_TESTS   ?= latency
 GLS_TOP_MODULES ?= bmj_apb_regs bmj_cd_coef bmj_fec_framer bmj_os_framer bmj_os_discard \
                    bmj_cd_mult bmj_fft bmj_ted bmj_adc_if bmj_foe bmj_farrow bmj_est bmj_mimo bmj_bps
@@ -30,6 +30,9 @@ gls: gls-units gls-tb gls-top
 # ----------------------------------------------------------------------------
 gls-units:
 	@mkdir -p $(GLS_BUILD)
+	@missing=$$(awk 'NR == FNR {if (!/^#/ && NF) row[$$1] = 1; next} \
+	  !/^#/ && NF && !($$1 in row) {print $$1}' tools/gls_units.txt syn/units.txt); \
+	if [ -n "$$missing" ]; then echo "no row in tools/gls_units.txt for: $$missing"; exit 1; fi
 	@awk '!/^#/ && / : *skip /{sub(/ +: *skip /, ": "); print "not checked: " $$0}' tools/gls_units.txt
 	@status=0; \
 	for unit in $(GLS_UNITS); do \
@@ -40,8 +43,15 @@ gls-units:
 # ----------------------------------------------------------------------------
 # Unit testbenches with their units as netlists
 # ----------------------------------------------------------------------------
+# The FFT testbench places 20 transforms at 8 parameter sets, six of them
+# of 1.68 million cells each (make synth), which no shared host holds. The whole MIMO and phase search
+# have not been synthesized (make synth), and the MIMO testbench reads the
+# taps inside the unit. Each can still be named in GLS_TESTBENCHES.
 gls-tb:
 	@mkdir -p $(GLS_BUILD)
+	@echo "not run: fft, 20 transforms, six of them of 1.68 million cells each"
+	@echo "not run: mimo, no netlist of the whole unit, and the testbench reads u_taps.taps_q"
+	@echo "not run: bps, no netlist of the whole unit"
 	@status=0; \
 	for bench in $(GLS_TESTBENCHES); do \
 	  $(CHECK) gls-tb-$$bench tools/gls_tb.sh $$bench $(GLS_BUILD)/tb || status=1; \

@@ -165,6 +165,18 @@ gls_synthesize() {
   echo "synthesis of $top ($*): $cells cells, $(( $(date +%s) - start )) s, peak $memory"
 }
 
+# gls_memory_check DIR: fails when the netlists of DIR, counted once an
+# instance, would need more memory than the host has free. About 2 kB a
+# cell was seen in Poppy for netlists of 0.1 to 1.3 million cells.
+gls_memory_check() {
+  local dir=$1 cells need free
+  cells=$(awk '{sum += $1 * $2} END {print sum + 0}' "$dir/instance_cells.txt")
+  need=$(( cells * 2 / 1024 / 1024 + 1 ))
+  free=$(awk '/MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
+  echo "netlist instances: $cells cells, about $need GB in the simulator, $free GB free"
+  [ "$need" -le "$free" ] || fail "netlists of $cells cells need about $need GB, $free GB free"
+}
+
 # gls_run LOG PASS_TEXT POPPY_WORDS..: one run, passing when Poppy exits 0 and
 # the log holds PASS_TEXT. Sets status to 1 on a failure.
 gls_run() {
@@ -230,7 +242,9 @@ gls_replace() {
   # The probes end the run after one time step and print at its end, which
   # comes also after a stop of the testbench at time zero
   "${gls_poppy[@]}" -f "$dir/rtl_kept.f" "${probes[@]}" --top "$top" "$@" >"$dir/probe.log" 2>&1 || true
-  grep '^GLS_PARAMS ' "$dir/probe.log" | sed 's/ *$//' | sort -u >"$dir/params.txt"
+  grep '^GLS_PARAMS ' "$dir/probe.log" | sed 's/ *$//' | sort >"$dir/instances.txt"
+  sort -u "$dir/instances.txt" >"$dir/params.txt"
+  : >"$dir/instance_cells.txt"
   for module in $modules; do
     grep -q -E "^GLS_PARAMS $module( |$)" "$dir/params.txt" ||
       { tail -20 "$dir/probe.log"; fail "no instance of $module found by the probe"; }
@@ -251,6 +265,8 @@ gls_replace() {
       # shellcheck disable=SC2086
       gls_synthesize "$build" "$module" "$list" "$name" $params
       echo "$build/gates.v" >>"$dir/gates.f"
+      echo "$(grep -c -x -F "GLS_PARAMS $module${params:+ $params}" "$dir/instances.txt") $(cat "$build/cells.txt")" \
+        >>"$dir/instance_cells.txt"
       variants+=(--variant "$name,$build/gates.v,${params// /,}")
       number=$((number + 1))
     done < <(grep -E "^GLS_PARAMS $module( |$)" "$dir/params.txt")

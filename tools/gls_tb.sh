@@ -38,6 +38,7 @@ prepare() {
   gls_replace "$dir" "$top" "$modules" "$dir/sources.f" -- "$@"
   echo "netlists: $(cat "$dir"/*/*/cells.txt | awk '{sum += $1} END {print sum}') cells in" \
     "$(grep -c . "$dir/params.txt") builds"
+  gls_memory_check "$dir"
 }
 
 # binary PATH DIR TOP POPPY_WORDS..: an executable at PATH that runs the

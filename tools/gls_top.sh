@@ -23,6 +23,7 @@ gls_replace "$out/build" bmj_tb "$modules" "$out/sources.f" -- -GFFT_POINTS="$po
 cells=$(cat "$out"/build/*/*/cells.txt | awk '{sum += $1} END {print sum}')
 echo "netlists in place: $modules"
 echo "netlists: $cells cells in $(grep -c . "$out/build/params.txt") builds"
+gls_memory_check "$out/build"
 
 # Each run appends its peak memory in kB to rss.txt
 rm -f "$out/rss.txt"
