@@ -120,7 +120,9 @@ gls_synthesize() {
   # GLS_ROUTED names a list of lines: TOP NAME=VALUE.. (sorted) : NETLIST
   if [ -n "${GLS_ROUTED:-}" ]; then
     local routed
-    routed=$(awk -F' : ' -v key="$(xargs <<<"$top $sorted")" '$1 == key {print $2}' "$GLS_ROUTED")
+    routed=$(awk -F' : ' -v key="$(xargs <<<"$top $sorted")" '
+      {name = $1; gsub(/^ +| +$/, "", name); gsub(/ +/, " ", name)}
+      name == key {print $2}' "$GLS_ROUTED")
     if [ -n "$routed" ]; then
       [ -s "$routed" ] || fail "routed netlist $routed missing"
       [ "$(grep -c '^module ' "$routed")" = 1 ] || fail "routed netlist $routed is not flat"

@@ -147,7 +147,7 @@ run_ted() {
     gls_run "$dir/open.log" "" -f "$dir/build/gates.f" --top tb_ted -GPOINTS="$points" \
       +dir="$dir" +mode=open
     local closed=()
-    read -r -a closed <"$dir/ted_closed_args.txt"
+    mapfile -t closed < <(tr -s ' \n' '\n' <"$dir/ted_closed_args.txt" | grep .)
     gls_run "$dir/closed.log" "" -f "$dir/build/gates.f" --top tb_ted -GPOINTS="$points" \
       +dir="$dir" +mode=closed "${closed[@]}"
     check "ted N=$points compare" python3 dv/unit/front/ted_test.py check "$dir" "$points"
