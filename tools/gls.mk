@@ -11,8 +11,10 @@ export GLS_CACHE ?= $(abspath $(GLS_BUILD))/netlists
 GLS_UNITS       ?= $(shell awk '!/^\#/ && NF && $$0 !~ /: *skip /{print $$1}' tools/gls_units.txt)
 GLS_TESTBENCHES ?= regs fec cd ram est adc ted foe farrow
 GLS_TOP_TESTS   ?= latency
-GLS_TOP_MODULES ?= bmj_apb_regs bmj_cd_coef bmj_fec_framer bmj_os_framer bmj_os_discard \
-                   bmj_cd_mult bmj_fft bmj_ted bmj_adc_if bmj_foe bmj_farrow bmj_est bmj_mimo bmj_bps
+# The largest set that one shared host has run. The other units stay RTL
+# (tools/README.rst, netlist simulation).
+GLS_TOP_MODULES ?= bmj_apb_regs bmj_cd_coef bmj_fec_framer bmj_os_framer bmj_os_discard bmj_est \
+                   bmj_ted
 
 # Routed netlists of make pnr, each in place of the synthesized netlist of
 # the same parameters. The register testbench runs at its own latency, which
