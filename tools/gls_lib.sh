@@ -151,9 +151,9 @@ gls_synthesize() {
   for lef in $LEFS; do words+=(lef="$lef"); done
   for param in "$@"; do words+=(param="$param"); done
   start=$(date +%s)
-  # The whole MIMO and phase search pass 9 GB, so a cap (GLS_SYNTH_MAX_GB)
-  # ends such a build as a failure before it takes the host's memory
-  ( ulimit -v $(( ${GLS_SYNTH_MAX_GB:-12} * 1024 * 1024 ))
+  # The whole MIMO and phase search pass 9 GB, so a cap (GLS_SYNTH_MAX_GB,
+  # as in make synth) ends such a build before it takes the host's memory
+  ( ulimit -v $(( ${GLS_SYNTH_MAX_GB:-14} * 1024 * 1024 ))
     gatesyn tools/gls_synth.tcl "${words[@]}" </dev/null >"$dir/synth.log" 2>&1 ) ||
     { tail -20 "$dir/synth.log"; fail "synthesis of $top ($*) failed"; }
   [ -s "$dir/synth/netlist.v" ] || fail "no netlist written for $top ($*)"
