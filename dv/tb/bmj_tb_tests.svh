@@ -699,9 +699,11 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     events.push_back(item);
   endfunction
 
-  // A window of words first to last is counted from the snapshot with CLEAR
-  // as word first leaves to the snapshot as word last + 1 leaves. Adjacent
-  // windows share one SNAPSHOT with CLEAR, so no clock falls between them.
+  // A word's slips are counted at the edge that samples it at the soft-symbol
+  // ports. A SNAPSHOT with CLEAR completing at the edge that samples word
+  // first starts the window's count with that word, and a SNAPSHOT
+  // completing at the edge that samples word last + 1 holds words first to
+  // last exactly. Adjacent windows share one SNAPSHOT with CLEAR.
   function void add_window_snapshots();
     int count;
     count = scenario.score_first.size();
