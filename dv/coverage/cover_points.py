@@ -6,7 +6,7 @@
 """Merges the user coverage files of the top-level tests and checks every
 cover point of the test plan for at least one hit.
 
-Usage: cover_points.py [--build small|large] [--merged FILE] DATA ...
+Usage: cover_points.py [--build small|large] [--sweeps] [--merged FILE] DATA ...
 
 DATA is a coverage file or a folder of them. One line per group gives the
 bins hit and the bins enforced. The exit status is non-zero when no file is
@@ -70,6 +70,23 @@ PLAN = {
         "valid_reset": [f"{v}_x_{r}" for v in ("all_valid", "none", "partial")
                         for r in ("running", "reset")],
     },
+    "counter_cg": {
+        "counter_cp": [f"{c}_{v}" for c in ("bank_swaps", "fft_ovf", "ifft_ovf", "farrow_clamps",
+                                             "words_invalid", "cycle_slips", "fec_sats")
+                       for v in ("zero", "counted")],
+    },
+    "stats_cg": {
+        "statistics_cp": ["snapshot_only", "clear_only", "snapshot_clear"],
+    },
+    "irq_cg": {
+        "source_cp": ["bank_swap", "fft_saturated", "ifft_saturated", "farrow_clamped",
+                      "cycle_slip", "soft_saturated", "word_invalid", "sweep_result",
+                      "clear_meets_event"],
+    },
+    "sweep_cg": {
+        "sweep_cp": ["start_refused", "result_checked", "result_after_wait", "request_dropped",
+                     "result_applied"],
+    },
 }
 
 CHANNELS = {"small": 2, "large": 4}
@@ -87,6 +104,14 @@ EXCLUDED = {
         **{("command_cg", "commit_phase", f"issued_x_{p}"): SMALL_BLOCK for p in PHASES[1:]},
     },
     "large": {},
+}
+
+# Bins that only a sweep to its result reaches, left out unless --sweeps
+SWEEP_ONLY = "a sweep to its result takes about 102,000 clocks and runs only outside CI"
+SWEEP_BINS = {
+    ("irq_cg", "source_cp", "sweep_result"): SWEEP_ONLY,
+    **{("sweep_cg", "sweep_cp", b): SWEEP_ONLY
+       for b in ("result_checked", "result_after_wait", "request_dropped", "result_applied")},
 }
 
 
@@ -157,6 +182,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--build", choices=sorted(CHANNELS), default="small")
     parser.add_argument("--merged", type=pathlib.Path)
+    parser.add_argument("--sweeps", action="store_true",
+                        help="enforce the bins that only sweep runs reach")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
@@ -172,7 +199,9 @@ def main():
     plan[PORT_GROUP] = {
         PORT_COVER: [f"g_cover_{c}" for c in range(CHANNELS[args.build])]
     }
-    excluded = EXCLUDED[args.build]
+    excluded = dict(EXCLUDED[args.build])
+    if not args.sweeps:
+        excluded.update(SWEEP_BINS)
 
     hits = collections.Counter()
     seen = set()

@@ -64,7 +64,9 @@ endclass
 typedef enum int {
   SRC_IDLE,
   SRC_RANDOM,
-  SRC_SCENARIO
+  SRC_SCENARIO,
+  SRC_DC,
+  SRC_IMPULSE
 } adc_source_e;
 
 class bmj_tb_adc_model;
@@ -77,6 +79,12 @@ class bmj_tb_adc_model;
   // Random source
   real               gap_probability;
   int                amplitude;
+
+  // Constant sources: every code, or sample 0 of every word, at code
+  int                code;
+
+  // Samples at which every lane is held invalid, whatever the source
+  bit                drop_at                                                           [longint];
 
   // Scenario source
   bmj_tb_scenario    scenario;
@@ -106,6 +114,11 @@ class bmj_tb_adc_model;
     this.gap_probability = gap_probability;
     this.amplitude       = amplitude;
     source               = SRC_RANDOM;
+  endfunction
+
+  function void start_constant(adc_source_e source, int code);
+    this.code   = code;
+    this.source = source;
   endfunction
 
   function void start_scenario(bmj_tb_scenario scenario);
@@ -195,6 +208,20 @@ class bmj_tb_adc_model;
     data           = '0;
     valid          = 4'h0;
     if (hold || source == SRC_IDLE || target < start_sample) return;
+    if (drop_at.exists(target)) begin
+      gaps++;
+      return;
+    end
+    if (source inside {SRC_DC, SRC_IMPULSE}) begin
+      for (int l = 0; l < 4; l++) begin
+        for (int s = 0; s < LANES; s++) begin
+          if (source == SRC_DC || s == 0) data[l][s] = 8'(code);
+        end
+      end
+      valid = 4'hF;
+      words_driven++;
+      return;
+    end
     if (source == SRC_RANDOM) begin
       for (int l = 0; l < 4; l++)
       for (int s = 0; s < LANES; s++) data[l][s] = 8'(rng.range(-amplitude, amplitude));

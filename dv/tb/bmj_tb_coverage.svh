@@ -13,6 +13,14 @@ typedef enum int {
 } region_e;
 
 typedef enum int {
+  SWEEP_START_REFUSED,
+  SWEEP_RESULT_CHECKED,
+  SWEEP_RESULT_AFTER_WAIT,
+  SWEEP_REQUEST_DROPPED,
+  SWEEP_RESULT_APPLIED
+} sweep_point_e;
+
+typedef enum int {
   RESET_PIN,
   RESET_SOFT,
   RESET_BOTH,
@@ -135,6 +143,75 @@ class bmj_tb_coverage;
 
     valid_reset: cross valid_cp, in_reset_cp;
   endgroup
+
+  // --------------------------------------------------------------------------
+  // Counter snapshots, read out of reset
+  // --------------------------------------------------------------------------
+  covergroup counter_cg with function sample (bit [7:0] offset, bit nonzero);
+    option.per_instance = 1;
+
+    counter_cp: coverpoint {offset, nonzero} {
+      bins bank_swaps_zero        = {{CH_BANK_SWAPS, 1'b0}};
+      bins bank_swaps_counted     = {{CH_BANK_SWAPS, 1'b1}};
+      bins fft_ovf_zero           = {{CH_FFT_OVF, 1'b0}};
+      bins fft_ovf_counted        = {{CH_FFT_OVF, 1'b1}};
+      bins ifft_ovf_zero          = {{CH_IFFT_OVF, 1'b0}};
+      bins ifft_ovf_counted       = {{CH_IFFT_OVF, 1'b1}};
+      bins farrow_clamps_zero     = {{CH_FARROW_CLAMPS, 1'b0}};
+      bins farrow_clamps_counted  = {{CH_FARROW_CLAMPS, 1'b1}};
+      bins words_invalid_zero     = {{CH_WORDS_INVALID, 1'b0}};
+      bins words_invalid_counted  = {{CH_WORDS_INVALID, 1'b1}};
+      bins cycle_slips_zero       = {{CH_CYCLE_SLIPS, 1'b0}};
+      bins cycle_slips_counted    = {{CH_CYCLE_SLIPS, 1'b1}};
+      bins fec_sats_zero          = {{CH_FEC_SATS, 1'b0}};
+      bins fec_sats_counted       = {{CH_FEC_SATS, 1'b1}};
+    }
+  endgroup
+
+  // Statistics commands as issued, SNAPSHOT and CLEAR alone and together
+  covergroup stats_cg with function sample (bit snapshot, bit clear);
+    option.per_instance = 1;
+
+    statistics_cp: coverpoint {snapshot, clear} {
+      bins snapshot_only  = {2'b10};
+      bins clear_only     = {2'b01};
+      bins snapshot_clear = {2'b11};
+    }
+  endgroup
+
+  // --------------------------------------------------------------------------
+  // Interrupt sources, as IRQ_STATUS shows them set
+  // --------------------------------------------------------------------------
+  covergroup irq_cg with function sample (int source);
+    option.per_instance = 1;
+
+    source_cp: coverpoint source {
+      bins bank_swap        = {0};
+      bins fft_saturated    = {1};
+      bins ifft_saturated   = {2};
+      bins farrow_clamped   = {3};
+      bins cycle_slip       = {4};
+      bins soft_saturated   = {5};
+      bins word_invalid     = {6};
+      bins sweep_result     = {7};
+      bins clear_meets_event = {8};
+    }
+  endgroup
+
+  // --------------------------------------------------------------------------
+  // Sweeps
+  // --------------------------------------------------------------------------
+  covergroup sweep_cg with function sample (sweep_point_e point);
+    option.per_instance = 1;
+
+    sweep_cp: coverpoint point {
+      bins start_refused     = {SWEEP_START_REFUSED};
+      bins result_checked    = {SWEEP_RESULT_CHECKED};
+      bins result_after_wait = {SWEEP_RESULT_AFTER_WAIT};
+      bins request_dropped   = {SWEEP_REQUEST_DROPPED};
+      bins result_applied    = {SWEEP_RESULT_APPLIED};
+    }
+  endgroup
   // verilog_format: on
 
   function new();
@@ -142,6 +219,10 @@ class bmj_tb_coverage;
     command_cg = new();
     reset_cg   = new();
     word_cg    = new();
+    counter_cg = new();
+    stats_cg = new();
+    irq_cg     = new();
+    sweep_cg   = new();
   endfunction
 
   // get_inst_coverage() is not reliable in Verilator, so the bins are read

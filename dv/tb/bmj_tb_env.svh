@@ -35,6 +35,12 @@ class bmj_tb_env;
 
   longint                sample;
   bit                    running;
+
+  // Edges of the interrupt line
+  bit                    irq_level;
+  longint                irq_rises           [               $];
+  longint                irq_falls           [               $];
+  int                    irq_reads_checked;
   int                    apb_waits;
 
   function new(bmj_tb_cfg cfg, virtual bmj_tb_port_if port_vif, virtual bmj_tb_apb_if apb_vif);
@@ -115,6 +121,15 @@ class bmj_tb_env;
     if (apb_done || resets.global_in_reset) apb_waits = 0;
     else if (apb_vif.cb.psel_mon && apb_vif.cb.penable_mon) apb_waits++;
 
+    // Interrupt line
+    if (port_vif.cb.irq === 1'b1 && !irq_level) begin
+      irq_rises.push_back(sample);
+      irq_level = 1;
+    end else if (port_vif.cb.irq === 1'b0 && irq_level) begin
+      irq_falls.push_back(sample);
+      irq_level = 0;
+    end
+
     // Datapath
     for (int c = 0; c < cfg.num_channels; c++) begin
       bit [3:0] valid;
@@ -154,6 +169,21 @@ class bmj_tb_env;
     message = regs.observe(write, address, wdata, strobe, apb_vif.cb.prdata, error, resets.in_reset,
                            resets.unknown);
     if (message != "") tb_error(message);
+
+    // irq is formed from the status and enable flops that the read shows
+    if (!write && !error && address == REG_IRQ_STATUS) begin
+      bit expected_irq;
+      expected_irq = |(apb_vif.cb.prdata & regs.irq_enable);
+      irq_reads_checked++;
+      if (port_vif.cb.irq !== expected_irq) begin
+        tb_error($sformatf(
+                 "irq %0b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h",
+                 port_vif.cb.irq,
+                 apb_vif.cb.prdata,
+                 regs.irq_enable
+                 ));
+      end
+    end
     page     = regs.page_of(address);
     in_reset = page >= 0 ? resets.in_reset[page] : 0;
     if (page == -2)
@@ -165,6 +195,22 @@ class bmj_tb_env;
     else region = REGION_CONFIG;
     coverage.apb_cg.sample(region, write, error, apb_waits, in_reset);
 
+    // Counter snapshots, interrupt sources and refused sweep starts
+    if (!write && !error && page >= 0) begin
+      case (address[7:0])
+        CH_BANK_SWAPS, CH_FFT_OVF, CH_IFFT_OVF, CH_FARROW_CLAMPS, CH_WORDS_INVALID, CH_CYCLE_SLIPS,
+        CH_FEC_SATS:
+        coverage.counter_cg.sample(address[7:0], apb_vif.cb.prdata != 0);
+        CH_EST_STATUS: if (apb_vif.cb.prdata[1]) coverage.sweep_cg.sample(SWEEP_START_REFUSED);
+        default: ;
+      endcase
+    end
+    if (!write && !error && address == REG_IRQ_STATUS) begin
+      for (int c = 0; c < cfg.num_channels; c++) begin
+        for (int e = 0; e < 8; e++) if (apb_vif.cb.prdata[8*c+e]) coverage.irq_cg.sample(e);
+      end
+    end
+
     // Commands
     if (page >= 0 && write && address[7:0] == CH_CMD && strobe[0]) begin
       int phase;
@@ -173,6 +219,7 @@ class bmj_tb_env;
           resets.block_phase(page, sample, cfg.block_clocks) : 0;
       first_after = !in_reset && sample == resets.release_sample[page];
       coverage.command_cg.sample(wdata[5:0], phase, in_reset, first_after);
+      if (!in_reset && (wdata[2] || wdata[3])) coverage.stats_cg.sample(wdata[2], wdata[3]);
       if (!error && wdata[1]) begin
         commit_t set;
         bit [31:0] scale;

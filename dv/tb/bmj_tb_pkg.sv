@@ -27,4 +27,6 @@ package bmj_tb_pkg;
   `include "bmj_tb_env.svh"
   `include "bmj_tb_tests.svh"
   `include "bmj_tb_tests_cover.svh"
+  `include "bmj_tb_tests_stats.svh"
+  `include "bmj_tb_tests_est.svh"
 endpackage

@@ -52,6 +52,8 @@ module bmj_tb_probe
       longint sample;
       sample = edge_now();
       bmj_tb_probe_hub::record_side(channel, sample, adcif_side, farrow_side);
+      if (bmj_tb_probe_hub::tap_on[channel])
+        bmj_tb_probe_hub::record_tap(channel, sample, adcif_x, adcif_y, adcif_side.valid);
       if (bmj_tb_probe_hub::wants_data()) begin
         pass(PROBE_ADCIF, sample, {adcif_x, adcif_x}, {adcif_y, adcif_y}, LANES, adcif_side);
         pass(PROBE_FFT_IN, sample, fft_in_x, fft_in_y, FFT_LANES, fft_in_side);

@@ -61,6 +61,15 @@ class bmj_tb_block_builder;
   endfunction
 endclass
 
+// ----------------------------------------------------------------------------
+// One word at the ADC interface output, as the estimator's capture sees it
+// ----------------------------------------------------------------------------
+class bmj_tb_tap_word;
+  cpx_t [LANES-1:0] x;
+  cpx_t [LANES-1:0] y;
+  bit               valid;
+endclass
+
 class bmj_tb_probe_hub;
   static bit                  enabled;
   static bit                  roundtrip_on;
@@ -75,6 +84,12 @@ class bmj_tb_probe_hub;
   static side_t               adcif_side      [NUM_CHANNELS_MAX][longint];
   static side_t               farrow_side     [NUM_CHANNELS_MAX][longint];
   static longint              probe_samples   [NUM_CHANNELS_MAX];
+
+  // Words at the ADC interface output while a test records them
+  static bit                  tap_on          [NUM_CHANNELS_MAX];
+  static longint              tap_from        [NUM_CHANNELS_MAX];
+  static longint              tap_until       [NUM_CHANNELS_MAX];
+  static bmj_tb_tap_word      taps            [NUM_CHANNELS_MAX][longint];
 
   // Block builders per channel and point
   static bmj_tb_block_builder builders        [NUM_CHANNELS_MAX]          [7];
@@ -140,6 +155,17 @@ class bmj_tb_probe_hub;
     adcif_side[channel][sample]  = adcif;
     farrow_side[channel][sample] = farrow;
     probe_samples[channel]++;
+  endfunction
+
+  static function void record_tap(int channel, longint sample, cpx_t [LANES-1:0] x,
+                                  cpx_t [LANES-1:0] y, bit valid);
+    bmj_tb_tap_word word;
+    if (sample < tap_from[channel] || sample > tap_until[channel]) return;
+    word              = new();
+    word.x            = x;
+    word.y            = y;
+    word.valid        = valid;
+    taps[channel][sample] = word;
   endfunction
 
   static function bit wants_data();

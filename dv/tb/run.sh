@@ -4,7 +4,7 @@
 # Build and run the top-level testbench tests
 # ============================================================================
 #
-# Usage: dv/tb/run.sh BUILD_DIR [small|large|long|all] [TEST_NAME ...]
+# Usage: dv/tb/run.sh BUILD_DIR [small|large|long|sweep|large_sweep|all] [TEST_NAME ...]
 # Run from the repository root. Each build is compiled once into
 # BUILD_DIR/<build>, scenarios are written into BUILD_DIR/scenarios, and every
 # test leaves its log and dumps in BUILD_DIR/<build>/<test name>.
@@ -19,7 +19,7 @@
 
 set -u
 
-build_dir=${1:?usage: dv/tb/run.sh BUILD_DIR [small|large|long|all] [TEST ...]}
+build_dir=${1:?usage: dv/tb/run.sh BUILD_DIR [small|large|long|sweep|large_sweep|all] [TEST ...]}
 which_builds=${2:-small}
 shift $(( $# >= 2 ? 2 : 1 ))
 only=("$@")
@@ -41,7 +41,12 @@ tests=(
   "unity            small unity          9  -        -"
   "pattern          small scenario       10 pattern  -"
   "idle_reset       small idle_reset     28 -        -"
+  "stats            small stats          33 -        -"
   "latency_large    large latency        1  -        +CLOCKS=260"
+  "sweep            sweep sweep          29 sweep_qpsk   -"
+  "sweep_all        sweep sweep_all      30 sweep_qpsk   +TIMEOUT_CLOCKS=700000"
+  "sweep_large      large_sweep sweep    31 sweep_large  +TIMEOUT_CLOCKS=700000"
+  "sweep_all_large  large_sweep sweep_all 32 sweep_large +TIMEOUT_CLOCKS=1600000"
   "mod_change       long  scenario       11 mod_change   -"
   "timing_drift     long  scenario       12 timing_drift -"
   "qam16_cd         long  scenario       13 qam16_cd     -"
@@ -73,7 +78,11 @@ wanted_build() {
 
 # Scenario runs of several thousand words use the small build
 build_of() {
-  if [ "$1" = long ]; then echo small; else echo "$1"; fi
+  case "$1" in
+    long | sweep) echo small ;;
+    large_sweep) echo large ;;
+    *) echo "$1" ;;
+  esac
 }
 
 # ----------------------------------------------------------------------------

@@ -4,6 +4,7 @@
 # ============================================================================
 
 TB_BUILD_DIR ?= build/tb
+BUILD        ?= build
 
 .PHONY: tb-test tb-test-large tb-test-long
 
@@ -18,3 +19,21 @@ tb-test-large:
 # Model scenarios scored for SNR, several minutes each
 tb-test-long:
 	bash dv/tb/run.sh $(TB_BUILD_DIR) long
+
+# Sweeps to their result under traffic, outside CI. Each small-build sweep
+# takes about 102,000 clocks, so a run takes tens of minutes
+TB_SWEEP_COVERAGE ?= $(TB_BUILD_DIR)/coverage-sweep
+
+.PHONY: tb-test-sweep tb-test-sweep-large tb-cover-sweep
+
+tb-test-sweep:
+	BMJ_TB_COVERAGE=$(abspath $(TB_SWEEP_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) sweep
+
+# Large build, one sweep per channel and the grant order over four channels
+tb-test-sweep-large:
+	bash dv/tb/run.sh $(TB_BUILD_DIR) large_sweep
+
+# Every cover point, the sweep bins included, over the CI data and the sweeps
+tb-cover-sweep:
+	python3 dv/coverage/cover_points.py --build small --sweeps \
+	  $(BUILD)/coverage/top $(TB_SWEEP_COVERAGE)
