@@ -6,7 +6,7 @@
 """Merges the user coverage files of the top-level tests and checks every
 cover point of the test plan for at least one hit.
 
-Usage: cover_points.py [--build small|large] [--sweeps] [--merged FILE] DATA ...
+Usage: cover_points.py [--build small|large] [--sweeps] [--large-only] [--merged FILE] DATA ...
 
 DATA is a coverage file or a folder of them. One line per group gives the
 bins hit and the bins enforced. The exit status is non-zero when no file is
@@ -184,6 +184,8 @@ def main():
     parser.add_argument("--merged", type=pathlib.Path)
     parser.add_argument("--sweeps", action="store_true",
                         help="enforce the bins that only sweep runs reach")
+    parser.add_argument("--large-only", action="store_true",
+                        help="check only the bins that the small build rules out")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
@@ -202,6 +204,16 @@ def main():
     excluded = dict(EXCLUDED[args.build])
     if not args.sweeps:
         excluded.update(SWEEP_BINS)
+    if args.large_only:
+        # The large-build runs hit only the bins that need its block phases
+        # and held transfers, so the rest of the plan is left to the small data
+        small_only = set(EXCLUDED["small"])
+        for group, cover_points in plan.items():
+            for cover, names in cover_points.items():
+                for name in names:
+                    key = (group, cover, name)
+                    if key not in small_only and key not in excluded:
+                        excluded[key] = "checked over the small-build data"
 
     hits = collections.Counter()
     seen = set()

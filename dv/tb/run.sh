@@ -43,6 +43,7 @@ tests=(
   "idle_reset       small idle_reset     28 -        -"
   "stats            small stats          33 -        -"
   "latency_large    large latency        1  -        +CLOCKS=260"
+  "random_large     large random         34 -        +CLOCKS=600"
   "sweep            sweep sweep          29 sweep_qpsk   -"
   "sweep_all        sweep sweep_all      30 sweep_qpsk   +TIMEOUT_CLOCKS=700000"
   "sweep_large      large_sweep sweep    31 sweep_large  +TIMEOUT_CLOCKS=700000"
