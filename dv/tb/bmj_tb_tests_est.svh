@@ -15,7 +15,7 @@ typedef struct {
   int     channel;
   longint first_tap;  // sample of the first captured word at the ADC interface output
   longint last_tap;
-  longint done_edge;  // edge at which the result was written
+  longint done_edge;  // edge at which the result registers change
   int     disp;
   int     cost;
   int     freq;
@@ -157,7 +157,11 @@ class bmj_tb_test_est_base extends bmj_tb_test;
         line = {
           line,
           $sformatf(
-              "%0d %0d %0d %0d ", word.x[l].re, word.x[l].im, word.y[l].re, word.y[l].im
+              "%0d %0d %0d %0d ",
+              int'(word.x[l].re),
+              int'(word.x[l].im),
+              int'(word.y[l].re),
+              int'(word.y[l].im)
           )
         };
       end
@@ -326,16 +330,18 @@ class bmj_tb_test_sweep extends bmj_tb_test_est_base;
       return;
     end
     read_results(c, record);
-    record.done_edge = irq_sample - 1;
+    record.done_edge = irq_sample - 2;
     locate_snapshot(c, gap_sample, record);
 
-    // The result and event 7 appear together and BUSY falls a clock later
+    // The result registers change at the edge that starts the clock of event
+    // 7. The event sets its status bit at the end of that clock, and irq
+    // rises with the bit. BUSY falls one clock after the result registers.
     foreach (reads[i]) begin
       bit visible;
-      visible = reads[i].at >= irq_sample;
+      visible = reads[i].at > record.done_edge;
       case (reads[i].address[7:0])
         CH_EST_STATUS: begin
-          if (reads[i].value[0] != (reads[i].at <= irq_sample))
+          if (reads[i].value[0] != (reads[i].at <= record.done_edge + 1))
             tb_error($sformatf(
                      "EST_STATUS 0x%0h read at edge %0d, result interrupt seen at %0d",
                      reads[i].value,
@@ -352,7 +358,7 @@ class bmj_tb_test_sweep extends bmj_tb_test_est_base;
                                int'($signed(reads[i].value)), reads[i].at, record.disp));
         end
         default: begin
-          if (reads[i].value[bit_done] != visible)
+          if (reads[i].value[bit_done] != (reads[i].at >= irq_sample))
             tb_error($sformatf(
                      "IRQ_STATUS 0x%08h read at edge %0d, result interrupt seen at %0d",
                      reads[i].value,
@@ -451,9 +457,9 @@ class bmj_tb_test_sweep_all extends bmj_tb_test_est_base;
           if (done[c]) tb_error($sformatf("channel %0d: a second result", c));
           done[c] = 1;
           order.push_back(c);
-          records[c].done_edge = rise - 1;
+          records[c].done_edge = rise - 2;
           env.apb.write(REG_IRQ_STATUS, 32'(1) << (8 * c + 7));
-          tb_info($sformatf("channel %0d: result written at edge %0d", c, rise - 1));
+          tb_info($sformatf("channel %0d: result written at edge %0d", c, rise - 2));
         end
       end
     end

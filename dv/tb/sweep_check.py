@@ -7,7 +7,9 @@
 
 The snapshot file holds the 64 tap words that the capture took, one line per
 word, each the 128 samples of the word as X real, X imaginary, Y real and Y
-imaginary in turn.
+imaginary in turn. Only the low 16 bits of each value are used, as a signed
+number, because the simulator may print a packed signed field with its upper
+bits filled.
 """
 
 import argparse
@@ -34,7 +36,9 @@ def read_snapshot(path):
             values = [int(v) for v in line.split()]
             if len(values) != 4 * model.LANES:
                 raise ValueError("snapshot line with %d values" % len(values))
-            rows.append(np.array(values, dtype=np.int64).reshape(model.LANES, 4))
+            word = np.array(values, dtype=np.int64) & 0xFFFF
+            word = np.where(word >= 0x8000, word - 0x10000, word)
+            rows.append(word.reshape(model.LANES, 4))
     if len(rows) != model.CAPTURE_WORDS:
         raise ValueError("snapshot has %d words, not %d" % (len(rows), model.CAPTURE_WORDS))
     words = np.concatenate(rows, axis=0)
