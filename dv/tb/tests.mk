@@ -37,3 +37,14 @@ tb-test-sweep-large:
 tb-cover-sweep:
 	python3 dv/coverage/cover_points.py --build small --sweeps \
 	  $(BUILD)/coverage/top $(TB_SWEEP_COVERAGE)
+
+# Large build in Verilator, with the cover bins that only it reaches (block
+# phases 1 to 3 and held COMMITs)
+TB_LARGE_COVERAGE ?= $(TB_BUILD_DIR)/coverage-large
+
+.PHONY: tb-cover-large
+
+tb-cover-large:
+	BMJ_TB_COVERAGE=$(abspath $(TB_LARGE_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) large \
+	  latency_large random_large
+	python3 dv/coverage/cover_points.py --build large --large-only $(TB_LARGE_COVERAGE)
