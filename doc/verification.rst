@@ -37,6 +37,9 @@ File                            Content
 ``bmj_tb_env.svh``              Environment and clock loop
 ``bmj_tb_tests.svh``            Test classes
 ``bmj_tb_tests_cover.svh``      Directed tests for cover points that the others miss
+``bmj_tb_tests_stats.svh``      Statistics counters and interrupt sources
+``bmj_tb_tests_est.svh``        Dispersion sweeps under traffic
+``sweep_check.py``              Estimator model run on a captured snapshot
 ``bmj_tb_probe.sv``             Probe bound into every ``bmj_channel`` by module name
 ``bmj_tb_top_chk.sv``           Port assertions, bound into ``bmj_cde_top``
 ``run.sh``, ``tests.mk``        Build and test list
@@ -148,9 +151,105 @@ word to a dump per channel, which must have exactly one line per input word, and
 ``dv/model/score.py`` on it. The script fails when any window's penalty against the model
 exceeds 0.3 dB. The cycle slips of each window are counted between snapshots taken as the
 window's first word and the word after its last leave the soft-symbol ports (scenario format
-document, section Model results), and the count must be zero where the model counts none. The
-channels start their streams four clocks apart, so that every snapshot falls on the exact edge of
-its own channel's word.
+document, section Model results), and the count must be zero where the model counts none. A
+word's slips are added at the edge that samples it at the soft-symbol ports (interface
+specification, section Commands), so the SNAPSHOT with CLEAR completes at the edge that samples
+the window's first word and the closing SNAPSHOT at the edge that samples the word after its
+last, and the count holds exactly the window's words. The channels start their streams four
+clocks apart, so that every snapshot falls on the exact edge of its own channel's word.
+
+Statistics counters
+-------------------
+
+The ``stats`` test predicts the counters of channel 0 from the stimulus, with every ADC loop off
+(a code ``c`` leaves the ADC interface as ``16 c``), the timing detector open and the Farrow
+delay forced. Each counter is driven by one input that makes an event in every block, and a
+window of clocks then holds exactly one count per block, whatever the pipeline delay from the
+port to the counter. The following table lists the inputs and the counts.
+
+=========================  ===========================================  ========================
+Input                      Reason                                       Counts in a window
+=========================  ===========================================  ========================
+Code 100 on every sample,  Bin 0 reaches ``N * 1600`` per component,    ``FFT_OVF`` one per
+no forward or inverse      far above the 16-bit range                   block, ``BANK_SWAPS``,
+shifts                                                                  ``FARROW_CLAMPS`` and
+                                                                        ``WORDS_INVALID`` zero
+Code 127 in sample 0 of    Every forward stage stays below the sum of   ``IFFT_OVF`` one per
+every word, no shifts      the impulses (at most 22,993), and the       block, ``FFT_OVF`` zero
+                           inverse output reaches ``N * 2032``
+Random codes up to 30,     The forward sum stays below 21,800 with      ``FARROW_CLAMPS`` one
+delay forced to 0.75       the reset schedule, and the delay clamps     per block, ``FFT_OVF``
+sample                     at half a sample                             zero
+Five words dropped in the  Far from both snapshots                      ``WORDS_INVALID`` 5,
+middle of a window,                                                     ``FEC_SATS`` zero
+soft-symbol scale zero
+Three APPLYs, each waited  One bank per APPLY                           ``BANK_SWAPS`` 3
+for
+Code 100, soft-symbol      Every symbol far above 8 at the symbol       ``FEC_SATS`` above
+scale ``0xFFFF``           scale                                        zero
+No input on channel 1      Every clock is a word not accepted           ``WORDS_INVALID`` equal
+                                                                        to the window
+=========================  ===========================================  ========================
+
+With the steady inputs the windows are taken with SNAPSHOT and CLEAR, with a second SNAPSHOT
+without CLEAR (twice the count), with CLEAR alone (the snapshot keeps its value) and again after
+it. In the small build every one of these commands meets an event in its own clock, so a lost
+or doubled event changes the count by one. After a channel reset every snapshot must read zero. ``CYCLE_SLIPS``
+is not predicted, because random codes make the phase search slip at random, and ``IFFT_OVF``
+is not predicted where the inverse input is not bounded.
+
+Saturation at ``0xFFFFFFFF`` cannot be reached at the top level. The register unit test reaches
+it by forcing every counter close to the limit (register block unit document).
+
+Interrupt
+---------
+
+Every ``IRQ_STATUS`` read checks that ``irq``, sampled at the same edge, is the OR of the status
+read and the ``IRQ_ENABLE`` mirror. The ``stats`` test checks events 0, 1, 2, 3, 5 and 6 of
+channel 0: the status bit is set after its event, ``irq`` follows the enable mask, and a write
+of one clears the bit where the event does not recur. For event 6 the clock of the event is
+taken from the rise of ``irq`` one clock after the status bit sets. A later dropped word is
+then met by a write of one completing at the edge that sets the bit, which must leave the bit
+set, and another by a write one clock later, which must clear it. Event 7 is checked in the sweep
+tests. Event 4 is not forced, for the reason given under cycle slips.
+
+Dispersion sweeps
+-----------------
+
+The sweep tests run the model's ``sweep_qpsk`` scenario (QPSK at Es/N0 = 12 dB, 4,250 ps/nm, which
+is midway between coarse steps, +1.5 GHz offset, random rotation) on every channel and start
+sweeps through ``CMD``. Twelve clocks after each ``SWEEP_START`` a word is dropped at the port, so
+the capture must restart and the snapshot is exactly the 64 valid words after the dropped one at
+the ADC interface output. The probe records those words, and ``sweep_check.py`` runs the
+estimator model of the estimator unit test on them. The result read over APB must lie within
++-100 ps/nm of the applied value and within 40 ps/nm of the model, ``EST_FREQ`` within 16 units
+of the model's offset estimate, and ``EST_COST`` within 2 % of the model's cost at the result.
+``EST_CYCLES`` must be at most 333,000, at least the clocks of the passes alone (101,808 small,
+242,880 large) and at most the clocks from the last captured word to the result. The live path
+keeps its conservation and latency checks on every word through capture and sweep, with tagged
+random traffic once the scenario's words are used up. Software then applies the result, which
+must become the active bank.
+
+In ``sweep`` the registers are polled on every other clock through the sweep. ``BUSY`` must read
+one after the start, a second start must set ``START_ERROR``, and a write of one must clear it.
+With only event 7 of the channel enabled, the rise of ``irq`` times the result. The result
+registers change at the edge that starts the clock of event 7, the event sets its status bit at
+the end of that clock, and ``irq`` follows the bit, so the result registers change two clocks
+before the sample at which ``irq`` is first seen high. Every read must show the old ``EST_DISP``
+before that change and the new one after it, event 7 clear before the rise of ``irq`` and set
+after it, and ``BUSY`` high until one clock after the change and low from then on. A write of
+one to event 7 must drop ``irq``.
+
+In ``sweep_all`` every channel starts, two clocks apart, and the last channel is reset by its pin
+while its request waits behind the first sweep. Its status read in reset must fail, and after
+release ``BUSY`` must read zero. It then starts again. Each rise of ``irq`` is one result, taken
+from ``IRQ_STATUS`` and cleared. Every channel must end with exactly one result that matches the
+model on its own snapshot, the grants must follow round-robin order from the channel after the
+last granted among the channels whose capture had ended, no channel may wait for more than
+``NUM_CHANNELS - 1`` other sweeps, and each result must come within
+``(NUM_CHANNELS - 1) * (S + DRAIN_CLOCKS + 2) + 1 + S + 16`` clocks of its last captured word,
+with ``S`` the longest ``EST_CYCLES`` seen. The 16 clocks allow for the request and grant
+handshake, which the specification does not time.
 
 Assertions
 ----------
@@ -197,7 +296,19 @@ idle_reset         small   28    Channel 0 reset by pin, soft-reset bit and both
                                  after the equalizer reached decision-directed mode (``STATUS.MIMO_MODE``
                                  back to CMA, ``MIMO_COUNT`` lower); SWEEP_START (``BUSY``), a second
                                  one (``START_ERROR``), its clearing, and a pin reset that drops the sweep
+stats              small   33    Counters predicted from the stimulus with and without CLEAR, every
+                                 SNAPSHOT meeting an event, counters after a channel reset; interrupt
+                                 events 0 to 3, 5 and 6 set, masked, enabled and cleared, a clear in the
+                                 clock of an event
 latency_large      large   1     Tagged traffic, latency measurement against 200 clocks
+random_large       large   34    ``random`` over 600 clocks, for the block phases and held COMMITs
+sweep              small   29    One sweep under traffic, START while pending, result and interrupt edge,
+                                 model, APPLY of the result (group ``sweep``)
+sweep_all          small   30    Every channel requesting while one resets, grant order and bound
+                                 (group ``sweep``)
+sweep_large        large   31    ``sweep`` in the large build with the model's ``sweep_large`` scenario
+                                 (``run.sh`` group ``large_sweep``)
+sweep_all_large    large   32    ``sweep_all`` in the large build (group ``large_sweep``)
 =================  ======  ====  ===========================================================================
 
 Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``.
@@ -242,6 +353,14 @@ Group            Coverpoint                Bins
                                            reset and in reset (6 bins); the two coverpoints alone (5 bins)
 ``port_chk``     ``accepted_word_cover``   Accepted word followed ``L`` clocks later by ``fec_frame_valid``,
                                            one bin per channel
+``counter_cg``   ``counter_cp``            Each of the seven counter snapshots read as zero and as a count
+                                           (14 bins)
+``stats_cg``     ``statistics_cp``         SNAPSHOT alone, CLEAR alone, both, as issued
+``irq_cg``       ``source_cp``             Each of the eight events seen set in ``IRQ_STATUS``, and a write
+                                           of one that met its event in the same clock (9 bins)
+``sweep_cg``     ``sweep_cp``              A start refused while busy; a sweep result checked against the
+                                           model; a result after waiting for another channel's sweep; a
+                                           request dropped by a channel reset; a result applied
 ===============  ========================  ===================================================================
 
 The following combinations are not bins, or are bins that the small build does not enforce, for
@@ -259,6 +378,8 @@ Unmapped or absent channel access without       Such an access always completes 
 Global or absent channel access in reset        Only a channel page has a channel reset
 Block phase 1 to 3 (small build only)           A block is one clock word in the small build
 One or two wait states (small build only)       No transfer waits in the small build
+Event 7 and the sweep bins other than the       A sweep to its result takes about 102,000 clocks,
+refused start (without ``--sweeps``)            so only the sweep tests outside CI reach them
 ==============================================  ============================================================
 
 Enforcement
@@ -296,10 +417,24 @@ channel is in reset, MIMO_REINIT and SWEEP_START issued, and a reset by pin, sof
 both on a channel with no traffic. ``idle_reset`` covers each of them at least once. Block phases 1 to 3
 and wait states were not run, because the large build is not in the CI set.
 
+The groups ``counter_cg``, ``stats_cg``, ``irq_cg`` and ``sweep_cg`` were added after that run.
+The following table gives their result over the coverage files of ``stats`` and ``idle_reset``
+alone. No CI run with them has been made.
+
+==============  ========  ========  ===========
+Group           Enforced  Hit       Left out
+==============  ========  ========  ===========
+``counter_cg``  14        14        0
+``stats_cg``    3         3         0
+``irq_cg``      8         8         1
+``sweep_cg``    1         1         4
+==============  ========  ========  ===========
+
 Running
 =======
 
-``dv/tb/run.sh BUILD_DIR [small|large|long|all] [TEST ...]`` compiles each build once into
+``dv/tb/run.sh BUILD_DIR [small|large|long|sweep|large_sweep|all] [TEST ...]`` compiles each
+build once into
 ``BUILD_DIR/<build>/obj``, writes the scenarios it needs with ``dv/model/gen.py`` into
 ``BUILD_DIR/scenarios`` and runs the tests, each into its own folder. It prints one line per
 test and a final ``N passed, M failed`` line, and exits non-zero on any failure, a failed
@@ -314,6 +449,12 @@ and the 16 long scenarios on that binary, several at a time, then four short tes
 (``latency``, ``random_a``, ``channel_reset_a`` and ``idle_reset``) in the event-driven simulator
 of the tool flow, which also runs every bound checker. ``make test-long-sim2`` runs the long
 scenarios in that simulator and ``make test-large`` the large build, both outside CI.
+
+The sweep tests run outside CI, from ``dv/tb/tests.mk``. ``tb-test-sweep`` runs ``sweep`` and
+``sweep_all`` in the small build and records their cover points, ``tb-cover-sweep`` checks every
+cover point with ``--sweeps`` over the CI data and the sweep data, and ``tb-test-sweep-large``
+runs the two large-build sweep tests. ``tb-cover-large`` builds the large top in Verilator, runs
+``latency_large`` and ``random_large`` and checks the block-phase and wait-state bins.
 
 Results
 =======
@@ -344,10 +485,28 @@ mod_change             Verilator   pass     Modulation changes exactly with word
 latency, random_a,     simulator   pass     Same checks, with every bound checker
 channel_reset_a,
 idle_reset
+stats                  Verilator   pass     100 counter and interrupt checks, 32 ``irq`` reads; every predicted
+                                            count exact, event 6 set at the edge that samples its word, kept by
+                                            a clear in that clock and cleared by one a clock later (58 s)
+sweep                  Verilator   pass     Result 4,260 ps/nm for 4,250 applied, model 4,260; ``EST_FREQ``
+                                            2,017, model 2,017; cost within 0.05 % of the model;
+                                            ``EST_CYCLES`` 101,951 (passes alone 101,808, limit 333,000);
+                                            51,022 poll reads against the result edge; latency exact on
+                                            82,452 and 82,385 words; result applied (46 minutes)
+sweep_all              Verilator   pass     Channel 1 reset while waiting, request dropped, started again;
+                                            results 4,260 ps/nm on both channels equal to the model, offsets
+                                            2,052 and 2,137 equal to the model; 101,951 clocks each;
+                                            channel 1 waited for one sweep, result 203,621 clocks after its
+                                            capture against a bound of 203,982 (78 minutes)
 latency_large          simulator   pass     ``L`` = 131 on all four channels, target 200
 qam16_cd_large         simulator   pass     0 slips in words 4000 to 5988 on all four channels, penalty
                                             0.01 dB (17.25 dB against 17.26 dB)
 =====================  ==========  =======  ==============================================================
+
+The rows of ``stats``, ``sweep`` and ``sweep_all`` come from single runs of those tests on a
+loaded machine, not from a CI run. ``sweep_all`` ran on a build made before the result edge was
+taken two clocks before the rise of ``irq`` rather than one, so its edges and its window check
+were one clock lenient.
 
 The Verilator build of the small top takes three to four minutes on a loaded machine with the
 options of ``run.sh`` (loops kept, modules not inlined, ``-O1``). A short test runs for 5 to 40 seconds and a
@@ -397,6 +556,25 @@ Waived              2      M24, M32 (frequency estimator load enable; miters pas
 Survived            1      M16 (reset value of the ADC output gain), a listed known issue
 ==================  =====  =======================================================================
 
+Planted faults
+==============
+
+The faults below are deliberate test bugs. Each was applied to one line of a copy of ``rtl/``
+in the build folder, never to the product, and the named test was run against that copy to show
+that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, P3 in
+Verilator. The following table lists them and their outcome.
+
+=====  =============================  =============================================  =========  ===================================
+Fault  Line                           Change                                         Test       Outcome
+=====  =============================  =============================================  =========  ===================================
+P1     Counter sum of                 A CLEAR drops the increment of its own clock   ``stats``  Failed, 13 errors: every window
+       ``bmj_apb_regs_counter``                                                                 that starts with CLEAR one short
+P2     ``IRQ_STATUS`` update of       A write of one also clears a bit that an       ``stats``  Failed, 2 errors: the bit met by
+       ``bmj_apb_regs``               event sets in the same clock                              its clear is lost, ``irq`` low
+P3     Result register load of        ``EST_FREQ`` takes the negated offset          ``sweep``  Failed, 1 error: ``EST_FREQ``
+       ``bmj_est``                    estimate                                                  -2,017, model 2,017
+=====  =============================  =============================================  =========  ===================================
+
 Not yet checked
 ===============
 
@@ -405,17 +583,29 @@ The following items are not covered by the tests above.
 * Back-to-back APPLY commands one clock apart cannot be made on one APB, because consecutive
   transfers complete two clocks apart. The storms use consecutive transfers.
 * The large build runs only ``latency_large`` and ``qam16_cd_large``, in the event-driven
-  simulator and outside CI. Its Verilator build was not tried with the options of the small one.
+  simulator and outside CI. With the options of the small build, Verilator elaborates the large
+  top level (about 1.5 CPU minutes and 1.0 GB, into 772 C++ files), but the C++ compile at one
+  thread on a shared, loaded machine had built 5 of the 772 files after about 25 minutes and was
+  stopped. ``random_large``, which reaches the block-phase and wait-state bins, and the large
+  sweep tests have therefore not run in Verilator, and the ``sweep_large`` scenario has not been
+  generated.
 * A COMMIT pending while its channel enters reset is covered only where a channel reset meets a
   pending set by chance at the top level. The register unit test times it directly.
-* Only ``idle_reset`` starts a dispersion sweep at the top level, and it drops the sweep with a
-  channel reset. No top-level test runs a sweep to its result. The estimator unit test and
-  ``make trials`` do.
+* The sweeps to their result run outside CI, because one small-build sweep takes about 102,000
+  clocks. In CI only ``idle_reset`` starts a sweep, and it drops it with a channel reset.
+* The sweep tests check the result edge on every poll read, but a read lands on the exact edge
+  where the result appears, or where ``BUSY`` falls, only by chance, because a read takes two
+  clocks and three registers are polled in turn.
+* The snapshot is pinned by a dropped word after the start. A capture that starts at the
+  specified word without a restart is not checked.
 * The cover bins of wait states and of block phases 1 to 3 can occur only in the large build,
-  which is not in the CI set, so they are not enforced.
+  which is not in the CI set, so they are not enforced. ``cover_points.py --build large
+  --large-only`` checks exactly those bins over large-build data, but no such data exists yet.
 * ``reset_cg`` records the kind of reset that a test issues, not a kind decoded at the pins.
-* The interrupt line is checked only for known values, and ``IRQ_STATUS`` only for undefined
-  bits. Event counters are read but their counts are not predicted.
+* ``CYCLE_SLIPS`` and ``FEC_SATS`` are not predicted to the count, and event 4 (cycle slip) is
+  not forced at the top level. ``IFFT_OVF`` is not predicted where the inverse input has no bound.
+* Counter saturation at ``0xFFFFFFFF`` is checked only in the register unit test.
+* The loop gains at their reset values are exercised by no top-level scenario.
 * ``SYNTH`` and the other status registers are checked for form, not value.
 * No top-level scenario produces a cycle slip, so a non-zero slip count is compared only in the
   carrier unit test.
