@@ -73,8 +73,16 @@ def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks,
     out_y = np.zeros((total, model.SYMS), dtype=complex)
     out_phase = np.zeros((total, model.SYMS))
     out_step = np.zeros(total)
+    # Data registers are not reset, so lines before the first word has
+    # crossed the unit may carry unknown data in a four-state simulator
     for m, row in enumerate(rows):
         fields = [vectors.parse_hex(f) for f in row]
+        check(fields[0] is not None and fields[4] is not None,
+              f"{name}: unknown sideband or step bits on output line {m}")
+        if m < model.FOE_LATENCY and any(f is None for f in fields[1:4]):
+            out_side[m] = fields[0]
+            out_step[m] = vectors.signed(fields[4], 16)
+            continue
         check(all(f is not None for f in fields), f"{name}: unknown bits on output line {m}")
         out_side[m] = fields[0]
         re, im = vectors.split_cpx(fields[1], model.SYMS)
