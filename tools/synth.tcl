@@ -3,7 +3,7 @@
 # gatesyn script for one unit at the slow corner
 # ============================================================================
 # Words: top=T list=F.f out=DIR sdc=C.sdc lib=L.. lef=L.. param=N=V..
-#        box=MODULE.. [stages=1]
+#        box=MODULE.. [stages=1] [threads=N]
 
 # ----------------------------------------------------------------------------
 # Arguments
@@ -13,6 +13,7 @@ set lefs   {}
 set params {}
 set boxes  {}
 set stages 0
+set threads 4
 foreach word $argv {
   regexp {^([a-z]+)=(.*)$} $word -> key value
   switch -- $key {
@@ -25,6 +26,7 @@ foreach word $argv {
     param  { lappend params $value }
     box    { lappend boxes $value }
     stages { set stages $value }
+    threads { set threads $value }
     default { error "synth.tcl: unknown word $word" }
   }
 }
@@ -65,7 +67,7 @@ foreach lef $lefs {
 # Same barred cells as the platform's own flow
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
-set_thread_count 8
+set_thread_count $threads
 set_design_rules -same_polarity
 
 set rtl_options [list -top $top -ignore_assertions]

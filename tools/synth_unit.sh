@@ -33,6 +33,7 @@ for param in ${params:-}; do
   esac
 done
 [ "${SYNTH_STAGES:-0}" = 1 ] && words+=(stages=1)
+words+=(threads="${SYNTH_THREADS:-4}")
 
 start=$(date +%s)
 ( ulimit -v $(( ${SYNTH_MAX_GB:-14} * 1024 * 1024 ))
@@ -49,7 +50,7 @@ cells=$(awk '$1 == "cells" {print $2}' "$out/results.txt")
 sta_corner() {
   ( ulimit -v $(( ${STA_MAX_GB:-12} * 1024 * 1024 ))
     STA_NETLIST=$out/netlist.v STA_TOP=$top STA_SDC=syn/constraints.sdc STA_OUT=$out \
-      STA_CORNER=$1 STA_LIBS=$2 laypnr -no_init -exit syn/sta.tcl >"$out/sta_$1.log" 2>&1 )
+      STA_CORNER=$1 STA_LIBS=$2 STA_THREADS=${SYNTH_THREADS:-4} laypnr -no_init -exit syn/sta.tcl >"$out/sta_$1.log" 2>&1 )
 }
 start=$(date +%s)
 sta_corner fast "$BC_LIBS" || echo "timing of the fast corner failed" >>"$out/sta_fast.log"
@@ -68,10 +69,19 @@ gs_setup=$(awk '$1 == "worst" && $2 == "slack" {print $3}' "$out/results.txt")
 setup=$(awk '$1 == "worst_max_ps" {print $2}' "$out/sta_slow.txt" 2>/dev/null || true)
 hold=$(awk '$1 == "worst_min_ps" {print $2}' "$out/sta_fast.txt" 2>/dev/null || true)
 rss_mb=$(( $(cat "$out/synth_rss_kb.txt") / 1024 ))
+port_slack() {
+  awk -v key="$1" '$1 == key {print $2}' "$2" 2>/dev/null || true
+}
+in_setup=$(port_slack input_register_max_ps "$out/sta_slow.txt")
+out_setup=$(port_slack register_output_max_ps "$out/sta_slow.txt")
+thru_setup=$(port_slack input_output_max_ps "$out/sta_slow.txt")
+in_hold=$(port_slack input_register_min_ps "$out/sta_fast.txt")
+out_hold=$(port_slack register_output_min_ps "$out/sta_fast.txt")
 
-printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s\n' \
+printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s\n' \
   "$unit" "$top" "$cells" "$registers" "$area" "${est_slack:-?}" "${gs_setup:-?}" \
-  "${setup:-?}" "${hold:-?}" "$synth_secs" "$sta_secs" "$rss_mb" | tee "$out/summary.txt"
+  "${setup:-?}" "${hold:-?}" "$synth_secs" "$sta_secs" "$rss_mb" "${in_setup:-?}" \
+  "${out_setup:-?}" "${thru_setup:-?}" "${in_hold:-?}" "${out_hold:-?}" | tee "$out/summary.txt"
 echo "$estimate" >>"$out/summary.txt"
 
 # A slack that could not be read fails, as does a negative one
