@@ -14,7 +14,7 @@ if {$corner eq "slow"} {
   set check min
 }
 
-set_thread_count [expr {[info exists ::env(STA_THREADS)] ? $::env(STA_THREADS) : 8}]
+set_thread_count [expr {[info exists ::env(STA_THREADS)] ? $::env(STA_THREADS) : 4}]
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
@@ -28,6 +28,29 @@ read_sdc $::env(STA_SDC)
 set summary [open $out/sta_${corner}.txt w]
 puts $summary [format "worst_%s_ps %.1f" $check [worst_slack -$check]]
 puts $summary [format "total_negative_%s_ps %.1f" $check [total_negative_slack -$check]]
+
+# Port paths, so that a path between two units can be checked from the rows
+# of both. A group without paths is written as none.
+proc group_slack {check from to} {
+  set worst none
+  foreach path_end [find_timing_paths -path_delay $check -from $from -to $to \
+                      -group_path_count 1 -endpoint_path_count 1] {
+    set slack [get_property $path_end slack]
+    if {$worst eq "none" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq "none"} {
+    return none
+  }
+  return [format %.1f $worst]
+}
+set port_inputs [get_ports -filter "direction == input && name != clk && name != rst_n" *]
+puts $summary "input_register_${check}_ps [group_slack $check $port_inputs \
+  [all_registers -data_pins]]"
+puts $summary "register_output_${check}_ps [group_slack $check [all_registers -clock_pins] \
+  [all_outputs]]"
+puts $summary "input_output_${check}_ps [group_slack $check $port_inputs [all_outputs]]"
 close $summary
 
 # ----------------------------------------------------------------------------
