@@ -60,7 +60,7 @@ sta_secs=$(( $(date +%s) - start ))
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
-estimate=$(grep -o 'FLOW-040.*' "$out/synth.log" | head -1)
+estimate=$(grep -o '\[FLOW-040\].*' "$out/synth.log" | head -1)
 registers=$(awk '$1 == "registers" {print $2}' "$out/results.txt")
 area=$(awk '$1 == "area" {print $2}' "$out/results.txt")
 est_slack=$(sed -n 's/.*met with \([0-9.]*\) ps to spare.*/\1/p; s/.*missed by \([0-9.]*\) ps.*/-\1/p' \
