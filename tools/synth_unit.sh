@@ -65,6 +65,10 @@ registers=$(awk '$1 == "registers" {print $2}' "$out/results.txt")
 area=$(awk '$1 == "area" {print $2}' "$out/results.txt")
 est_slack=$(sed -n 's/.*met with \([0-9.]*\) ps to spare.*/\1/p; s/.*missed by \([0-9.]*\) ps.*/-\1/p' \
   <<<"$estimate")
+# A unit whose timed paths are bare wires gets no estimate
+if grep -q 'no timed path has logic on it' <<<"$estimate"; then
+  est_slack=none
+fi
 gs_setup=$(awk '$1 == "worst" && $2 == "slack" {print $3}' "$out/results.txt")
 setup=$(awk '$1 == "worst_max_ps" {print $2}' "$out/sta_slow.txt" 2>/dev/null || true)
 hold=$(awk '$1 == "worst_min_ps" {print $2}' "$out/sta_fast.txt" 2>/dev/null || true)
@@ -87,6 +91,6 @@ echo "$estimate" >>"$out/summary.txt"
 # A slack that could not be read fails, as does a negative one
 awk -v e="${est_slack:-x}" -v s="${setup:-x}" -v h="${hold:-x}" 'BEGIN {
   number = "^-?[0-9.]+$"
-  ok = (e ~ number) && (h ~ number) && (s ~ number)
-  exit !(ok && e >= 0 && h >= 0 && s >= 0)
+  ok = (e ~ number || e == "none") && (h ~ number) && (s ~ number)
+  exit !(ok && (e == "none" || e >= 0) && h >= 0 && s >= 0)
 }'
