@@ -23,7 +23,8 @@ UNITS := fft cd front mimo carrier regs est ram
 include tools/tools.mk
 
 .PHONY: all ci lint test elab formal coverage coverage-lines cover-points mutants clean \
-        lint-small lint-large lint-slang test-units test-top test-long test-header trials
+        lint-small lint-large lint-slang test-units test-top test-long test-header trials \
+        test-est-large
 
 all: lint test elab
 
@@ -81,11 +82,15 @@ test-long:
 	  env BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) \
 	  $(CHECK) top-{} bash dv/tb/run.sh $(BUILD)/top long {} || true
 
-# Outside CI: the estimator's 200 trials. The runs in the second simulator
+# Outside CI: the estimator's 200 trials in each build, and its accuracy
+# corners and sweep time in the large build. The runs in the second simulator
 # (test-sim2 in CI, test-long-sim2 and test-large outside it) are in the tool
 # include.
 trials:
-	@$(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials
+	@$(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials both
+
+test-est-large:
+	@$(CHECK) unit-est-large bash dv/unit/est/run.sh $(BUILD)/unit/est large
 
 # ----------------------------------------------------------------------------
 # Formal proofs and coverage

@@ -56,6 +56,30 @@ def saturation_cases():
     ]
 
 
+def corner_cases(rng, disp_max):
+    """Corners of the specification, each at the lowest Es/N0 of its modulation.
+
+    Zero, both limits, a value midway between coarse steps each way, and an
+    offset at each capture edge with a random dispersion.
+    """
+    step = model.COARSE_STEP
+    mid = step * int(rng.integers(1, disp_max // step)) - step // 2
+    return [
+        dict(modulation="qpsk", esn0=10.0, disp=0, offset=float(rng.uniform(-2.0e9, 2.0e9))),
+        dict(modulation="16qam", esn0=14.0, disp=0, offset=0.0),
+        dict(modulation="qpsk", esn0=10.0, disp=disp_max, offset=2.0e9),
+        dict(modulation="16qam", esn0=14.0, disp=disp_max, offset=-2.0e9),
+        dict(modulation="16qam", esn0=14.0, disp=-disp_max, offset=2.0e9),
+        dict(modulation="qpsk", esn0=10.0, disp=-disp_max, offset=-2.0e9),
+        dict(modulation="qpsk", esn0=10.0, disp=mid, offset=float(rng.uniform(-2.0e9, 2.0e9))),
+        dict(modulation="16qam", esn0=14.0, disp=-mid, offset=float(rng.uniform(-2.0e9, 2.0e9))),
+        dict(modulation="qpsk", esn0=10.0, disp=int(rng.integers(-disp_max, disp_max + 1)),
+             offset=2.0e9),
+        dict(modulation="16qam", esn0=14.0, disp=int(rng.integers(-disp_max, disp_max + 1)),
+             offset=-2.0e9),
+    ]
+
+
 def random_cases(rng, count, disp_max):
     cases = []
     for index in range(count):
@@ -81,7 +105,8 @@ def generate(args):
     os.makedirs(args.dir, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     if args.trials:
-        cases = random_cases(rng, args.trials, args.disp_max)
+        cases = corner_cases(rng, args.disp_max) if args.corners else []
+        cases += random_cases(rng, args.trials - len(cases), args.disp_max)
     else:
         cases = directed_cases(args.disp_max)
         if args.saturation:
@@ -351,6 +376,7 @@ def main():
     parser.add_argument("--with-model", action="store_true")
     parser.add_argument("--coefficients", action="store_true")
     parser.add_argument("--saturation", action="store_true")
+    parser.add_argument("--corners", action="store_true")
     parser.add_argument("--expect", type=int, default=0)
     parser.add_argument("--min-hit-rate", type=float, default=None)
     args = parser.parse_args()

@@ -1,56 +1,106 @@
 #!/usr/bin/env bash
 # ============================================================================
 # trials.sh
-# Runs the 200 seeded accuracy trials, small build
+# Runs the 200 seeded accuracy trials in each build
 # ============================================================================
 set -euo pipefail
 
-if [ $# -ne 1 ]; then
-  echo "usage: trials.sh BUILD_DIR" >&2
+if [ $# -lt 1 ] || [ $# -gt 2 ]; then
+  echo "usage: trials.sh BUILD_DIR [small|large|both]" >&2
   exit 2
 fi
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=$(mkdir -p "$1" && cd "$1" && pwd)
+which=${2:-both}
 jobs=${JOBS:-2}
-obj="$build/trials_obj"
+sims=${TRIAL_SIMS:-4}
+trials=200
 
-if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-  -fno-inline --unroll-count 4 --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-  -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000 --top-module tb_est -Mdir "$obj" -o tb_est \
-  -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv) > "$build/trials_build.log" 2>&1; then
-  tail -40 "$build/trials_build.log"
-  echo "trials est: FAIL (build)"
-  exit 1
-fi
+# Build parameters and the seed of each build's first part
+declare -A params=(
+  [small]="-GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000"
+  [large]="-GNUM_CHANNELS=4 -GFFT_POINTS=1024 -GDISP_MAX=50000"
+)
+declare -A points=([small]=256 [large]=1024)
+declare -A disp_max=([small]=12000 [large]=50000)
+declare -A seed=([small]=2001 [large]=5001)
 
-# Two halves of 100 trials from fixed seeds, one simulator each
-pids=()
-dirs=()
-for half in 1 2; do
-  dir="$build/trials_$half"
-  mkdir -p "$dir"
-  python3 "$here/est_test.py" gen --dir "$dir" --points 256 --disp-max 12000 --seed $((2000 + half)) \
-    --trials 100
-  "$obj/tb_est" +dir="$dir" +mode=trials +cases=100 > "$dir/sim.log" 2>&1 &
-  pids+=($!)
-  dirs+=(--dir "$dir")
-done
+run_build() {
+  local name=$1
+  local obj="$build/$name/obj"
+  local parts=$sims
+  local per_part=$((trials / parts))
+  if [ $((per_part * parts)) -ne $trials ]; then
+    echo "trials.sh: $parts simulators do not divide $trials trials" >&2
+    return 1
+  fi
+  mkdir -p "$build/$name"
 
-status=0
-for index in 0 1; do
-  wait "${pids[$index]}" || status=1
-  if ! grep -q "^tb_est: PASS" "$build/trials_$((index + 1))/sim.log"; then
-    tail -20 "$build/trials_$((index + 1))/sim.log"
+  # shellcheck disable=SC2086
+  if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+    -fno-inline --unroll-count 4 --x-assign unique --x-initial unique \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    ${params[$name]} --top-module tb_est -Mdir "$obj" -o tb_est \
+    -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv) > "$build/$name/build.log" 2>&1; then
+    tail -40 "$build/$name/build.log"
+    echo "trials est $name: FAIL (build)"
+    return 1
+  fi
+
+  # Equal parts from consecutive seeds, one simulator each; the corners of
+  # the specification lead the first part
+  local pids=()
+  local dirs=()
+  local part
+  for ((part = 0; part < parts; part++)); do
+    local dir="$build/$name/part_$part"
+    local corners=()
+    mkdir -p "$dir"
+    if [ $part -eq 0 ]; then
+      corners=(--corners)
+    fi
+    python3 "$here/est_test.py" gen --dir "$dir" --points "${points[$name]}" \
+      --disp-max "${disp_max[$name]}" --seed $((seed[$name] + part)) --trials "$per_part" "${corners[@]}"
+    "$obj/tb_est" +dir="$dir" +mode=trials +cases="$per_part" > "$dir/sim.log" 2>&1 &
+    pids+=($!)
+    dirs+=(--dir "$dir")
+  done
+
+  local status=0
+  for ((part = 0; part < parts; part++)); do
+    wait "${pids[$part]}" || status=1
+    if ! grep -q "^tb_est: PASS" "$build/$name/part_$part/sim.log"; then
+      tail -20 "$build/$name/part_$part/sim.log"
+      status=1
+    fi
+  done
+
+  echo "trials est $name:"
+  if ! python3 "$here/est_test.py" check "${dirs[@]}" --expect "$per_part" --min-hit-rate 0.95; then
     status=1
   fi
-done
+  if [ $status -ne 0 ]; then
+    echo "trials est $name: FAIL"
+    return 1
+  fi
+  echo "trials est $name: PASS"
+}
 
-if ! python3 "$here/est_test.py" check "${dirs[@]}" --expect 100 --min-hit-rate 0.95; then
-  status=1
-fi
+status=0
+case $which in
+  small) run_build small || status=1 ;;
+  large) run_build large || status=1 ;;
+  both)
+    run_build small || status=1
+    run_build large || status=1
+    ;;
+  *)
+    echo "trials.sh: unknown build $which" >&2
+    exit 2
+    ;;
+esac
 if [ $status -ne 0 ]; then
   echo "trials est: FAIL"
   exit 1
