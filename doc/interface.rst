@@ -286,6 +286,7 @@ Offset      Name               Type    Reset         Fields
 ``0x30``    ``FOE_CTRL``       RW      0x00000106    [3:0] ``AVG_LOG2``, [8] ``EN``
 ``0x34``    ``BPS_CTRL``       RW      0x00001C07    [3:0] ``HALF_WINDOW``, [15:8] ``SLIP_THRESHOLD``
 ``0x38``    ``FEC_SCALE``      RW      0x00000060    [15:0] soft-symbol scale
+``0x3C``    ``CD_BAND``        RW      0x00000134    [9:0] ``EDGE``, dispersion band edge in units of ``Fs/1024``
 ``0x40``    ``STATUS``         RO      0             [0] ``BANK_VALID``, [1] ``APPLY_BUSY``, [2] ``COMMIT_PENDING``,
                                                      [5:4] ``MIMO_MODE``
 ``0x44``    ``DISP_ACTIVE``    RO      0             Dispersion of the active bank, signed, sign-extended
@@ -316,13 +317,24 @@ odd stages of the inverse: ``0x02AA0155`` in the large build and ``0x00AA0055`` 
 The phase units of ``TED_TAU``, ``FOE_STEP`` and ``SLIP_THRESHOLD`` are turns scaled by 2^16
 (``SLIP_THRESHOLD`` is the upper byte of such a phase).
 
+``CD_BAND.EDGE`` is a frequency in units of ``Fs/1024`` (41.67 MHz), the same in both builds. Past
+it the dispersion coefficients no longer follow the quadratic phase, and their group delay falls
+back from its value at the edge, so the filter's impulse response stays inside the discarded
+quarter blocks. The reset value 308 (12.83 GHz) covers a 21.33 GBd signal with a roll-off of up
+to 0.2. A signal component beyond the edge, such as the roll-off of a signal with a frequency
+offset, is not compensated correctly. Values below 128 act as 128 and values above 512 as 512,
+which gives the quadratic phase over the full band. The field reads back as written. The
+coefficient of each bin is given in the dispersion unit's specification.
+
 Commands
 --------
 
 A write to ``CMD`` issues each command whose bit is one, in the clock the write completes.
 
 ``APPLY`` copies ``DISP``, clamped to plus or minus ``DISP_MAX``, to the coefficient generator,
-which follows the rules of section 5.3. ``COMMIT`` copies every shadow configuration register into
+which follows the rules of section 5.3. The generator takes ``CD_BAND.EDGE`` from the active
+configuration set in the same clock, so a new edge must be committed, and ``COMMIT_PENDING`` seen
+low, before the APPLY that is to use it. ``COMMIT`` copies every shadow configuration register into
 a pending set at once. The pending set is applied whole to the channel at the next block boundary.
 ``SNAPSHOT`` copies every statistics counter of the channel into its snapshot register in one
 clock, and with ``CLEAR`` also clears the counters. ``MIMO_REINIT`` returns the equalizer taps to

@@ -16,6 +16,21 @@ with ``lambda`` = 1550 nm, ``c`` = 299792458 m/s, ``D`` in ps/nm (1 ps/nm = 1e-3
 ``f_k = k * Fs / N`` for ``k < N/2`` and ``(k - N) * Fs / N`` otherwise, ``Fs = 128 / 3.000 ns``.
 H is even in ``f``, so a bank holds the ``N/2 + 1`` values of entry ``m = min(k, N - k)``.
 
+The group delay of H grows with ``|f|`` up to the Nyquist bin, where at ``DISP_MAX`` it exceeds the
+quarter block that the overlap-save discard removes (87 samples against 64 in the small build, 364
+against 256 in the large build). The coefficient is therefore limited to a band. With the band
+edge at entry ``E``, entry ``m`` takes the phase
+
+    theta(m) = K * D * (m^2 - 2 * r^2),   r = max(0, m - E)
+
+in turns, where ``K`` is the phase in turns per ps/nm and per entry squared, and the coefficient is
+``exp(-j * 2 * pi * theta(m))``. Up to the edge this is H exactly. Past it the second difference
+of the phase changes sign, so the group delay falls back from its value at the edge and ``|H|``
+stays one. ``E = EDGE * N / 1024``, rounded down, where ``EDGE`` is the register field
+``CD_BAND.EDGE`` limited to 128 to 512. ``EDGE = 512`` gives ``E = N/2`` and the quadratic phase
+over the whole band. The reset value 308 puts the edge at 0.3008 ``Fs`` (12.83 GHz) in both builds,
+which is the upper edge of a 21.33 GBd signal with a roll-off of 0.2.
+
 Two modules form the unit. ``bmj_cd_coef`` turns the dispersion value into a phase step
 ``beta = D * K`` with one pipelined multiply, then runs eight lanes of second-order difference
 accumulators in turns through a quarter-wave cosine and sine table and writes eight bank entries
@@ -35,6 +50,8 @@ Figure                              Small build  Large build
 Bank entries (N/2 + 1)              129          513
 Clocks per block                    1            4
 Phase at Nyquist, ``DISP_MAX``      21.9 turns   91.2 turns
+Band edge entry at reset            77           308
+Group delay at that edge (samples)  52.7         219.4
 Generation time ``GEN_CLOCKS``      24           72
 Multiplier latency                  5            5
 ==================================  ===========  ===========
@@ -55,6 +72,8 @@ Port             Dir    Type                             Meaning
 ``rst_n``        in     ``logic``                        Reset, active low, asynchronous assertion
 ``in_apply``     in     ``logic``                        APPLY, one clock per command
 ``in_disp``      in     ``logic signed [17:0]``          Dispersion in ps/nm, sampled with APPLY
+``in_edge``      in     ``logic [9:0]``                  Band edge in units of ``Fs/1024``, sampled
+                                                         with APPLY
 ``out_bank``     out    ``bmj_cd_pkg::bank_wr_t``        Shadow bank write port
 ``out_ready``    out    ``logic``                        Shadow bank complete, waiting for a boundary
 ``in_taken``     in     ``logic``                        The multiplier made the shadow bank active
@@ -113,7 +132,8 @@ Formats and arithmetic
 ======================
 
 The dispersion value is clamped to ``+-DISP_MAX`` when a generation starts, and the clamped value
-is the one reported as ``out_disp_active``.
+is the one reported as ``out_disp_active``. The band edge is limited to 128 to 512 at the same
+time and shifted right by ``10 - log2(N)`` to give the edge entry ``E``, which is 32 or more.
 
 The phase step is held in turns with 34 fraction bits (``PHASE_FRAC``). The scale constant is
 ``BETA_SCALE = round(K1024 * 2^50) = 7832312``, where ``K1024 = lambda^2 * 1e-3 * (Fs/1024)^2 /
@@ -123,9 +143,19 @@ The phase step is held in turns with 34 fraction bits (``PHASE_FRAC``). The scal
 
 which is one signed 18 x 24 multiply followed by a rounding shift. Lane ``g`` (0 to 7) starts at
 entry ``g`` with phase ``beta * g^2`` and first difference ``beta * (64 + 16g)``, and every step
-adds the first difference to the phase and ``128 * beta`` to the first difference. All of this
-is taken modulo 2^34 (one turn), so the phase at entry ``m`` is exactly ``beta * m^2 mod 2^34``
-and the accumulators add no error of their own.
+adds the first difference to the phase and ``128 * beta`` to the first difference.
+
+Past the band edge each lane changes its step. Let ``P(j) = beta * j^2`` and
+``Q(j) = beta * (64 + 16j)`` be the start values of lane ``j``. In the step that brings a lane to
+an entry ``m`` with ``E <= m < E + 8``, the lane adds the first difference minus ``2 * P(m - E)``
+to the phase and ``128 * beta - 2 * Q(m - E)`` to the first difference. In every later step it
+adds the first difference to the phase and subtracts ``128 * beta`` from the first difference.
+Because ``m - E`` equals ``(g - E) mod 8`` for lane ``g``, each lane takes its two corrections from
+the start values rotated by ``E mod 8``, and they are ready long before the first lane reaches
+the edge.
+
+All of this is taken modulo 2^34 (one turn), so the phase at entry ``m`` is exactly
+``beta * (m^2 - 2 * r^2) mod 2^34`` and the accumulators add no error of their own.
 
 The phase is rounded half up to 12 bits, which wrap at one turn. The upper two bits give the
 quadrant ``q`` and the lower ten the address ``a`` of a 1024-entry quarter-wave table that holds
