@@ -7,7 +7,7 @@ import collections
 
 import numpy as np
 
-from channel import LANES, SYMS, FS, SYNTH_MID, MOD_QPSK, MOD_16QAM, cd_response, decide
+from channel import LANES, SYMS, FS, SYNTH_MID, MOD_QPSK, MOD_16QAM, cd_phase_constant, decide
 
 # ----------------------------------------------------------------------------
 # Model constants
@@ -61,6 +61,7 @@ def decode_registers(regs):
     """Register values (name -> int) to model settings."""
     s = {}
     s["disp_ps_nm"] = field(regs["DISP"], 0, 18, signed=True)
+    s["cd_edge"] = field(regs["CD_BAND"], 0, 10)
     s["modulation"] = field(regs["MODE"], 0, 1)
     s["deskew"] = [field(regs["DESKEW"], 8 * lane, 7) for lane in range(4)]
     a = regs["ADC_LOOP"]
@@ -162,14 +163,28 @@ class AdcInterface:
 # ----------------------------------------------------------------------------
 # Overlap-save dispersion compensation and Godard timing detector
 # ----------------------------------------------------------------------------
+EDGE_LOW = 128
+EDGE_HIGH = 512
+
+
+def cd_band_coefficient(points, disp_ps_nm, edge):
+    """Compensation of every bin k. Past the band edge entry E the phase
+    follows m^2 - 2 (m - E)^2 in place of m^2, m = min(k, N - k)."""
+    k = np.arange(points)
+    m = np.minimum(k, points - k)
+    entry = min(max(edge, EDGE_LOW), EDGE_HIGH) * points // 1024
+    r = np.maximum(0, m - entry)
+    square = (m * m - 2 * r * r).astype(float)
+    return np.exp(-1j * cd_phase_constant() * disp_ps_nm * 1e-3 * (FS / points) ** 2 * square)
+
+
 class FrequencyDomain:
     def __init__(self, s, points, capacity):
         self.s = s
         self.n = points
         self.half = points // 2
         self.quarter = points // 4
-        freq = np.fft.fftfreq(points, 1.0 / FS)
-        self.coef = cd_response(freq, s["disp_ps_nm"], -1.0)
+        self.coef = cd_band_coefficient(points, s["disp_ps_nm"], s["cd_edge"])
         self.capacity = capacity
         self.x = np.zeros(capacity + points, dtype=complex)
         self.y = np.zeros(capacity + points, dtype=complex)

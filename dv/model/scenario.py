@@ -31,7 +31,11 @@ REGISTER_RESET = {
     "FOE_CTRL":     0x00000106,
     "BPS_CTRL":     0x00001C07,
     "FEC_SCALE":    0x00000060,
+    "CD_BAND":      0x00000134,
 }
+
+# Registers that the testbench leaves at their reset value
+REGISTER_FIXED = ("CD_BAND",)
 
 FFT_SCALE_RESET = {256: 0x00AA0055, 1024: 0x02AA0155}
 DISP_MAX = {256: 12000, 1024: 50000}
@@ -140,6 +144,8 @@ def resolve(definition):
     for name, value in p["registers"].items():
         if name not in regs:
             raise ValueError("unknown register " + name)
+        if name in REGISTER_FIXED:
+            raise ValueError("register " + name + " is not programmed by the testbench")
         regs[name] = int(value, 0) if isinstance(value, str) else int(value)
     p["regs"] = regs
     p["phi_init_q30"] = int(round(float(p["phi_init"]) * 2 ** 30))

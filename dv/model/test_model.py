@@ -99,7 +99,7 @@ def test_cd_round_trip():
         sqnr, power = cd_round_trip(points, disp)
         assert sqnr > 45, "overlap-save round trip %d points, %d ps/nm: %.1f dB" % (points, disp, sqnr)
         assert power > 45
-    # At the range ends the full-band coefficient's response outgrows them; report the figure
+    # At the range ends the response at the reset band edge only just fits them; report the figure
     for points, disp in ((256, 12000), (1024, 50000)):
         sqnr, _ = cd_round_trip(points, disp)
         print("      round trip at %d ps/nm, %d points: %.1f dB" % (disp, points, sqnr))
@@ -117,8 +117,7 @@ def test_cd_framing_exact():
         fd.push(x[c * ch.LANES:(c + 1) * ch.LANES], x[c * ch.LANES:(c + 1) * ch.LANES])
         while fd.ready():
             fd.process()
-    freq = np.where(np.arange(points) < points // 2, np.arange(points), np.arange(points) - points) * ch.FS / points
-    g = np.fft.ifft(ch.cd_response(freq, 12000, -1.0))
+    g = np.fft.ifft(rx.cd_band_coefficient(points, 12000, scn.REGISTER_RESET["CD_BAND"]))
     padded = np.concatenate([np.zeros(points // 4, dtype=complex), x, np.zeros(points, dtype=complex)])
     for b in range(1, words - 1):
         block = padded[(points // 2) * b:(points // 2) * b + points]

@@ -27,16 +27,42 @@ def bin_frequency(points):
     return np.where(k < points // 2, k, k - points) * SAMPLE_RATE / points
 
 
-def coefficient(disp, points):
-    """Exact coefficient exp(-j*pi*lambda^2*D*f^2/c) for every bin k."""
-    f = bin_frequency(points)
-    phase = np.pi * WAVELENGTH**2 * disp * PS_PER_NM * f**2 / LIGHT_SPEED
-    return np.exp(-1j * phase)
+EDGE_RESET = 308            # CD_BAND.EDGE, Fs/1024 units
+EDGE_LOW = 128
+EDGE_HIGH = 512
 
 
-def bank_coefficient(disp, points):
+def edge_entry(edge, points):
+    """Bank entry of the band edge: EDGE limited to 128 .. 512, scaled to N points."""
+    return min(max(int(edge), EDGE_LOW), EDGE_HIGH) * points // 1024
+
+
+def band_square(points, edge):
+    """m^2 - 2 r^2 with r = max(0, m - E) for every bin k, m = min(k, N - k)."""
+    k = np.arange(points, dtype=np.int64)
+    m = np.minimum(k, points - k)
+    r = np.maximum(0, m - edge_entry(edge, points))
+    return m * m - 2 * r * r
+
+
+def coefficient(disp, points, edge=EDGE_RESET):
+    """Exact band-limited coefficient for every bin k.
+
+    Up to the edge this is exp(-j*pi*lambda^2*D*f^2/c). Past it the phase
+    follows K*D*(m^2 - 2 r^2) turns, so the group delay falls back.
+    """
+    step = WAVELENGTH**2 * PS_PER_NM * (SAMPLE_RATE / points) ** 2 / (2 * LIGHT_SPEED)
+    return np.exp(-2j * np.pi * step * disp * band_square(points, edge))
+
+
+def bank_coefficient(disp, points, edge=EDGE_RESET):
     """Coefficients indexed by bank entry m = min(k, N - k), m = 0 .. N/2."""
-    return coefficient(disp, points)[: points // 2 + 1]
+    return coefficient(disp, points, edge)[: points // 2 + 1]
+
+
+def ideal_response(disp, freq):
+    """Dispersion compensation exp(-j*pi*lambda^2*D*f^2/c) at any frequency."""
+    return np.exp(-1j * np.pi * WAVELENGTH**2 * disp * PS_PER_NM * freq**2 / LIGHT_SPEED)
 
 
 # ----------------------------------------------------------------------------
@@ -59,12 +85,12 @@ def table(address):
             np.floor(COEF_SCALE * np.sin(angle) + 0.5).astype(np.int64))
 
 
-def bank_fixed(disp, points):
+def bank_fixed(disp, points, edge=EDGE_RESET):
     """Bank entries as Q1.14 integers (re, im), entries m = 0 .. N/2."""
     shift = SCALE_FRAC - PHASE_FRAC - 2 * (10 - int(np.log2(points)))
     beta = (disp * beta_scale() + (1 << (shift - 1))) >> shift
-    m = np.arange(points // 2 + 1, dtype=np.int64)
-    phase = (np.int64(beta) * m * m) % (1 << PHASE_FRAC)
+    square = band_square(points, edge)[: points // 2 + 1]
+    phase = (np.int64(beta) * square) % (1 << PHASE_FRAC)
     drop = PHASE_FRAC - TABLE_BITS
     angle = ((phase >> drop) + ((phase >> (drop - 1)) & 1)) % (1 << TABLE_BITS)
     quadrant = angle >> (TABLE_BITS - 2)
@@ -97,11 +123,18 @@ def bank_map(points):
     return np.minimum(bins, points - bins)
 
 
-def test_dispersions(disp_max, count, seed=SEED):
-    """Fixed list: zero, both limits, one ps/nm each way, then random values."""
+def test_settings(disp_max, count, seed=SEED):
+    """Fixed list of (dispersion, band edge).
+
+    Zero, both limits and one ps/nm each way at the reset edge, both limits
+    over the full band, then random values with random edges that include
+    edges outside the field's range.
+    """
     rng = np.random.default_rng(seed + disp_max)
-    values = [0, disp_max, -disp_max, 1, -1]
-    values += [int(v) for v in rng.integers(-disp_max, disp_max + 1, count)]
+    values = [(d, EDGE_RESET) for d in (0, disp_max, -disp_max, 1, -1)]
+    values += [(disp_max, EDGE_HIGH), (-disp_max, EDGE_HIGH)]
+    for _ in range(count):
+        values.append((int(rng.integers(-disp_max, disp_max + 1)), int(rng.integers(64, 700))))
     return values
 
 
@@ -110,16 +143,16 @@ def test_dispersions(disp_max, count, seed=SEED):
 # ----------------------------------------------------------------------------
 def write_tables(points, disp_max, count, out):
     out.mkdir(parents=True, exist_ok=True)
-    values = test_dispersions(disp_max, count)
+    values = test_settings(disp_max, count)
 
     with open(out / "disp_list.txt", "w") as f:
         f.write(f"{len(values)}\n")
-        for v in values:
-            f.write(f"{v}\n")
+        for disp, edge in values:
+            f.write(f"{disp} {edge}\n")
 
     with open(out / "coef_table.txt", "w") as f:
-        for v in values:
-            c = bank_coefficient(v, points) * COEF_SCALE
+        for disp, edge in values:
+            c = bank_coefficient(disp, points, edge) * COEF_SCALE
             for z in c:
                 f.write(f"{z.real:.9f} {z.imag:.9f}\n")
 
@@ -131,15 +164,15 @@ def write_tables(points, disp_max, count, out):
 # ----------------------------------------------------------------------------
 # Error of the fixed-point generator over every dispersion value
 # ----------------------------------------------------------------------------
-def sweep(points, disp_max):
+def sweep(points, disp_max, edge):
     worst_phase = 0.0
     worst_vector = 0.0
     worst_sqnr = np.inf
     noise = 0.0
     for disp in range(-disp_max, disp_max + 1):
-        re, im = bank_fixed(disp, points)
+        re, im = bank_fixed(disp, points, edge)
         coef = (re + 1j * im) / COEF_SCALE
-        exact = bank_coefficient(disp, points)
+        exact = bank_coefficient(disp, points, edge)
         error = coef - exact
         phase = np.abs(np.angle(coef * np.conj(exact))) / (2 * np.pi)
         power = np.sum(np.abs(error) ** 2)
@@ -148,7 +181,7 @@ def sweep(points, disp_max):
         worst_vector = max(worst_vector, np.abs(error).max())
         worst_sqnr = min(worst_sqnr, 10 * np.log10(exact.size / power) if power else np.inf)
     mean_sqnr = 10 * np.log10((2 * disp_max + 1) * (points // 2 + 1) / noise)
-    print(f"N={points} D=+-{disp_max}: worst phase {worst_phase:.4e} turns, "
+    print(f"N={points} D=+-{disp_max} EDGE={edge}: worst phase {worst_phase:.4e} turns, "
           f"worst |error| {worst_vector:.4e}, worst bank SQNR {worst_sqnr:.2f} dB, "
           f"mean SQNR {mean_sqnr:.2f} dB")
 
@@ -160,9 +193,10 @@ def main():
     parser.add_argument("--random", type=int, default=12)
     parser.add_argument("--out")
     parser.add_argument("--sweep", action="store_true")
+    parser.add_argument("--edge", type=int, default=EDGE_RESET)
     args = parser.parse_args()
     if args.sweep:
-        sweep(args.points, args.disp_max)
+        sweep(args.points, args.disp_max, args.edge)
     else:
         write_tables(args.points, args.disp_max, args.random, pathlib.Path(args.out))
 
