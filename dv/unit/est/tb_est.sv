@@ -180,6 +180,8 @@ module tb_est;
             "tb_est: channel %0d case %0d disp %0d freq %0d cycles %0d saturated blocks %0d %0d",
             c, channel_case[c], result_disp_of[c], result_freq_of[c], result_cycles[c],
             result_fft_ovf[c], result_ifft_ovf[c]);
+        $fflush(result_file);
+        $fflush();
         if (longint'(result_cycles[c]) != measured) begin
           fail($sformatf("channel %0d cycles %0d, measured %0d", c, result_cycles[c], measured));
         end
@@ -193,6 +195,7 @@ module tb_est;
 
   // Coefficients of the first block of every trial, and every trial cost
   int coef_row = 0;
+  bit dump_coef = 1'b1;
 
   always @(posedge clk) begin
     if (u_dut.u_engine.coef_valid && !u_dut.u_engine.coef_centroid) begin
@@ -205,7 +208,7 @@ module tb_est;
       tag_disp = tag.disp;
       coef_word = u_dut.u_engine.coef;
       if (tag.trial_first) coef_row = 0;
-      if (coef_row < 2 * CLOCKS) begin
+      if (dump_coef && coef_row < 2 * CLOCKS) begin
         for (int l = 0; l < 32; l++) begin
           coef_re = coef_word[l].re;
           coef_im = coef_word[l].im;
@@ -352,6 +355,7 @@ module tb_est;
     if (!$value$plusargs("mode=%s", mode)) mode = "unit";
     if (!$value$plusargs("cases=%d", case_count)) case_count = 4;
     if (!$value$plusargs("accuracy=%d", accuracy_cases)) accuracy_cases = case_count;
+    if ($test$plusargs("no_coef")) dump_coef = 1'b0;
     for (int i = 0; i < case_count; i++) begin
       $readmemh($sformatf("%s/case_%03d.hex", dir, i), load_buffer);
       snapshot[i] = load_buffer;

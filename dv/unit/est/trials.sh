@@ -38,10 +38,12 @@ run_build() {
   fi
   mkdir -p "$build/$name"
 
+  # A large-build sweep takes about 20 s of simulation, so the model is
+  # compiled for speed rather than for a short build
   # shellcheck disable=SC2086
   if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-    -fno-inline --unroll-count 4 --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    --x-assign unique --x-initial unique -O3 \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
     ${params[$name]} --top-module tb_est -Mdir "$obj" -o tb_est \
     -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv) > "$build/$name/build.log" 2>&1; then
     tail -40 "$build/$name/build.log"
@@ -63,7 +65,7 @@ run_build() {
     fi
     python3 "$here/est_test.py" gen --dir "$dir" --points "${points[$name]}" \
       --disp-max "${disp_max[$name]}" --seed $((seed[$name] + part)) --trials "$per_part" "${corners[@]}"
-    "$obj/tb_est" +dir="$dir" +mode=trials +cases="$per_part" > "$dir/sim.log" 2>&1 &
+    "$obj/tb_est" +dir="$dir" +mode=trials +cases="$per_part" +no_coef > "$dir/sim.log" 2>&1 &
     pids+=($!)
     dirs+=(--dir "$dir")
   done
