@@ -225,6 +225,12 @@
 #define BMJ_CDE_CH_FEC_SCALE_VALUE_SHIFT      0u
 #define BMJ_CDE_CH_FEC_SCALE_VALUE_MASK       0x0000FFFFu
 
+#define BMJ_CDE_CH_CD_BAND_OFFSET             0x3Cu
+#define BMJ_CDE_CH_CD_BAND_ACCESS             BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_CD_BAND_RESET              0x00000134u
+#define BMJ_CDE_CH_CD_BAND_EDGE_SHIFT         0u
+#define BMJ_CDE_CH_CD_BAND_EDGE_MASK          0x000003FFu
+
 #define BMJ_CDE_CH_STATUS_OFFSET              0x40u
 #define BMJ_CDE_CH_STATUS_ACCESS              BMJ_CDE_ACCESS_RO
 #define BMJ_CDE_CH_STATUS_RESET               0x00000000u

@@ -10,14 +10,15 @@ module bmj_cd_coef
     parameter int POINTS   = 1024,
     parameter int DISP_MAX = 50000
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     in_apply,
-    input  logic signed [DISP_W-1:0] in_disp,
-    output bank_wr_t                 out_bank,
-    output logic                     out_ready,
-    input  logic                     in_taken,
-    output logic                     out_busy
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        in_apply,
+    input  logic signed [   DISP_W-1:0] in_disp,
+    input  logic        [CD_EDGE_W-1:0] in_edge,
+    output bank_wr_t                    out_bank,
+    output logic                        out_ready,
+    input  logic                        in_taken,
+    output logic                        out_busy
 );
 
   localparam int LOG2N = $clog2(POINTS);
@@ -27,9 +28,12 @@ module bmj_cd_coef
   localparam int LANE_LOG2 = $clog2(GEN_LANES);
   localparam int STEP_LAST = STEPS - 1;
   localparam int ROUND_BIT = PHASE_FRAC - TABLE_BITS - 1;
+  localparam int EDGE_SHIFT = LOG2N_MAX - LOG2N;
 
   localparam logic signed [DISP_W-1:0] DISP_HIGH = DISP_W'(DISP_MAX);
   localparam logic signed [DISP_W-1:0] DISP_LOW = -DISP_W'(DISP_MAX);
+  localparam logic [CD_EDGE_W-1:0] EDGE_FLOOR = CD_EDGE_W'(EDGE_LOW);
+  localparam logic [CD_EDGE_W-1:0] EDGE_CEILING = CD_EDGE_W'(EDGE_HIGH);
 
   typedef logic [PHASE_FRAC-1:0] acc_t;
 
@@ -42,18 +46,21 @@ module bmj_cd_coef
   // --------------------------------------------------------------------------
   // APPLY control
   // --------------------------------------------------------------------------
-  gen_state_e               gen_state_q;
-  logic                     apply_pending_q;
-  logic                     apply_held_q;
-  logic signed [DISP_W-1:0] apply_disp_q;
-  logic                     gen_start;
-  logic                     gen_done;
-  logic                     apply_hold;
-  logic signed [DISP_W-1:0] start_disp;
-  logic signed [DISP_W-1:0] start_disp_clamped;
+  gen_state_e                  gen_state_q;
+  logic                        apply_pending_q;
+  logic                        apply_held_q;
+  logic signed [   DISP_W-1:0] apply_disp_q;
+  logic        [CD_EDGE_W-1:0] apply_edge_q;
+  logic                        gen_start;
+  logic                        gen_done;
+  logic                        apply_hold;
+  logic signed [   DISP_W-1:0] start_disp;
+  logic signed [   DISP_W-1:0] start_disp_clamped;
+  logic        [CD_EDGE_W-1:0] start_edge;
+  logic        [CD_EDGE_W-1:0] start_edge_clamped;
 
   // A reset leaves a start pending with no held value, so the first run
-  // after release takes in_disp as it stands.
+  // after release takes in_disp and in_edge as they stand.
   always_comb begin
     gen_start  = 1'b0;
     apply_hold = 1'b0;
@@ -70,8 +77,10 @@ module bmj_cd_coef
 
   always_comb begin
     start_disp = in_disp;
+    start_edge = in_edge;
     if (!in_apply && apply_held_q) begin
       start_disp = apply_disp_q;
+      start_edge = apply_edge_q;
     end
 
     start_disp_clamped = start_disp;
@@ -79,6 +88,13 @@ module bmj_cd_coef
       start_disp_clamped = DISP_HIGH;
     end else if (start_disp < DISP_LOW) begin
       start_disp_clamped = DISP_LOW;
+    end
+
+    start_edge_clamped = start_edge;
+    if (start_edge > EDGE_CEILING) begin
+      start_edge_clamped = EDGE_CEILING;
+    end else if (start_edge < EDGE_FLOOR) begin
+      start_edge_clamped = EDGE_FLOOR;
     end
   end
 
@@ -109,6 +125,7 @@ module bmj_cd_coef
   always_ff @(posedge clk) begin
     if (apply_hold) begin
       apply_disp_q <= in_disp;
+      apply_edge_q <= in_edge;
     end
   end
 
@@ -123,6 +140,8 @@ module bmj_cd_coef
   logic                             run_s2;
   logic                             run_s3;
   logic signed [        DISP_W-1:0] gen_disp_s0;
+  logic        [       ENTRY_W-1:0] edge_entry_s0;
+  logic        [       ENTRY_W-1:0] edge_end_s1;
   logic signed [BETA_PRODUCT_W-1:0] product_s1;
   acc_t                             beta_s2;
   acc_t        [     GEN_LANES-1:0] phase_init_s3;
@@ -146,8 +165,14 @@ module bmj_cd_coef
 
   always_ff @(posedge clk) begin
     if (gen_start) begin
-      gen_disp_s0 <= start_disp_clamped;
+      gen_disp_s0   <= start_disp_clamped;
+      edge_entry_s0 <= ENTRY_W'(start_edge_clamped >> EDGE_SHIFT);
     end
+  end
+
+  // First entry past the lane step that crosses the edge
+  always_ff @(posedge clk) begin
+    edge_end_s1 <= edge_entry_s0 + ENTRY_W'(GEN_LANES);
   end
 
   always_ff @(posedge clk) begin
@@ -174,6 +199,24 @@ module bmj_cd_coef
   always_ff @(posedge clk) begin
     if (run_s2) begin
       second_q <= beta_s2 << (2 * LANE_LOG2 + 1);
+    end
+  end
+
+  // Past the band edge the phase is beta*(m^2 - 2r^2) with r = m - E. The
+  // lane whose step reaches entry E + r takes the start values of lane r,
+  // doubled, as corrections, and from then on subtracts the second
+  // difference. Lane g always crosses with r = (g - E) mod 8. The edge entry
+  // is 32 or more, so these are ready well before the first crossing.
+  acc_t [GEN_LANES-1:0] fold_phase_s4;
+  acc_t [GEN_LANES-1:0] fold_delta_s4;
+
+  for (genvar g = 0; g < GEN_LANES; g++) begin : g_fold
+    logic [LANE_LOG2-1:0] rotate;
+    assign rotate = LANE_LOG2'(g) - edge_entry_s0[LANE_LOG2-1:0];
+
+    always_ff @(posedge clk) begin
+      fold_phase_s4[g] <= phase_init_s3[rotate] << 1;
+      fold_delta_s4[g] <= second_q - (delta_init_s3[rotate] << 1);
     end
   end
 
@@ -222,13 +265,30 @@ module bmj_cd_coef
   end
 
   for (genvar g = 0; g < GEN_LANES; g++) begin : g_accumulate
+    logic [ENTRY_W-1:0] entry;
+    logic               reach;
+    logic               past;
+
+    // Entry that this step brings the lane to
+    assign entry = ENTRY_W'({step_q, LANE_LOG2'(g)});
+    assign reach = (entry >= edge_entry_s0);
+    assign past  = (entry >= edge_end_s1);
+
     always_ff @(posedge clk) begin
       if (run_s3) begin
         phase_s4[g] <= phase_init_s3[g];
         delta_q[g]  <= delta_init_s3[g];
       end else if (step_run_q) begin
-        phase_s4[g] <= phase_s4[g] + delta_q[g];
-        delta_q[g]  <= delta_q[g] + second_q;
+        if (!reach) begin
+          phase_s4[g] <= phase_s4[g] + delta_q[g];
+          delta_q[g]  <= delta_q[g] + second_q;
+        end else if (!past) begin
+          phase_s4[g] <= phase_s4[g] + delta_q[g] - fold_phase_s4[g];
+          delta_q[g]  <= delta_q[g] + fold_delta_s4[g];
+        end else begin
+          phase_s4[g] <= phase_s4[g] + delta_q[g];
+          delta_q[g]  <= delta_q[g] - second_q;
+        end
       end
     end
   end

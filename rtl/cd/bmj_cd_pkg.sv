@@ -30,6 +30,11 @@ package bmj_cd_pkg;
 
   localparam cpx_t COEF_UNITY = '{re: 16'sd16384, im: 16'sd0};
 
+  // Band edge limits in Fs/1024 units; the high limit is the Nyquist bin
+  localparam int EDGE_LOW = 128;
+  localparam int EDGE_HIGH = 512;
+  localparam int ENTRY_W = LOG2N_MAX;  // bank entry, edge entry plus one step
+
   function automatic int beta_shift(int log2_points);
     return BETA_SHIFT_1024 - 2 * (LOG2N_MAX - log2_points);
   endfunction

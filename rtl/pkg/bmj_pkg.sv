@@ -23,6 +23,7 @@ package bmj_pkg;
   localparam int MU_LIMIT         = 1 << (MU_FRAC - 1);  // 0.5 sample
   localparam int SYNTH_W          = 16;
   localparam int DISP_W           = 18;    // dispersion in ps/nm, signed
+  localparam int CD_EDGE_W        = 10;    // dispersion band edge, Fs/1024 units
   localparam int CNT_W            = 32;    // statistics counters
   localparam int DESKEW_W         = 7;     // 0 to 127 samples
   localparam int BPS_W_MAX        = 15;    // largest half-window of the phase search
@@ -122,6 +123,7 @@ package bmj_pkg;
     // Transforms
     logic [LOG2N_MAX-1:0]            fft_shift;
     logic [LOG2N_MAX-1:0]            ifft_shift;
+    logic [CD_EDGE_W-1:0]            cd_edge;             // taken by the next APPLY
     // Timing recovery
     logic                            ted_ff_en;           // feed-forward mu to the Farrow
     logic                            ted_loop_en;         // synthesizer loop
@@ -251,6 +253,7 @@ package bmj_pkg;
     cfg.gain_target        = 16'd2048;
     cfg.fft_shift          = shift_mask(log2_points, 1'b0);
     cfg.ifft_shift         = shift_mask(log2_points, 1'b1);
+    cfg.cd_edge            = 10'd308;
     cfg.ted_ff_en          = 1'b1;
     cfg.ted_loop_en        = 1'b1;
     cfg.ted_window         = 8'd16;

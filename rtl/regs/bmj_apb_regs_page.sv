@@ -35,6 +35,7 @@ module bmj_apb_regs_page #(
 );
 
   import bmj_pkg::DISP_W;
+  import bmj_pkg::CD_EDGE_W;
   import bmj_pkg::PHASE_W;
   import bmj_pkg::SYNTH_W;
   import bmj_pkg::CNT_W;
@@ -75,6 +76,7 @@ module bmj_apb_regs_page #(
   localparam logic [OFFSET_W-1:0] OFS_FOE_CTRL = 8'h30;
   localparam logic [OFFSET_W-1:0] OFS_BPS_CTRL = 8'h34;
   localparam logic [OFFSET_W-1:0] OFS_FEC_SCALE = 8'h38;
+  localparam logic [OFFSET_W-1:0] OFS_CD_BAND = 8'h3C;
   localparam logic [OFFSET_W-1:0] OFS_STATUS = 8'h40;
   localparam logic [OFFSET_W-1:0] OFS_DISP_ACTIVE = 8'h44;
   localparam logic [OFFSET_W-1:0] OFS_TED_TAU = 8'h48;
@@ -232,6 +234,7 @@ module bmj_apb_regs_page #(
       OFS_BPS_CTRL:
       reg_image = {16'd0, shadow_cfg_q.bps_slip_threshold, 4'd0, shadow_cfg_q.bps_half_window};
       OFS_FEC_SCALE: reg_image = {16'd0, shadow_cfg_q.fec_scale};
+      OFS_CD_BAND: reg_image = {{(DATA_W - CD_EDGE_W) {1'b0}}, shadow_cfg_q.cd_edge};
       OFS_STATUS: begin
         reg_image = {
           26'd0, in_stat.mimo_mode, 1'b0, pending_valid_q, in_stat.apply_busy, in_stat.bank_valid
@@ -381,6 +384,7 @@ module bmj_apb_regs_page #(
         shadow_cfg_next.bps_slip_threshold = reg_merged[15:8];
       end
       OFS_FEC_SCALE:   shadow_cfg_next.fec_scale = reg_merged[15:0];
+      OFS_CD_BAND:     shadow_cfg_next.cd_edge = reg_merged[CD_EDGE_W-1:0];
       default:         shadow_write = 1'b0;
     endcase
   end

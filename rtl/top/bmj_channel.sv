@@ -201,6 +201,7 @@ module bmj_channel
       .rst_n    (rst_n),
       .in_apply (in_apply),
       .in_disp  (in_disp),
+      .in_edge  (cfg.cd_edge),
       .out_bank (coef_mult_bank),
       .out_ready(coef_mult_ready),
       .in_taken (mult_coef_taken),
