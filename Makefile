@@ -61,6 +61,7 @@ test-units:
 	done
 	@$(CHECK) carrier-quarter-step env BPS_CASES=quarter_step_one_slip \
 	  python3 dv/unit/carrier/test_bps.py $(abspath $(BUILD))/unit/carrier || true
+	@$(CHECK) cd-band python3 dv/unit/cd/band_check.py $(BUILD)/unit/cd || true
 
 test-header:
 	@$(CHECK) regs-header python3 dv/unit/regs/check_header.py

@@ -36,6 +36,7 @@ localparam bit [7:0] CH_MIMO_UPDATES = 8'h2C;
 localparam bit [7:0] CH_FOE_CTRL = 8'h30;
 localparam bit [7:0] CH_BPS_CTRL = 8'h34;
 localparam bit [7:0] CH_FEC_SCALE = 8'h38;
+localparam bit [7:0] CH_CD_BAND = 8'h3C;
 localparam bit [7:0] CH_STATUS = 8'h40;
 localparam bit [7:0] CH_DISP_ACTIVE = 8'h44;
 localparam bit [7:0] CH_TED_TAU = 8'h48;
@@ -76,7 +77,7 @@ typedef enum int {
 } acc_e;
 
 // Configuration shadows, in map order, for random writes
-localparam bit [7:0] CH_CFG_OFFSETS[13] = '{
+localparam bit [7:0] CH_CFG_OFFSETS[14] = '{
     CH_DISP,
     CH_MODE,
     CH_DESKEW,
@@ -89,7 +90,8 @@ localparam bit [7:0] CH_CFG_OFFSETS[13] = '{
     CH_MIMO_UPDATES,
     CH_FOE_CTRL,
     CH_BPS_CTRL,
-    CH_FEC_SCALE
+    CH_FEC_SCALE,
+    CH_CD_BAND
 };
 
 // Read-only registers of a channel page
@@ -117,7 +119,8 @@ localparam bit [7:0] CH_STATUS_OFFSETS[18] = '{
 function automatic acc_e ch_access(bit [7:0] offset);
   case (offset)
     CH_CTRL, CH_DISP, CH_MODE, CH_DESKEW, CH_ADC_LOOP, CH_GAIN_TARGET, CH_FFT_SCALE, CH_TED_CTRL,
-    CH_FARROW_CTRL, CH_MIMO_CTRL, CH_MIMO_UPDATES, CH_FOE_CTRL, CH_BPS_CTRL, CH_FEC_SCALE:
+    CH_FARROW_CTRL, CH_MIMO_CTRL, CH_MIMO_UPDATES, CH_FOE_CTRL, CH_BPS_CTRL, CH_FEC_SCALE,
+    CH_CD_BAND:
     return ACC_RW;
     CH_CMD: return ACC_WO;
     CH_STATUS, CH_DISP_ACTIVE, CH_TED_TAU, CH_SYNTH, CH_FOE_STEP, CH_MIMO_COUNT, CH_BANK_SWAPS,
@@ -147,6 +150,7 @@ function automatic bit [31:0] ch_mask(bit [7:0] offset);
     CH_FOE_CTRL:     return 32'h0000_010F;
     CH_BPS_CTRL:     return 32'h0000_FF0F;
     CH_FEC_SCALE:    return 32'h0000_FFFF;
+    CH_CD_BAND:      return 32'h0000_03FF;
     default:         return 32'hFFFF_FFFF;
   endcase
 endfunction
@@ -162,6 +166,7 @@ function automatic bit [31:0] ch_reset_value(bit [7:0] offset, int fft_points);
     CH_FOE_CTRL:     return 32'h0000_0106;
     CH_BPS_CTRL:     return 32'h0000_1C07;
     CH_FEC_SCALE:    return 32'h0000_0060;
+    CH_CD_BAND:      return 32'h0000_0134;
     CH_SYNTH:        return 32'h0000_8000;
     default:         return 32'h0;
   endcase

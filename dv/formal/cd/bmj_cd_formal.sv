@@ -4,12 +4,13 @@
 // ============================================================================
 
 module bmj_cd_formal (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              in_apply,
-    input logic signed [bmj_pkg::DISP_W-1:0] in_disp,
-    input logic                              in_valid,
-    input logic                              in_first
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 in_apply,
+    input logic signed [   bmj_pkg::DISP_W-1:0] in_disp,
+    input logic        [bmj_pkg::CD_EDGE_W-1:0] in_edge,
+    input logic                                 in_valid,
+    input logic                                 in_first
 );
 
   import bmj_pkg::*;
@@ -40,6 +41,7 @@ module bmj_cd_formal (
       .rst_n    (rst_n),
       .in_apply (in_apply),
       .in_disp  (in_disp),
+      .in_edge  (in_edge),
       .out_bank (coef_mult_bank),
       .out_ready(coef_mult_ready),
       .in_taken (mult_coef_taken),

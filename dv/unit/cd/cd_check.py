@@ -26,12 +26,17 @@ def load_banks(path, points):
     banks = []
     for line_number, line in enumerate(path.read_text().splitlines(), 1):
         fields = line.split()
-        if len(fields) != 1 + 2 * size:
+        if len(fields) != 2 + 2 * size:
             raise ValueError(f"{path.name} line {line_number}: {len(fields)} fields")
-        values = np.array([int(v) for v in fields[1:]], dtype=np.float64)
+        values = np.array([int(v) for v in fields[2:]], dtype=np.float64)
         coef = (values[0::2] + 1j * values[1::2]) / cd_model.COEF_SCALE
-        banks.append((int(fields[0]), coef))
+        banks.append((int(fields[0]), int(fields[1]), coef))
     return banks
+
+
+def edge_of_entry(entry, points):
+    """A band edge value in Fs/1024 units that gives the dumped edge entry."""
+    return entry * 1024 // points
 
 
 def main():
@@ -53,17 +58,18 @@ def main():
     worst_sqnr = np.inf
     seen = set()
     exact_mismatch = 0
-    for disp, coef in banks:
-        fixed_re, fixed_im = cd_model.bank_fixed(disp, points)
+    for disp, entry, coef in banks:
+        edge = edge_of_entry(entry, points)
+        fixed_re, fixed_im = cd_model.bank_fixed(disp, points, edge)
         hardware = np.round(coef * cd_model.COEF_SCALE)
         if np.any(hardware.real != fixed_re) or np.any(hardware.imag != fixed_im):
             exact_mismatch += 1
-            failures.append(f"D {disp}: bank differs from the fixed-point model")
-        exact = cd_model.bank_coefficient(disp, points)
+            failures.append(f"D {disp} E {entry}: bank differs from the fixed-point model")
+        exact = cd_model.bank_coefficient(disp, points, edge)
         phase = np.angle(coef * np.conj(exact)) / (2 * np.pi)
         vector = np.abs(coef - exact)
         sqnr = 10 * np.log10(np.sum(np.abs(exact) ** 2) / max(np.sum(vector**2), 1e-30))
-        seen.add(disp)
+        seen.add((disp, entry))
         worst_phase = max(worst_phase, np.max(np.abs(phase)))
         worst_vector = max(worst_vector, np.max(vector))
         worst_sqnr = min(worst_sqnr, sqnr)
@@ -74,11 +80,14 @@ def main():
         if sqnr < BANK_SQNR_LIMIT:
             failures.append(f"D {disp}: bank SQNR {sqnr:.2f} dB")
 
-    required = set(cd_model.test_dispersions(args.disp_max, 0)[:3])
-    listed = set(int(v) for v in (folder / "disp_list.txt").read_text().split()[1:])
-    for disp in sorted(listed | required):
-        if disp not in seen:
-            failures.append(f"D {disp}: no bank of this value was observed")
+    # Every listed setting, and both limits at the reset edge and over the
+    # full band, must have been installed
+    required = set(cd_model.test_settings(args.disp_max, 0))
+    listed = [int(v) for v in (folder / "disp_list.txt").read_text().split()[1:]]
+    listed = set(zip(listed[0::2], listed[1::2]))
+    for disp, edge in sorted(listed | required):
+        if (disp, cd_model.edge_entry(edge, points)) not in seen:
+            failures.append(f"D {disp} EDGE {edge}: no bank of this setting was observed")
 
     # Multiplier output against the exact product
     rows = np.loadtxt(folder / "mult.txt", dtype=np.int64, ndmin=2)
@@ -86,22 +95,27 @@ def main():
         failures.append("no multiplier words were dumped")
         mult_sqnr = float("nan")
     else:
-        exact = np.array([cd_model.bank_coefficient(d, points)[m] for d, m in rows[:, :2]])
-        y = rows[:, 2] + 1j * rows[:, 3]
-        out = rows[:, 4] + 1j * rows[:, 5]
-        ideal = y * exact
+        settings = {(d, e) for d, e in rows[:, :2].tolist()}
+        exact = {s: cd_model.bank_coefficient(s[0], points, edge_of_entry(s[1], points))
+                 for s in settings}
+        fixed = {s: cd_model.bank_fixed(s[0], points, edge_of_entry(s[1], points))
+                 for s in settings}
+        keys = [tuple(k) for k in rows[:, :2].tolist()]
+        entries = rows[:, 2]
+        y = rows[:, 3] + 1j * rows[:, 4]
+        out = rows[:, 5] + 1j * rows[:, 6]
+        ideal = y * np.array([exact[k][m] for k, m in zip(keys, entries)])
         mult_sqnr = 10 * np.log10(np.sum(np.abs(ideal) ** 2) / np.sum(np.abs(out - ideal) ** 2))
-        fixed = {d: cd_model.bank_fixed(d, points) for d in set(rows[:, 0].tolist())}
-        c_re = np.array([fixed[d][0][m] for d, m in rows[:, :2]])
-        c_im = np.array([fixed[d][1][m] for d, m in rows[:, :2]])
-        want_re, want_im = cd_model.multiply_fixed(rows[:, 2], rows[:, 3], c_re, c_im)
-        wrong = np.count_nonzero((want_re != rows[:, 4]) | (want_im != rows[:, 5]))
+        c_re = np.array([fixed[k][0][m] for k, m in zip(keys, entries)])
+        c_im = np.array([fixed[k][1][m] for k, m in zip(keys, entries)])
+        want_re, want_im = cd_model.multiply_fixed(rows[:, 3], rows[:, 4], c_re, c_im)
+        wrong = np.count_nonzero((want_re != rows[:, 5]) | (want_im != rows[:, 6]))
         if wrong:
             failures.append(f"{wrong} multiplier samples differ from the fixed-point model")
         if mult_sqnr < MULT_SQNR_LIMIT:
             failures.append(f"multiplier SQNR {mult_sqnr:.2f} dB")
 
-    print(f"cd_check N={points}: {len(banks)} banks, {len(seen)} values, "
+    print(f"cd_check N={points}: {len(banks)} banks, {len(seen)} settings, "
           f"{rows.shape[0]} multiplier samples")
     print(f"cd_check N={points}: {len(banks) - exact_mismatch} of {len(banks)} banks equal "
           f"the fixed-point model")

@@ -25,12 +25,17 @@ module tb_cd;
   localparam int MAX_DISPS = 64;
   localparam int HISTORY = 16;
   localparam int Y_RANGE = 16000;
+  localparam int EDGE_RESET = 308;
+  localparam int EDGE_LOW = 128;
+  localparam int EDGE_HIGH = 512;
+  localparam int KEY_SCALE = 1024;
 
   // --------------------------------------------------------------------------
   // Model tables
   // --------------------------------------------------------------------------
   int    disp_count;
   int    disp_list  [MAX_DISPS];
+  int    edge_list  [MAX_DISPS];
   real   coef_re    [MAX_DISPS] [BANK_SIZE];
   real   coef_im    [MAX_DISPS] [BANK_SIZE];
   int    entry_of   [   POINTS];
@@ -40,9 +45,9 @@ module tb_cd;
   int    mult_file;
   int    errors;
 
-  function automatic int disp_index(int disp);
+  function automatic int disp_index(int setting);
     for (int i = 0; i < disp_count; i++) begin
-      if (disp_list[i] == disp) return i;
+      if (setting_of(disp_list[i], edge_list[i]) == setting) return i;
     end
     return -1;
   endfunction
@@ -53,6 +58,21 @@ module tb_cd;
     return disp;
   endfunction
 
+  // A setting is the clamped dispersion and the band edge entry in one key
+  function automatic int setting_of(int disp, int band);
+    int limited;
+    limited = band < EDGE_LOW ? EDGE_LOW : (band > EDGE_HIGH ? EDGE_HIGH : band);
+    return clamp(disp) * KEY_SCALE + limited * POINTS / 1024;
+  endfunction
+
+  function automatic int disp_of(int setting);
+    return setting >>> $clog2(KEY_SCALE);
+  endfunction
+
+  function automatic int entry_of_edge(int setting);
+    return setting & (KEY_SCALE - 1);
+  endfunction
+
   task automatic load_tables();
     int fd;
     int code;
@@ -61,8 +81,8 @@ module tb_cd;
     code = $fscanf(fd, "%d", disp_count);
     if (code != 1 || disp_count > MAX_DISPS) $fatal(1, "bad disp_list.txt");
     for (int i = 0; i < disp_count; i++) begin
-      code = $fscanf(fd, "%d", disp_list[i]);
-      if (code != 1) $fatal(1, "short disp_list.txt");
+      code = $fscanf(fd, "%d %d", disp_list[i], edge_list[i]);
+      if (code != 2) $fatal(1, "short disp_list.txt");
     end
     $fclose(fd);
 
@@ -92,6 +112,7 @@ module tb_cd;
   logic                                 rst_n;
   logic                                 in_apply;
   logic signed          [   DISP_W-1:0] in_disp;
+  logic                 [          9:0] in_edge;
   logic                                 in_valid;
   logic                                 in_first;
   cpx_t                 [FFT_LANES-1:0] in_x;
@@ -116,6 +137,7 @@ module tb_cd;
       .rst_n    (rst_n),
       .in_apply (in_apply),
       .in_disp  (in_disp),
+      .in_edge  (in_edge),
       .out_bank (coef_mult_bank),
       .out_ready(coef_mult_ready),
       .in_taken (mult_coef_taken),
@@ -202,18 +224,19 @@ module tb_cd;
         if (in_apply && !taken) begin
           model_pending    = 1'b1;
           model_held       = 1'b1;
-          model_held_value = int'(in_disp);
+          model_held_value = setting_of(int'(in_disp), int'(in_edge));
         end
       end
     endcase
 
     if (start) begin
-      start_value      = (!in_apply && model_held) ? model_held_value : int'(in_disp);
-      model_gen_value  = clamp(start_value);
+      start_value = (!in_apply && model_held) ? model_held_value :
+          setting_of(int'(in_disp), int'(in_edge));
+      model_gen_value = start_value;
       model_start_edge = edge_index;
-      model_state      = MODEL_RUN;
-      model_pending    = 1'b0;
-      model_held       = 1'b0;
+      model_state = MODEL_RUN;
+      model_pending = 1'b0;
+      model_held = 1'b0;
     end else if (model_state == MODEL_RUN && edge_index == model_start_edge + GEN_CLOCKS) begin
       model_state      = MODEL_WAIT;
       model_wait_value = model_gen_value;
@@ -319,8 +342,8 @@ module tb_cd;
       if (out_bank_valid !== 1'b0) fail("bank valid while the model passes data through");
     end else begin
       if (out_bank_valid !== 1'b1) fail("bank invalid while the model has a bank");
-      if (int'(out_disp_active) != r.setting) begin
-        fail($sformatf("disp_active %0d, model %0d", out_disp_active, r.setting));
+      if (int'(out_disp_active) != disp_of(r.setting)) begin
+        fail($sformatf("disp_active %0d, model %0d", out_disp_active, disp_of(r.setting)));
       end
     end
 
@@ -345,7 +368,7 @@ module tb_cd;
         error = lane_error_x(index, m, out_x[l]);
         if (error > worst_x) worst_x = error;
         if (error > COEF_ERROR * ONE) begin
-          fail($sformatf("D %0d entry %0d: X error %f LSB", r.setting, m, error));
+          fail($sformatf("D %0d entry %0d: X error %f LSB", disp_of(r.setting), m, error));
         end
         y_re = r.y[l].re;
         y_im = r.y[l].im;
@@ -356,17 +379,22 @@ module tb_cd;
             $sqrt((real'(out_y[l].re) - expect_re) ** 2 + (real'(out_y[l].im) - expect_im) ** 2);
         if (error > worst_y) worst_y = error;
         if (error > magnitude * COEF_ERROR + ROUND_ERROR) begin
-          fail($sformatf("D %0d entry %0d: Y error %f LSB", r.setting, m, error));
+          fail($sformatf("D %0d entry %0d: Y error %f LSB", disp_of(r.setting), m, error));
         end
       end
     end
 
-    // No other setting of the scenario explains the word
+    // No other setting of the scenario explains the word. Zero dispersion
+    // and pass-through are alike, and so are two edges at one dispersion
+    // wherever the word holds no entry between them; the bank dump tells
+    // those apart.
     foreach (candidates[i]) begin
       int other;
       other = candidates[i];
       if (other == r.setting) continue;
-      if ((other == UNITY && r.setting == 0) || (other == 0 && r.setting == UNITY)) continue;
+      if (other == UNITY && disp_of(r.setting) == 0) continue;
+      if (r.setting == UNITY && disp_of(other) == 0) continue;
+      if (other != UNITY && r.setting != UNITY && disp_of(other) == disp_of(r.setting)) continue;
       if (word_matches(other, r.position)) begin
         fail($sformatf("word also matches setting %0d (expected %0d)", other, r.setting));
       end
@@ -391,11 +419,12 @@ module tb_cd;
         y_im = r.y[l].im;
         out_re = out_y[l].re;
         out_im = out_y[l].im;
-        $fwrite(mult_file, "%0d %0d %0d %0d %0d %0d\n", r.setting, m, y_re, y_im, out_re, out_im);
+        $fwrite(mult_file, "%0d %0d %0d %0d %0d %0d %0d\n", disp_of(r.setting), entry_of_edge(
+                r.setting), m, y_re, y_im, out_re, out_im);
       end
       bank_words--;
       if (bank_words == 0) begin
-        $fwrite(bank_file, "%0d", bank_setting);
+        $fwrite(bank_file, "%0d %0d", disp_of(bank_setting), entry_of_edge(bank_setting));
         for (int m = 0; m < BANK_SIZE; m++) begin
           if (bank_seen[m] == 0) fail($sformatf("entry %0d never read", m));
           out_re = bank_value[m].re;
@@ -466,24 +495,26 @@ module tb_cd;
     repeat (count) tick();
   endtask
 
-  // APPLY sampled with the word of block position 'position'
-  task automatic apply_at(int position, int disp);
-    while (phase != position) tick();
-    tick();
+  // APPLY of one dispersion and band edge
+  task automatic apply_value(int disp, int band);
     in_apply = 1'b1;
     in_disp = DISP_W'(disp);
-    last_applied = clamp(disp);
-    candidates.push_back(clamp(disp));
+    in_edge = 10'(band);
+    last_applied = setting_of(disp, band);
+    candidates.push_back(last_applied);
     apply_count++;
   endtask
 
-  task automatic apply_next(int disp);
+  // APPLY sampled with the word of block position 'position'
+  task automatic apply_at(int position, int index);
+    while (phase != position) tick();
     tick();
-    in_apply = 1'b1;
-    in_disp = DISP_W'(disp);
-    last_applied = clamp(disp);
-    candidates.push_back(clamp(disp));
-    apply_count++;
+    apply_value(disp_list[index], edge_list[index]);
+  endtask
+
+  task automatic apply_next(int index);
+    tick();
+    apply_value(disp_list[index], edge_list[index]);
   endtask
 
   // Wait for the last value to become active, then check it
@@ -497,13 +528,15 @@ module tb_cd;
     end
     if (out_busy) fail({name, ": generation never finished"});
     ticks(LATENCY + 2 * BLOCK_CLOCKS + 2);
-    if (!out_bank_valid || int'(out_disp_active) != last_applied) begin
+    if (!out_bank_valid || int'(out_disp_active) != disp_of(last_applied)) begin
       fail($sformatf(
            "%s: active %0d valid %0b, last applied %0d",
            name,
            out_disp_active,
            out_bank_valid,
-           last_applied
+           disp_of(
+               last_applied
+           )
            ));
     end
     candidates.delete();
@@ -511,23 +544,24 @@ module tb_cd;
     candidates.push_back(last_applied);
   endtask
 
-  task automatic reset_for(int clocks, int disp);
+  task automatic reset_for(int clocks, int index);
     @(negedge clk);
     rst_n = 1'b0;
     ticks(clocks);
-    in_disp = DISP_W'(disp);
+    in_disp = DISP_W'(disp_list[index]);
+    in_edge = 10'(edge_list[index]);
     tick();
     rst_n = 1'b1;
-    last_applied = clamp(disp);
+    last_applied = setting_of(disp_list[index], edge_list[index]);
     candidates.delete();
     candidates.push_back(UNITY);
-    candidates.push_back(clamp(disp));
+    candidates.push_back(last_applied);
   endtask
 
   int gen_window_low;
   int gen_window_high;
-  int disp_a;
-  int disp_b;
+  int index_a;
+  int index_b;
   int unity_words;
 
   initial begin
@@ -554,15 +588,16 @@ module tb_cd;
     rst_n    = 1'b0;
     in_apply = 1'b0;
     in_disp  = DISP_W'(disp_list[1]);
+    in_edge  = 10'(edge_list[1]);
     in_valid = 1'b0;
     in_first = 1'b0;
     for (int l = 0; l < FFT_LANES; l++) begin
       in_x[l] = '{re: 16'(ONE), im: 16'sd0};
       in_y[l] = '0;
     end
+    last_applied = setting_of(disp_list[1], edge_list[1]);
     candidates.push_back(UNITY);
-    candidates.push_back(disp_list[1]);
-    last_applied = disp_list[1];
+    candidates.push_back(last_applied);
 
     // Reset start from the held register value, pass-through until the swap
     ticks(4);
@@ -578,26 +613,30 @@ module tb_cd;
 
     // Every listed value, APPLY at rotating block positions
     for (int i = 0; i < disp_count; i++) begin
-      apply_at(i % BLOCK_CLOCKS, disp_list[i]);
+      apply_at(i % BLOCK_CLOCKS, i);
       settle($sformatf("list %0d", i));
     end
 
     // Values beyond the range are clamped
-    apply_at(0, DISP_MAX + 777);
+    while (phase != 0) tick();
+    tick();
+    apply_value(DISP_MAX + 777, EDGE_RESET);
     settle("clamp high");
-    apply_at(BLOCK_CLOCKS - 1, -(1 << (DISP_W - 1)));
+    while (phase != BLOCK_CLOCKS - 1) tick();
+    tick();
+    apply_value(-(1 << (DISP_W - 1)), EDGE_RESET);
     settle("clamp low");
 
     // Back-to-back APPLYs one clock apart at every block position
     for (int p = 0; p < BLOCK_CLOCKS; p++) begin
-      disp_a = disp_list[5+p%(disp_count-5)];
-      disp_b = disp_list[6+p%(disp_count-6)];
-      apply_at(p, disp_a);
-      apply_next(disp_b);
+      index_a = 5 + p % (disp_count - 5);
+      index_b = 6 + p % (disp_count - 6);
+      apply_at(p, index_a);
+      apply_next(index_b);
       settle($sformatf("back to back at %0d", p));
-      apply_at(p, disp_b);
-      apply_next(disp_a);
-      apply_next(disp_b);
+      apply_at(p, index_b);
+      apply_next(index_a);
+      apply_next(index_b);
       settle($sformatf("three back to back at %0d", p));
     end
 
@@ -606,13 +645,13 @@ module tb_cd;
     gen_window_high = GEN_CLOCKS + BLOCK_CLOCKS + 3;
     for (int p = 0; p < BLOCK_CLOCKS; p++) begin
       for (int gap = gen_window_low; gap <= gen_window_high; gap++) begin
-        disp_a = disp_list[(5+gap)%disp_count];
-        disp_b = disp_list[(6+gap+p)%disp_count];
-        if (disp_a == disp_b) disp_b = disp_list[2];
-        if (disp_a == disp_b) disp_b = disp_list[1];
-        apply_at(p, disp_a);
+        index_a = (5 + gap) % disp_count;
+        index_b = (6 + gap + p) % disp_count;
+        if (disp_list[index_a] == disp_list[index_b]) index_b = 2;
+        if (disp_list[index_a] == disp_list[index_b]) index_b = 1;
+        apply_at(p, index_a);
         ticks(gap - 1);
-        apply_next(disp_b);
+        apply_next(index_b);
         settle($sformatf("gap %0d at %0d", gap, p));
       end
     end
@@ -621,10 +660,11 @@ module tb_cd;
     for (int trial = 0; trial < 4; trial++) begin
       for (int c = 0; c < 12 * GEN_CLOCKS / 10; c++) begin
         if ($urandom_range(99) < 6) begin
-          apply_next(disp_list[$urandom_range(disp_count-1)]);
+          apply_next($urandom_range(disp_count - 1));
         end else begin
           tick();
           if ($urandom_range(1) == 1) in_disp = DISP_W'($urandom);
+          if ($urandom_range(1) == 1) in_edge = 10'($urandom);
         end
       end
       settle($sformatf("random %0d", trial));
@@ -632,9 +672,9 @@ module tb_cd;
 
     // Reset during generation and while a bank waits
     for (int trial = 0; trial < 8; trial++) begin
-      apply_at(trial % BLOCK_CLOCKS, disp_list[3+trial]);
+      apply_at(trial % BLOCK_CLOCKS, 3 + trial);
       ticks($urandom_range(GEN_CLOCKS + BLOCK_CLOCKS));
-      reset_for(1 + $urandom_range(3), disp_list[4+trial]);
+      reset_for(1 + $urandom_range(3), 4 + trial);
       settle($sformatf("reset %0d", trial));
     end
 

@@ -18,17 +18,18 @@ module tb_cd_reset;
   localparam int RUN_LIMIT = 4 * WRITES;
   localparam int IDLE_CLOCKS = 16;
 
-  logic                              clk;
-  logic                              rst_n;
-  logic                              in_apply;
-  logic signed          [DISP_W-1:0] in_disp;
-  bmj_cd_pkg::bank_wr_t              out_bank;
-  logic                              out_ready;
-  logic                              in_taken;
-  logic                              out_busy;
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 in_apply;
+  logic signed          [   DISP_W-1:0] in_disp;
+  logic                 [CD_EDGE_W-1:0] in_edge;
+  bmj_cd_pkg::bank_wr_t                 out_bank;
+  logic                                 out_ready;
+  logic                                 in_taken;
+  logic                                 out_busy;
 
-  int                                errors;
-  int                                writes;
+  int                                   errors;
+  int                                   writes;
 
   bmj_cd_coef #(
       .POINTS  (POINTS),
@@ -38,6 +39,7 @@ module tb_cd_reset;
       .rst_n    (rst_n),
       .in_apply (in_apply),
       .in_disp  (in_disp),
+      .in_edge  (in_edge),
       .out_bank (out_bank),
       .out_ready(out_ready),
       .in_taken (in_taken),
@@ -87,6 +89,7 @@ module tb_cd_reset;
     rst_n    = (reset_clocks == 0);
     in_apply = 1'b0;
     in_disp  = '0;
+    in_edge  = 10'd308;
     in_taken = 1'b0;
 
     repeat (reset_clocks) @(posedge clk);

@@ -37,7 +37,7 @@ package bmj_regs_tb_pkg;
   // Register header constants, generated from include/bmj_cde_regs.h
   `include "bmj_cde_regs.svh"
 
-  localparam int NUM_SHADOWS = 12;
+  localparam int NUM_SHADOWS = 13;
   localparam int NUM_COUNTERS = 7;
   localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
 
@@ -83,6 +83,7 @@ package bmj_regs_tb_pkg;
   localparam int S_FOE_CTRL = 9;
   localparam int S_BPS_CTRL = 10;
   localparam int S_FEC_SCALE = 11;
+  localparam int S_CD_BAND = 12;
 
   // Counter order
   localparam int C_BANK_SWAPS = 0;

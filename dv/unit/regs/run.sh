@@ -31,7 +31,7 @@ sources=(
 compile() {
   local name=$1
   shift
-  verilator --binary --timing --assert -j 8 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/100ps \
+  verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/100ps \
     --top-module bmj_regs_tb -I"$build" -I"$here" --Mdir "$build/obj_$name" -o sim "$@" "${cov_opts[@]}" \
     "${sources[@]}" > "$build/compile_$name.log" 2>&1 ||
     { cat "$build/compile_$name.log"; echo "compile of $name failed"; return 1; }

@@ -14,14 +14,15 @@ module bmj_cd_coef
     parameter int POINTS   = 1024,
     parameter int DISP_MAX = 50000
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     in_apply,
-    input  logic signed [DISP_W-1:0] in_disp,
-    output bank_wr_t                 out_bank,
-    output logic                     out_ready,
-    input  logic                     in_taken,
-    output logic                     out_busy
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        in_apply,
+    input  logic signed [   DISP_W-1:0] in_disp,
+    input  logic        [CD_EDGE_W-1:0] in_edge,
+    output bank_wr_t                    out_bank,
+    output logic                        out_ready,
+    input  logic                        in_taken,
+    output logic                        out_busy
 );
 
   bmj_cd_coef_gates u_gates (
@@ -29,6 +30,7 @@ module bmj_cd_coef
       .rst_n    (rst_n),
       .in_apply (in_apply),
       .in_disp  (in_disp),
+      .in_edge  (in_edge),
       .out_bank (out_bank),
       .out_ready(out_ready),
       .in_taken (in_taken),
