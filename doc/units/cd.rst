@@ -195,6 +195,37 @@ Bank SQNR is ``sum |H|^2 / sum |c - H|^2`` over the ``N/2 + 1`` entries. Output 
 on random inputs uniform in ``+-16000`` per part, so it includes the output rounding. Every bank
 the design produced in the test equals the fixed-point model bit for bit.
 
+Filter response inside the band edge
+------------------------------------
+
+A tone inside the band edge must leave the overlap-save filter within the unity round trip's
+limit of the ideal compensation ``exp(-j * pi * lambda^2 * D * f^2 / c)`` at its own frequency,
+which is 47 dB SQNR (FFT unit specification, Quantization). The check applies the banks that the
+design produced at ``+-DISP_MAX`` to complex tones in a floating-point overlap-save filter of the
+build's size with 50 % overlap, and takes the SQNR over 24 kept half blocks. The 96 tones lie 0.37
+of a bin off the bin grid, from 0.01 ``Fs`` to the last bin below the edge, at both signs of
+frequency. The transforms' own quantization is not included, and is bounded by the FFT unit's
+tests.
+
+The following table gives the worst tone of each bank. The full-band rows use ``EDGE = 512``,
+which is the coefficient without a band edge, on the same tones.
+
+=======================================  ===========  ===========  ===========
+Bank at ``+-DISP_MAX``                   Limit        Small build  Large build
+=======================================  ===========  ===========  ===========
+Reset edge, worst tone (dB)              47.0         40.1         48.5
+Full band, worst tone (dB)               none         20.8         25.3
+Reset edge, highest tone within 47 dB    none         0.259 Fs     0.300 Fs
+=======================================  ===========  ===========  ===========
+
+The small build misses the limit above 0.26 ``Fs``. The group delay at its edge is 52.7 samples
+against a 64-sample quarter block, and the chirp's impulse response spreads by about 13 samples
+beyond the delay of its last bin, so tones near the edge still lose part of their response to
+the discard. A phase that continues linearly past the edge were tried in a floating-point model, and so were steeper falls than the chosen one. Each left
+those tones below the limit. A
+lower edge would cut the signal's roll-off. The small build meets
+the limit up to 0.25 ``Fs``, the band of the symbol rate for which the requirements size its FFT.
+
 Bank swap and APPLY
 ===================
 
@@ -208,7 +239,8 @@ and the old active bank becomes the shadow bank at once. The coefficients of wor
 are already registered, so no reader of the old bank remains.
 
 An APPLY sampled at clock edge ``a`` (with no bank waiting) starts a generation at ``a`` with the
-value of ``in_disp`` sampled at the same edge. The bank is complete at edge
+values of ``in_disp`` and ``in_edge`` sampled at the same edge. Wherever this section speaks of a
+value, it means the two together. The bank is complete at edge
 ``a + GEN_CLOCKS`` with ``GEN_CLOCKS = ceil((N/2 + 1) / 8) + 7``, and the first block whose
 ``in_first`` is sampled at that edge or later uses it. Its first word leaves 5 clocks later with
 ``out_bank_swap``. An APPLY therefore reaches the output after ``GEN_CLOCKS + 5`` to
@@ -235,8 +267,9 @@ APPLY while a complete bank waits for its boundary         The value is held, th
                                                            of that swap
 Several APPLYs while a bank waits                          Only the last value is held
 APPLY in the clock of the swap                             Its generation starts at once
-``in_disp`` changed without an APPLY                       No effect, except at the first start after a reset
+``in_disp`` or ``in_edge`` changed without an APPLY        No effect, except at the first start after a reset
 Value beyond ``+-DISP_MAX``                                Clamped to the limit
+Band edge below 128 or above 512                           Taken as 128 or 512
 =========================================================  =============================================================
 
 The last value applied is therefore always the one that ends up active. From the last APPLY, it
@@ -251,7 +284,8 @@ flight when the reset asserts leave with ``out_valid`` and ``out_first`` low. Un
 swap after the release the multiplier passes data unchanged with ``out_bank_valid`` low. At the
 first clock edge after the release the generator starts by itself with ``in_disp`` as it stands
 (the committed register value), and the bank is swapped at the first boundary after it
-completes. An APPLY in that first clock starts the same generation with its own value.
+completes. The band edge is taken from ``in_edge`` in the same way. An APPLY in that first clock
+starts the same generation with its own value.
 
 Verification
 ============
@@ -259,14 +293,16 @@ Verification
 The unit testbench drives the two modules together in each build, with blocks back to back, a
 valid mark that is low on one word in ten, a unit input on ``in_x`` (so ``out_x`` shows the
 coefficients) and random samples on ``in_y``. A NumPy model written from section 1 gives the
-exact coefficient of every entry for a fixed list of values (0, ``+-DISP_MAX``, +-1 and twelve
-random values). A reference model of the rules in section 5 predicts the bank of every block.
+exact coefficient of every entry for a fixed list of settings: 0, ``+-DISP_MAX`` and +-1 at the
+reset band edge, ``+-DISP_MAX`` over the full band, and twelve random values with random edges
+from 64 to 699, which include edges beyond both limits. A reference model of the rules in section 5 predicts the bank of every block.
 The testbench checks every output word against it: exact pass-through for an invalid bank,
 ``|c - H|`` within the limit on ``out_x``, the product on ``out_y`` within
 ``|y| * 9.0e-4 + 0.75`` LSB, the valid and first marks, ``out_bank_swap``, ``out_bank_valid`` and
 ``out_disp_active``. It also checks that no other value applied in the same scenario explains
-the word (the zero value and pass-through cannot be told apart and are not compared). After each
-scenario the last value applied must be active. The first block of every new bank is dumped,
+the word. The zero value and pass-through cannot be told apart, nor two edges at one dispersion in
+a word that holds no entry between them, so those pairs are not compared. After each scenario the
+last value applied must be active. The first block of every new bank is dumped,
 and a script compares it bit for bit with the fixed-point model, measures phase error and SQNR
 against the exact formula, and fails if any listed value was never installed.
 
@@ -285,7 +321,8 @@ Around completion                                 A second APPLY from ``GEN_CLOC
                                                   ``GEN_CLOCKS + BLOCK_CLOCKS + 3`` clocks after the first, at
                                                   every block position (restart, hold, and APPLY in the swap
                                                   clock)
-Random                                            APPLYs at random clocks while ``in_disp`` changes between them
+Random                                            APPLYs at random clocks while ``in_disp`` and ``in_edge``
+                                                  change between them
 Reset during generation                           Reset at random points of generation and waiting, with a new
                                                   register value at release
 ================================================  ==============================================================
@@ -303,7 +340,13 @@ and that ``out_ready`` stays high until it is taken. Every input is free, includ
 and the reset after the first clock. A cover trace shows a swap being reached. The proof covers
 the small build only.
 
-The unit testbench and lint were run in both builds. Not covered: output saturation of the
+``dv/unit/cd/band_check.py`` takes the banks dumped by the unit testbench and measures the filter
+response of section 4.1 in both builds. It runs as the check ``cd-band`` of ``make test`` and
+fails in the small build, as stated there.
+
+The unit testbench and the band check were run in both builds after the band edge was added. The
+formal harness was extended with a free ``in_edge`` input but was not rerun, and lint was not
+rerun. Not covered: output saturation of the
 multiplier is not driven by the testbench (its inputs stay within ``+-16000``), and blocks that
 are not back to back (``in_first`` at irregular intervals) are covered only by the formal
 harness, not simulated.
