@@ -16,15 +16,15 @@ build=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=${JOBS:-2}
 
 # The large build runs the five accuracy corners one after another on one
-# channel. Its sweep takes about 40 s of simulation, and the scheduler
-# sequence of the small build is written for two channels.
+# channel, compiled for speed. Its sweep takes about 20 s of simulation, and
+# the scheduler sequence of the small build is written for two channels.
 if [ "${2:-}" = "large" ]; then
   dir="$build/large"
   mkdir -p "$dir"
   python3 "$here/est_test.py" gen --dir "$dir" --points 1024 --disp-max 50000 --seed 11 --with-model
   if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-    -fno-inline --unroll-count 4 --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    --x-assign unique --x-initial unique -O3 \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
     -GNUM_CHANNELS=4 -GFFT_POINTS=1024 -GDISP_MAX=50000 --top-module tb_est -Mdir "$dir/obj" -o tb_est \
     -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv) > "$dir/build.log" 2>&1; then
     tail -40 "$dir/build.log"
