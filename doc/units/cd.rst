@@ -175,20 +175,21 @@ The error of a coefficient has three parts: the rounding of the phase to 12 bits
 turn), the rounding of ``beta`` and of ``BETA_SCALE`` (at most 1.2e-5 turn at the last entry of
 the large build) and the rounding of the table (at most 7e-6 turn and 4.4e-5 in magnitude). The
 following table gives the limits of the unit and what was measured. The fixed-point sweep is the
-model of section 3 evaluated for every integer ``D`` in range. The test figures come from the
-banks and products the design produced in the unit testbench.
+model of section 3 evaluated for every integer ``D`` in range at the reset band edge. The test
+figures come from the banks and products the design produced in the unit testbench, over every
+setting of its list.
 
 =============================================  ===========  ================  ================
 Figure                                         Limit        Small build       Large build
 =============================================  ===========  ================  ================
-Phase error, every coefficient (turns)         1.45e-4      1.287e-4 sweep    1.381e-4 sweep
-                                                            1.271e-4 test     1.300e-4 test
-``|c - H|``, every coefficient                 9.0e-4       8.09e-4 sweep     8.68e-4 sweep
-                                                            7.99e-4 test      8.18e-4 test
-Bank SQNR, worst value of ``D`` (dB)           65.0         65.24 sweep       65.77 sweep
-                                                            66.83 test        66.78 test
+Phase error, every coefficient (turns)         1.45e-4      1.292e-4 sweep    1.351e-4 sweep
+                                                            1.258e-4 test     1.304e-4 test
+``|c - H|``, every coefficient                 9.0e-4       8.12e-4 sweep     8.49e-4 sweep
+                                                            7.90e-4 test      8.19e-4 test
+Bank SQNR, worst value of ``D`` (dB)           65.0         65.19 sweep       65.77 sweep
+                                                            66.61 test        66.85 test
 Bank SQNR, mean over all ``D`` (dB)            none         67.10 sweep       67.07 sweep
-Output SQNR against ``x * H`` (dB)             60.0         67.46 test        67.27 test
+Output SQNR against ``x * H`` (dB)             60.0         67.24 test        67.20 test
 =============================================  ===========  ================  ================
 
 Bank SQNR is ``sum |H|^2 / sum |c - H|^2`` over the ``N/2 + 1`` entries. Output SQNR was taken
