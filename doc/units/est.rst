@@ -198,6 +198,9 @@ Small        101,808               101,951               333,000
 Large        242,880               243,107               333,000
 ===========  ====================  ====================  ========
 
+The small-build figure is measured by ``make test`` and the large-build figure by
+``make test-est-large``, and ``make trials`` measures both again on every trial.
+
 Accuracy
 ========
 
@@ -245,8 +248,16 @@ the band apart, above and below the inverse    blocks that must and that may sat
 full scale                                     run, the intended outcome decided by the model
 =============================================  ====================================================
 
-``dv/unit/est/trials.sh BUILD_DIR`` runs the 200 seeded trials in the small build, 100 per
-simulator, prints every miss and fails below 95 % within +-100 ps/nm.
+``make trials`` runs 200 seeded trials in each build, 50 per simulator, on seeds of each build's
+own. The first ten trials of a build are the corners of the specification, each at the lowest
+Es/N0 of its modulation: zero dispersion twice, each limit with an offset of +2 GHz and of -2 GHz,
+a value midway between coarse steps of each sign, and an offset of exactly +2 GHz and of -2 GHz
+at a random dispersion. The other trials alternate QPSK at Es/N0 from 10 to 14 dB and 16QAM at
+14 to 18 dB, with the dispersion drawn over the whole range and the offset over +-2 GHz. The
+polarization rotation is random in every trial. Every miss is printed, and a build fails below
+95 % within +-100 ps/nm. ``make test-est-large`` runs the five accuracy corners of the unit test
+in the large build, one sweep at a time, with the model comparison, the coefficient check and the
+sweep time. Both targets are outside CI.
 
 A SymbiYosys harness in ``dv/formal/est`` proves the scheduler by unbounded induction
 (property-directed reachability) with two and with three channels, a drain of 4 clocks and sweeps
@@ -271,15 +282,27 @@ Run                                         Result
                                             the model's bounds (forward 126 of 126 for the loud
                                             tone, inverse 11,124 within 9,848 to 12,033 for the
                                             loud pair, zero elsewhere)
-Large build, two sweeps (outside make)      Passed: D = 0 gave 40 (model 20), D = +50,000 at
-                                            +2 GHz gave 49,960 (model 49,960), offset estimates
-                                            equal to the model, 980,992 coefficients with
-                                            ``|c - H|`` at most 8.42e-4, sweep 243,107 clocks
+``make test-est-large``                     Passed: 5 results of 5 within +-100 ps/nm, every
+                                            result within 40 ps/nm of the model, trial costs
+                                            within 0.13 % of the model, 2,478,080 coefficients
+                                            with ``|c - H|`` at most 8.49e-4 and phase error at
+                                            most 1.35e-4 turn, no saturated block (as the model
+                                            gives), sweep 243,107 clocks (219,107 at the two
+                                            limits, where the fine pass is clipped)
+``make trials``, small build                Passed: 200 of 200 within +-100 ps/nm, no miss,
+                                            largest error 63 ps/nm, the ten corners within
+                                            30 ps/nm, sweep 101,951 clocks (76,751 with the
+                                            fine pass clipped at a limit)
+``make trials``, large build                Passed: 200 of 200 within +-100 ps/nm, no miss,
+                                            largest error 80 ps/nm, the ten corners within
+                                            50 ps/nm, sweep 243,107 clocks (219,107 with the
+                                            fine pass clipped at a limit)
 Formal, two and three channels              Proved, cover reached
 ==========================================  ===================================================
 
-Not covered: the large build is not part of ``run.sh`` (its sweep takes about 40 s of simulation
-per case), the testbench has not been run in the second simulator, and synthesis and timing of the
+Not covered: the large build runs only outside CI (``make test-est-large`` and ``make trials``),
+because its sweep takes about 20 s of simulation per case, the testbench has not been run in the
+second simulator, and synthesis and timing of the
 unit at 333.33 MHz have not been run, so the single-clock CORDIC step (a variable shift and an
 add) and the 76-bit cost subtractions are not yet confirmed on ASAP7. The inverse saturation
 count is checked against bounds, not exactly, because the design's offset estimate may differ
