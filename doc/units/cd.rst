@@ -345,9 +345,9 @@ the small build only.
 response of section 4.1 in both builds. It runs as the check ``cd-band`` of ``make test`` and
 fails in the small build, as stated there.
 
-The unit testbench and the band check were run in both builds after the band edge was added. The
-formal harness was extended with a free ``in_edge`` input but was not rerun, and lint was not
-rerun. Not covered: output saturation of the
+The unit testbench and the band check were run in both builds after the band edge was added, and
+so were Verilator ``-Wall`` on the generator and slang on the whole top. The formal harness was
+extended with a free ``in_edge`` input but was not rerun, and ``make lint`` was not run. Not covered: output saturation of the
 multiplier is not driven by the testbench (its inputs stay within ``+-16000``), and blocks that
 are not back to back (``in_first`` at irregular intervals) are covered only by the formal
 harness, not simulated.
