@@ -16,6 +16,21 @@ with ``lambda`` = 1550 nm, ``c`` = 299792458 m/s, ``D`` in ps/nm (1 ps/nm = 1e-3
 ``f_k = k * Fs / N`` for ``k < N/2`` and ``(k - N) * Fs / N`` otherwise, ``Fs = 128 / 3.000 ns``.
 H is even in ``f``, so a bank holds the ``N/2 + 1`` values of entry ``m = min(k, N - k)``.
 
+The group delay of H grows with ``|f|`` up to the Nyquist bin, where at ``DISP_MAX`` it exceeds the
+quarter block that the overlap-save discard removes (87 samples against 64 in the small build, 364
+against 256 in the large build). The coefficient is therefore limited to a band. With the band
+edge at entry ``E``, entry ``m`` takes the phase
+
+    theta(m) = K * D * (m^2 - 2 * r^2),   r = max(0, m - E)
+
+in turns, where ``K`` is the phase in turns per ps/nm and per entry squared, and the coefficient is
+``exp(-j * 2 * pi * theta(m))``. Up to the edge this is H exactly. Past it the second difference
+of the phase changes sign, so the group delay falls back from its value at the edge and ``|H|``
+stays one. ``E = EDGE * N / 1024``, rounded down, where ``EDGE`` is the register field
+``CD_BAND.EDGE`` limited to 128 to 512. ``EDGE = 512`` gives ``E = N/2`` and the quadratic phase
+over the whole band. The reset value 308 puts the edge at 0.3008 ``Fs`` (12.83 GHz) in both builds,
+which is the upper edge of a 21.33 GBd signal with a roll-off of 0.2.
+
 Two modules form the unit. ``bmj_cd_coef`` turns the dispersion value into a phase step
 ``beta = D * K`` with one pipelined multiply, then runs eight lanes of second-order difference
 accumulators in turns through a quarter-wave cosine and sine table and writes eight bank entries
@@ -35,6 +50,8 @@ Figure                              Small build  Large build
 Bank entries (N/2 + 1)              129          513
 Clocks per block                    1            4
 Phase at Nyquist, ``DISP_MAX``      21.9 turns   91.2 turns
+Band edge entry at reset            77           308
+Group delay at that edge (samples)  52.7         219.4
 Generation time ``GEN_CLOCKS``      24           72
 Multiplier latency                  5            5
 ==================================  ===========  ===========
@@ -55,6 +72,8 @@ Port             Dir    Type                             Meaning
 ``rst_n``        in     ``logic``                        Reset, active low, asynchronous assertion
 ``in_apply``     in     ``logic``                        APPLY, one clock per command
 ``in_disp``      in     ``logic signed [17:0]``          Dispersion in ps/nm, sampled with APPLY
+``in_edge``      in     ``logic [9:0]``                  Band edge in units of ``Fs/1024``, sampled
+                                                         with APPLY
 ``out_bank``     out    ``bmj_cd_pkg::bank_wr_t``        Shadow bank write port
 ``out_ready``    out    ``logic``                        Shadow bank complete, waiting for a boundary
 ``in_taken``     in     ``logic``                        The multiplier made the shadow bank active
@@ -113,7 +132,8 @@ Formats and arithmetic
 ======================
 
 The dispersion value is clamped to ``+-DISP_MAX`` when a generation starts, and the clamped value
-is the one reported as ``out_disp_active``.
+is the one reported as ``out_disp_active``. The band edge is limited to 128 to 512 at the same
+time and shifted right by ``10 - log2(N)`` to give the edge entry ``E``, which is 32 or more.
 
 The phase step is held in turns with 34 fraction bits (``PHASE_FRAC``). The scale constant is
 ``BETA_SCALE = round(K1024 * 2^50) = 7832312``, where ``K1024 = lambda^2 * 1e-3 * (Fs/1024)^2 /
@@ -123,9 +143,19 @@ The phase step is held in turns with 34 fraction bits (``PHASE_FRAC``). The scal
 
 which is one signed 18 x 24 multiply followed by a rounding shift. Lane ``g`` (0 to 7) starts at
 entry ``g`` with phase ``beta * g^2`` and first difference ``beta * (64 + 16g)``, and every step
-adds the first difference to the phase and ``128 * beta`` to the first difference. All of this
-is taken modulo 2^34 (one turn), so the phase at entry ``m`` is exactly ``beta * m^2 mod 2^34``
-and the accumulators add no error of their own.
+adds the first difference to the phase and ``128 * beta`` to the first difference.
+
+Past the band edge each lane changes its step. Let ``P(j) = beta * j^2`` and
+``Q(j) = beta * (64 + 16j)`` be the start values of lane ``j``. In the step that brings a lane to
+an entry ``m`` with ``E <= m < E + 8``, the lane adds the first difference minus ``2 * P(m - E)``
+to the phase and ``128 * beta - 2 * Q(m - E)`` to the first difference. In every later step it
+adds the first difference to the phase and subtracts ``128 * beta`` from the first difference.
+Because ``m - E`` equals ``(g - E) mod 8`` for lane ``g``, each lane takes its two corrections from
+the start values rotated by ``E mod 8``, and they are ready long before the first lane reaches
+the edge.
+
+All of this is taken modulo 2^34 (one turn), so the phase at entry ``m`` is exactly
+``beta * (m^2 - 2 * r^2) mod 2^34`` and the accumulators add no error of their own.
 
 The phase is rounded half up to 12 bits, which wrap at one turn. The upper two bits give the
 quadrant ``q`` and the lower ten the address ``a`` of a 1024-entry quarter-wave table that holds
@@ -145,25 +175,57 @@ The error of a coefficient has three parts: the rounding of the phase to 12 bits
 turn), the rounding of ``beta`` and of ``BETA_SCALE`` (at most 1.2e-5 turn at the last entry of
 the large build) and the rounding of the table (at most 7e-6 turn and 4.4e-5 in magnitude). The
 following table gives the limits of the unit and what was measured. The fixed-point sweep is the
-model of section 3 evaluated for every integer ``D`` in range. The test figures come from the
-banks and products the design produced in the unit testbench.
+model of section 3 evaluated for every integer ``D`` in range at the reset band edge. The test
+figures come from the banks and products the design produced in the unit testbench, over every
+setting of its list.
 
 =============================================  ===========  ================  ================
 Figure                                         Limit        Small build       Large build
 =============================================  ===========  ================  ================
-Phase error, every coefficient (turns)         1.45e-4      1.287e-4 sweep    1.381e-4 sweep
-                                                            1.271e-4 test     1.300e-4 test
-``|c - H|``, every coefficient                 9.0e-4       8.09e-4 sweep     8.68e-4 sweep
-                                                            7.99e-4 test      8.18e-4 test
-Bank SQNR, worst value of ``D`` (dB)           65.0         65.24 sweep       65.77 sweep
-                                                            66.83 test        66.78 test
+Phase error, every coefficient (turns)         1.45e-4      1.292e-4 sweep    1.351e-4 sweep
+                                                            1.258e-4 test     1.304e-4 test
+``|c - H|``, every coefficient                 9.0e-4       8.12e-4 sweep     8.49e-4 sweep
+                                                            7.90e-4 test      8.19e-4 test
+Bank SQNR, worst value of ``D`` (dB)           65.0         65.19 sweep       65.77 sweep
+                                                            66.61 test        66.85 test
 Bank SQNR, mean over all ``D`` (dB)            none         67.10 sweep       67.07 sweep
-Output SQNR against ``x * H`` (dB)             60.0         67.46 test        67.27 test
+Output SQNR against ``x * H`` (dB)             60.0         67.24 test        67.20 test
 =============================================  ===========  ================  ================
 
 Bank SQNR is ``sum |H|^2 / sum |c - H|^2`` over the ``N/2 + 1`` entries. Output SQNR was taken
 on random inputs uniform in ``+-16000`` per part, so it includes the output rounding. Every bank
 the design produced in the test equals the fixed-point model bit for bit.
+
+Filter response inside the band edge
+------------------------------------
+
+A tone inside the band edge must leave the overlap-save filter within the unity round trip's
+limit of the ideal compensation ``exp(-j * pi * lambda^2 * D * f^2 / c)`` at its own frequency,
+which is 47 dB SQNR (FFT unit specification, Quantization). The check applies the banks that the
+design produced at ``+-DISP_MAX`` to complex tones in a floating-point overlap-save filter of the
+build's size with 50 % overlap, and takes the SQNR over 24 kept half blocks. The 96 tones lie 0.37
+of a bin off the bin grid, from 0.01 ``Fs`` to the last bin below the edge, at both signs of
+frequency. The transforms' own quantization is not included, and is bounded by the FFT unit's
+tests.
+
+The following table gives the worst tone of each bank. The full-band rows use ``EDGE = 512``,
+which is the coefficient without a band edge, on the same tones.
+
+=======================================  ===========  ===========  ===========
+Bank at ``+-DISP_MAX``                   Limit        Small build  Large build
+=======================================  ===========  ===========  ===========
+Reset edge, worst tone (dB)              47.0         40.1         48.5
+Full band, worst tone (dB)               none         20.8         25.3
+Reset edge, highest tone within 47 dB    none         0.259 Fs     0.300 Fs
+=======================================  ===========  ===========  ===========
+
+The small build misses the limit above 0.26 ``Fs``. The group delay at its edge is 52.7 samples
+against a 64-sample quarter block, and the chirp's impulse response spreads by about 13 samples
+beyond the delay of its last bin, so tones near the edge still lose part of their response to
+the discard. A phase that continues linearly past the edge were tried in a floating-point model, and so were steeper falls than the chosen one. Each left
+those tones below the limit. A
+lower edge would cut the signal's roll-off. The small build meets
+the limit up to 0.25 ``Fs``, the band of the symbol rate for which the requirements size its FFT.
 
 Bank swap and APPLY
 ===================
@@ -178,7 +240,8 @@ and the old active bank becomes the shadow bank at once. The coefficients of wor
 are already registered, so no reader of the old bank remains.
 
 An APPLY sampled at clock edge ``a`` (with no bank waiting) starts a generation at ``a`` with the
-value of ``in_disp`` sampled at the same edge. The bank is complete at edge
+values of ``in_disp`` and ``in_edge`` sampled at the same edge. Wherever this section speaks of a
+value, it means the two together. The bank is complete at edge
 ``a + GEN_CLOCKS`` with ``GEN_CLOCKS = ceil((N/2 + 1) / 8) + 7``, and the first block whose
 ``in_first`` is sampled at that edge or later uses it. Its first word leaves 5 clocks later with
 ``out_bank_swap``. An APPLY therefore reaches the output after ``GEN_CLOCKS + 5`` to
@@ -205,8 +268,9 @@ APPLY while a complete bank waits for its boundary         The value is held, th
                                                            of that swap
 Several APPLYs while a bank waits                          Only the last value is held
 APPLY in the clock of the swap                             Its generation starts at once
-``in_disp`` changed without an APPLY                       No effect, except at the first start after a reset
+``in_disp`` or ``in_edge`` changed without an APPLY        No effect, except at the first start after a reset
 Value beyond ``+-DISP_MAX``                                Clamped to the limit
+Band edge below 128 or above 512                           Taken as 128 or 512
 =========================================================  =============================================================
 
 The last value applied is therefore always the one that ends up active. From the last APPLY, it
@@ -221,7 +285,8 @@ flight when the reset asserts leave with ``out_valid`` and ``out_first`` low. Un
 swap after the release the multiplier passes data unchanged with ``out_bank_valid`` low. At the
 first clock edge after the release the generator starts by itself with ``in_disp`` as it stands
 (the committed register value), and the bank is swapped at the first boundary after it
-completes. An APPLY in that first clock starts the same generation with its own value.
+completes. The band edge is taken from ``in_edge`` in the same way. An APPLY in that first clock
+starts the same generation with its own value.
 
 Verification
 ============
@@ -229,14 +294,16 @@ Verification
 The unit testbench drives the two modules together in each build, with blocks back to back, a
 valid mark that is low on one word in ten, a unit input on ``in_x`` (so ``out_x`` shows the
 coefficients) and random samples on ``in_y``. A NumPy model written from section 1 gives the
-exact coefficient of every entry for a fixed list of values (0, ``+-DISP_MAX``, +-1 and twelve
-random values). A reference model of the rules in section 5 predicts the bank of every block.
+exact coefficient of every entry for a fixed list of settings: 0, ``+-DISP_MAX`` and +-1 at the
+reset band edge, ``+-DISP_MAX`` over the full band, and twelve random values with random edges
+from 64 to 699, which include edges beyond both limits. A reference model of the rules in section 5 predicts the bank of every block.
 The testbench checks every output word against it: exact pass-through for an invalid bank,
 ``|c - H|`` within the limit on ``out_x``, the product on ``out_y`` within
 ``|y| * 9.0e-4 + 0.75`` LSB, the valid and first marks, ``out_bank_swap``, ``out_bank_valid`` and
 ``out_disp_active``. It also checks that no other value applied in the same scenario explains
-the word (the zero value and pass-through cannot be told apart and are not compared). After each
-scenario the last value applied must be active. The first block of every new bank is dumped,
+the word. The zero value and pass-through cannot be told apart, nor two edges at one dispersion in
+a word that holds no entry between them, so those pairs are not compared. After each scenario the
+last value applied must be active. The first block of every new bank is dumped,
 and a script compares it bit for bit with the fixed-point model, measures phase error and SQNR
 against the exact formula, and fails if any listed value was never installed.
 
@@ -255,7 +322,8 @@ Around completion                                 A second APPLY from ``GEN_CLOC
                                                   ``GEN_CLOCKS + BLOCK_CLOCKS + 3`` clocks after the first, at
                                                   every block position (restart, hold, and APPLY in the swap
                                                   clock)
-Random                                            APPLYs at random clocks while ``in_disp`` changes between them
+Random                                            APPLYs at random clocks while ``in_disp`` and ``in_edge``
+                                                  change between them
 Reset during generation                           Reset at random points of generation and waiting, with a new
                                                   register value at release
 ================================================  ==============================================================
@@ -273,7 +341,13 @@ and that ``out_ready`` stays high until it is taken. Every input is free, includ
 and the reset after the first clock. A cover trace shows a swap being reached. The proof covers
 the small build only.
 
-The unit testbench and lint were run in both builds. Not covered: output saturation of the
+``dv/unit/cd/band_check.py`` takes the banks dumped by the unit testbench and measures the filter
+response of section 4.1 in both builds. It runs as the check ``cd-band`` of ``make test`` and
+fails in the small build, as stated there.
+
+The unit testbench and the band check were run in both builds after the band edge was added, and
+so were Verilator ``-Wall`` on the generator and slang on the whole top. The formal harness was
+extended with a free ``in_edge`` input but was not rerun, and ``make lint`` was not run. Not covered: output saturation of the
 multiplier is not driven by the testbench (its inputs stay within ``+-16000``), and blocks that
 are not back to back (``in_first`` at irregular intervals) are covered only by the formal
 harness, not simulated.
