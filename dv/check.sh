@@ -5,7 +5,8 @@
 # ============================================================================
 # Usage: dv/check.sh RESULTS_FILE NAME COMMAND...
 # The check passes only when the command exits 0. Its output goes to
-# build/logs/NAME.log, and a PASS or FAIL line goes to RESULTS_FILE.
+# build/logs/NAME.log, and a line with PASS or FAIL, the wall time and the
+# processor time of the command goes to RESULTS_FILE.
 set -u
 results=$1
 name=$2
@@ -19,7 +20,20 @@ else
   status=FAIL
 fi
 secs=$(( $(date +%s) - start ))
-echo "$status $name ${secs}s" | tee -a "$results"
+
+# User and system time of the finished children, from the second line of
+# times, which must run in this shell and not in a subshell
+times > "$log.times"
+cpu=$(awk 'NR == 2 {
+  total = 0
+  for (field = 1; field <= 2; field++) {
+    split($field, part, "m")
+    total += part[1] * 60 + part[2]
+  }
+  printf "%d", total
+}' "$log.times")
+rm -f "$log.times"
+echo "$status $name ${secs}s cpu ${cpu}s" | tee -a "$results"
 if [ "$status" = FAIL ]; then
   tail -n 25 "$log" | sed 's/^/    /'
   exit 1
