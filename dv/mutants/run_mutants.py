@@ -5,30 +5,121 @@
 # ============================================================================
 """Runs the mutant table against the units that have joined.
 
-Each row is applied to its own copy of the tree. A copy that fails to build
-is reported as not built (no kill). A copy whose test fails is killed. A
-wall-clock time-out, and a test that died of the host (a full disk, a kill
-for memory), are reported as such and are no kill. A survivor whose row
-carries a proof command is then proved equivalent if that command exits 0.
-Any other survivor fails the run unless its row carries a waiver. Prints one
-line per mutant and a total.
+Each distinct test command of the table first runs once on an unmutated copy
+of the tree. Each row is then applied to its own copy. A mutant is killed
+only when the clean run of its test passed and the mutant's run failed on a
+testbench check, which the unit scripts mark with a line starting with
+CHECK_MARKER. Any other failure is an error: a copy that does not build, a
+crash, a host fault, a wall-clock time-out, a failure without the marker, or
+a clean run that did not pass. A survivor whose row carries a proof command
+is then proved equivalent if that command exits 0. Errors, and survivors
+without a waiver, fail the run. Prints one line per mutant and a total.
+
+Under make -j the runner takes a job slot from make's job server for every
+test beyond its first, so the whole build stays within one job limit.
 """
 
 import argparse
+import collections
 import concurrent.futures
 import csv
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 JOINED = ROOT / "dv/mutants/joined.txt"
+CHECK_MARKER = "TB CHECK FAILED"
 HOST_FAULTS = ("No space left on device", "Cannot allocate memory", "virtual memory exhausted")
+# A Python exception is a crash of the test, even where it exits as a check would
+CRASH_TEXT = ("Traceback (most recent call last)",)
 
 
+# ----------------------------------------------------------------------------
+# Job slots
+# ----------------------------------------------------------------------------
+class Slots:
+    """Job slots of make's job server, or of the pool alone without one."""
+
+    def __init__(self):
+        self.read_fd = self.write_fd = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        match = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if not match:
+            return
+        auth = match.group(1)
+        try:
+            if auth.startswith("fifo:"):
+                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR)
+            else:
+                read_fd, write_fd = (int(fd) for fd in auth.split(","))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+        except (OSError, ValueError):
+            self.read_fd = self.write_fd = None
+
+    def acquire(self):
+        # The runner's own slot first, then one token per further test
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        if self.read_fd is None:
+            return None
+        return os.read(self.read_fd, 1)
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.write_fd, token)
+
+
+SLOTS = Slots()
+
+
+def run_test(command, tree, timeout):
+    """Runs a test command in a tree on one job slot. Returns (status, output),
+    with status None on a time-out."""
+    token = SLOTS.acquire()
+    try:
+        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return None, ""
+    finally:
+        SLOTS.release(token)
+    return result.returncode, result.stdout + result.stderr
+
+
+def classify(status, output):
+    """Outcome of a failed test run: a testbench check or an error."""
+    if status is None:
+        return "error", "wall-clock time-out"
+    if status < 0 or status >= 128:
+        return "error", f"exit status {status}, killed by a signal"
+    for text in HOST_FAULTS:
+        if text in output:
+            return "error", f"host fault: {text}"
+    for text in CRASH_TEXT:
+        if text in output:
+            return "error", "the test crashed"
+    if not any(line.startswith(CHECK_MARKER) for line in output.splitlines()):
+        return "error", f"exit status {status} without a failed testbench check"
+    return "check", ""
+
+
+# ----------------------------------------------------------------------------
+# Copies
+# ----------------------------------------------------------------------------
 def copy_tree(dest):
     if dest.exists():
         shutil.rmtree(dest)
@@ -70,7 +161,22 @@ def apply(row, tree):
     return True
 
 
-def run_row(row, build, timeout):
+# ----------------------------------------------------------------------------
+# Clean runs and mutants
+# ----------------------------------------------------------------------------
+def run_clean(command, tree, timeout):
+    """Runs one test command on an unmutated copy. Returns (passed, detail)."""
+    copy_tree(tree)
+    status, output = run_test(command.replace("{build}", str(tree / "build")), tree, timeout)
+    if status == 0:
+        return True, ""
+    kind, detail = classify(status, output)
+    if kind == "check":
+        detail = f"exit status {status} on a testbench check"
+    return False, detail + "\n" + output[-400:]
+
+
+def run_row(row, build, timeout, clean):
     tree = build / row["id"]
     copy_tree(tree)
     if not apply(row, tree):
@@ -79,37 +185,34 @@ def run_row(row, build, timeout):
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                            "-f", str(unit_list)], cwd=tree, capture_output=True, text=True)
     if lint.returncode != 0:
-        return row, "not-built", lint.stderr[-400:]
+        return row, "error", "the mutant does not build\n" + lint.stderr[-400:]
+
+    passed, detail = clean.result()
+    if not passed:
+        return row, "error", "the clean run of its test failed: " + detail
+
     command = row["test"].replace("{build}", str(tree / "build"))
-    try:
-        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row, "timeout", ""
-    if result.returncode != 0:
-        # A test that died of the host (full disk, killed for memory) is no kill
-        output = result.stdout + result.stderr
-        if result.returncode in (137, -9) or any(text in output for text in HOST_FAULTS):
-            return row, "host-error", output[-400:]
-        return row, "killed", ""
+    status, output = run_test(command, tree, timeout)
+    if status != 0:
+        kind, detail = classify(status, output)
+        if kind == "check":
+            return row, "killed", ""
+        return row, "error", detail + "\n" + output[-400:]
     if row.get("proof", "").strip():
         return prove(row, tree, timeout)
-    return row, "survived", result.stdout[-400:]
+    return row, "survived", output[-400:]
 
 
 def prove(row, tree, timeout):
     # The proof runs in the original tree, because it compares the original
     # module with a mutated copy that it writes itself
     command = row["proof"].replace("{build}", str(tree / "build"))
-    try:
-        result = subprocess.run(["bash", "-c", command], cwd=ROOT, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    status, output = run_test(command, ROOT, timeout)
+    if status is None:
         return row, "survived", "proof timed out"
-    detail = (result.stdout + result.stderr)[-400:]
-    if result.returncode != 0:
-        return row, "survived", detail
-    return row, "proved equivalent", detail
+    if status != 0:
+        return row, "survived", output[-400:]
+    return row, "proved equivalent", output[-400:]
 
 
 def main():
@@ -132,19 +235,36 @@ def main():
 
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    commands = list(dict.fromkeys(r["test"] for r in rows))
+    counts = collections.Counter()
     bad = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, r, build, args.timeout) for r in rows]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        # Clean runs are queued first, so no mutant waits on one that has no thread
+        clean = {command: pool.submit(run_clean, command, build / f"clean{index}", args.timeout)
+                 for index, command in enumerate(commands)}
+        futures = [pool.submit(run_row, r, build, args.timeout, clean[r["test"]]) for r in rows]
+        for index, command in enumerate(commands):
+            passed, detail = clean[command].result()
+            print(f"clean{index} {'passed' if passed else 'FAILED'}: {command}")
+            if not passed:
+                print("    " + detail.strip().replace("\n", "\n    "))
         for future in concurrent.futures.as_completed(futures):
             row, outcome, detail = future.result()
             waived = row.get("waiver", "").strip()
+            if outcome == "survived" and waived:
+                counts["waived"] += 1
+            else:
+                counts[outcome] += 1
             ok = outcome in ("killed", "proved equivalent") or (outcome == "survived" and waived)
             bad += 0 if ok else 1
             note = f" (waived: {waived})" if waived and outcome == "survived" else ""
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{note}")
             if detail and (outcome == "proved equivalent" or not ok):
                 print("    " + detail.strip().replace("\n", "\n    "))
-    print(f"{len(rows) - bad} of {len(rows)} mutants killed, proved equivalent or waived")
+    print(f"{len(rows) - bad} of {len(rows)} mutants killed, proved equivalent or waived "
+          f"({counts['killed']} killed, {counts['proved equivalent']} proved, "
+          f"{counts['waived']} waived, {counts['survived']} survived, "
+          f"{counts['error'] + counts['line-gone']} errors)")
     return 1 if bad else 0
 
 

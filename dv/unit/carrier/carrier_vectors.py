@@ -91,6 +91,9 @@ def run_tb(binary, in_path, out_path, seed=1):
     cmd = [str(binary), f"+in={in_path}", f"+out={out_path}", f"+verilator+seed+{seed}",
            "+verilator+rand+reset+2"]
     result = subprocess.run(cmd, capture_output=True, text=True, timeout=600)
+    # A simulator killed by a signal crashed, which is no failed check
+    if result.returncode < 0:
+        raise RuntimeError(f"simulation crashed ({result.returncode}): {result.stderr[-2000:]}")
     if result.returncode != 0:
         raise CheckFailure(f"simulation failed ({result.returncode}): {result.stdout[-2000:]} {result.stderr[-2000:]}")
     lines = pathlib.Path(out_path).read_text().splitlines()

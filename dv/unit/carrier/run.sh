@@ -70,8 +70,15 @@ fi
 # ----------------------------------------------------------------------------
 cd "$here"
 for unit in $parts; do
-  if ! python3 "test_$unit.py" "$build"; then
-    echo "test_$unit.py failed" >&2
+  # The tests exit with 1 on a failed check, which prints the line that the
+  # mutant runner counts as a kill
+  test_status=0
+  python3 "test_$unit.py" "$build" || test_status=$?
+  if [ "$test_status" -eq 1 ]; then
+    echo "TB CHECK FAILED: test_$unit.py"
+    status=1
+  elif [ "$test_status" -ne 0 ]; then
+    echo "test_$unit.py failed with exit status $test_status" >&2
     status=1
   fi
 done

@@ -36,10 +36,19 @@ run_one() {
   local points=$1 disp_max=$2
   local dir="$build/n$points"
 
-  "$dir/obj/tb_cd" +tables="$dir" +out="$dir" | tee "$dir/sim.log"
-  grep -q "tb_cd N=$points: PASS" "$dir/sim.log" || { echo "FAIL: simulation N=$points"; return 1; }
+  # A failed check prints TB CHECK FAILED, which the mutant runner counts as a
+  # kill. An exit on a signal is a crash and prints no such line.
+  local sim_status=0
+  "$dir/obj/tb_cd" +tables="$dir" +out="$dir" > "$dir/sim.log" 2>&1 || sim_status=$?
+  cat "$dir/sim.log"
+  if [ $sim_status -ge 128 ]; then
+    echo "FAIL: simulation N=$points, exit status $sim_status"
+    return 1
+  fi
+  grep -q "tb_cd N=$points: PASS" "$dir/sim.log" || { echo "TB CHECK FAILED: simulation N=$points"; return 1; }
 
-  python3 "$here/cd_check.py" --points "$points" --disp-max "$disp_max" --dir "$dir"
+  python3 "$here/cd_check.py" --points "$points" --disp-max "$disp_max" --dir "$dir" ||
+    { echo "TB CHECK FAILED: N=$points against the model"; return 1; }
 }
 
 # The two builds compile side by side, one core each

@@ -55,12 +55,19 @@ cov_wrap "$BUILD/obj/bmj_fft_tb" || exit 1
   > "$BUILD/sim.log" 2>&1
 sim_status=$?
 grep -E "^SIM |%Error|Assertion failed" "$BUILD/sim.log" | head -20
-if [ $sim_status -ne 0 ] || ! grep -q "^SIM marks and flags: 0 errors" "$BUILD/sim.log"; then
-  echo "FAIL fft simulation: see $BUILD/sim.log"
+
+# A failed check prints TB CHECK FAILED, which the mutant runner counts as a
+# kill. An exit on a signal is a crash and prints no such line.
+if [ $sim_status -ge 128 ]; then
+  echo "FAIL fft simulation: exit status $sim_status, see $BUILD/sim.log"
+  status=1
+elif [ $sim_status -ne 0 ] || ! grep -q "^SIM marks and flags: 0 errors" "$BUILD/sim.log"; then
+  echo "TB CHECK FAILED: fft simulation, see $BUILD/sim.log"
   status=1
 fi
 
 if ! python3 dv/unit/fft/fft_test.py check "$VECTORS"; then
+  echo "TB CHECK FAILED: fft against the model"
   status=1
 fi
 

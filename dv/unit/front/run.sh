@@ -33,21 +33,48 @@ build_tb() {
   cov_wrap "$build/$name/obj/$top"
 }
 
-# The simulator exits non-zero on a failed assertion or $fatal
+# sim LOG BINARY ARGS...
+# The simulator exits with 1 on a failed assertion, $error or $fatal, and
+# that prints TB CHECK FAILED, which the mutant runner counts as a kill. An
+# exit on a signal is a crash and prints no such line.
+sim() {
+  local log=$1 status=0
+  shift
+  "$@" > "$log" 2>&1 || status=$?
+  [ $status -eq 0 ] && return 0
+  tail -20 "$log"
+  if [ $status -lt 128 ]; then
+    echo "TB CHECK FAILED: $(basename "$1") exit status $status"
+  else
+    echo "FAIL: $(basename "$1") exit status $status"
+  fi
+  return 1
+}
+
+# check SCRIPT ARGS...
+# The Python checks exit with 1 on a mismatch against the model
+check() {
+  local status=0
+  python3 "$@" || status=$?
+  [ $status -eq 0 ] && return 0
+  [ $status -eq 1 ] && echo "TB CHECK FAILED: $(basename "$1") $2"
+  return 1
+}
+
 run_farrow() {
   local dir="$build/farrow"
   build_tb farrow tb_farrow bmj_farrow_chk.sv || return 1
   python3 "$here/farrow_test.py" gen "$dir"
-  "$dir/obj/tb_farrow" +dir="$dir" > "$dir/sim.log" 2>&1 || { tail -20 "$dir/sim.log"; return 1; }
-  python3 "$here/farrow_test.py" check "$dir"
+  sim "$dir/sim.log" "$dir/obj/tb_farrow" +dir="$dir" || return 1
+  check "$here/farrow_test.py" check "$dir"
 }
 
 run_adc() {
   local dir="$build/adc"
   build_tb adc tb_adc_if bmj_adc_if_chk.sv || return 1
   python3 "$here/adc_test.py" gen "$dir"
-  "$dir/obj/tb_adc_if" +dir="$dir" > "$dir/sim.log" 2>&1 || { tail -20 "$dir/sim.log"; return 1; }
-  python3 "$here/adc_test.py" check "$dir"
+  sim "$dir/sim.log" "$dir/obj/tb_adc_if" +dir="$dir" || return 1
+  check "$here/adc_test.py" check "$dir"
 }
 
 run_ted() {
@@ -55,20 +82,19 @@ run_ted() {
   local dir="$build/ted$points"
   build_tb "ted$points" tb_ted bmj_ted_chk.sv -GPOINTS="$points" || return 1
   python3 "$here/ted_test.py" gen "$dir" "$points"
-  "$dir/obj/tb_ted" +dir="$dir" +mode=open > "$dir/sim_open.log" 2>&1 \
-    || { tail -20 "$dir/sim_open.log"; return 1; }
+  sim "$dir/sim_open.log" "$dir/obj/tb_ted" +dir="$dir" +mode=open || return 1
   # shellcheck disable=SC2046
-  "$dir/obj/tb_ted" +dir="$dir" +mode=closed $(cat "$dir/ted_closed_args.txt") \
-    > "$dir/sim_closed.log" 2>&1 || { tail -20 "$dir/sim_closed.log"; return 1; }
-  python3 "$here/ted_test.py" check "$dir" "$points"
+  sim "$dir/sim_closed.log" "$dir/obj/tb_ted" +dir="$dir" +mode=closed \
+    $(cat "$dir/ted_closed_args.txt") || return 1
+  check "$here/ted_test.py" check "$dir" "$points"
 }
 
 run_adc_reset() {
   local dir="$build/adc_reset"
   build_tb adc_reset tb_adc_if bmj_adc_if_chk.sv || return 1
   python3 "$here/adc_test.py" gen-reset "$dir"
-  "$dir/obj/tb_adc_if" +dir="$dir" > "$dir/sim.log" 2>&1 || { tail -20 "$dir/sim.log"; return 1; }
-  python3 "$here/adc_test.py" check-reset "$dir"
+  sim "$dir/sim.log" "$dir/obj/tb_adc_if" +dir="$dir" || return 1
+  check "$here/adc_test.py" check-reset "$dir"
 }
 
 # ----------------------------------------------------------------------------

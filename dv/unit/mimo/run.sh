@@ -37,13 +37,19 @@ cov_wrap "$build/obj/tb_mimo"
 # ----------------------------------------------------------------------------
 # Scenarios, two at a time
 # ----------------------------------------------------------------------------
+# A failed check prints TB CHECK FAILED, which the mutant runner counts as a
+# kill. A simulator exit on a signal is a crash and prints no such line.
 run_scenario() {
-  local name=$1
+  local name=$1 status=0
   rm -f "$build/$name".*
-  python3 "$here/mimo_test.py" gen --scenario "$name" --dir "$build" &&
-    "$build/obj/tb_mimo" +stim="$build/$name.stim" +out="$build/$name.out" \
-      +taps="$build/$name.taps" > "$build/$name.sim.log" 2>&1 &&
-    python3 "$here/mimo_test.py" check --scenario "$name" --dir "$build" > "$build/$name.check.log" 2>&1
+  python3 "$here/mimo_test.py" gen --scenario "$name" --dir "$build" || return 1
+  "$build/obj/tb_mimo" +stim="$build/$name.stim" +out="$build/$name.out" \
+    +taps="$build/$name.taps" > "$build/$name.sim.log" 2>&1 || status=$?
+  if [ $status -ne 0 ]; then
+    [ $status -lt 128 ] && echo "TB CHECK FAILED: $name simulation exit status $status"
+    return 1
+  fi
+  python3 "$here/mimo_test.py" check --scenario "$name" --dir "$build" > "$build/$name.check.log" 2>&1
 }
 
 scenarios=$(python3 "$here/mimo_test.py" list)
@@ -68,9 +74,16 @@ done
 # ----------------------------------------------------------------------------
 if wait "$delay_build"; then
   cov_wrap "$build/delay_obj/tb_mimo_grad_delay"
-  "$build/delay_obj/tb_mimo_grad_delay" > "$build/grad_delay.sim.log" 2>&1 || status=1
+  delay_status=0
+  "$build/delay_obj/tb_mimo_grad_delay" > "$build/grad_delay.sim.log" 2>&1 || delay_status=$?
   grep -h "tb_mimo_grad_delay\|Error\|Assert" "$build/grad_delay.sim.log" | head -12 || true
-  grep -q "^tb_mimo_grad_delay: PASS$" "$build/grad_delay.sim.log" || status=1
+  if [ $delay_status -ge 128 ]; then
+    echo "grad_delay: exit status $delay_status"
+    status=1
+  elif ! grep -q "^tb_mimo_grad_delay: PASS$" "$build/grad_delay.sim.log"; then
+    echo "TB CHECK FAILED: grad_delay"
+    status=1
+  fi
 else
   tail -40 "$build/delay_build.log"
   echo "grad_delay: build FAILED"
@@ -86,6 +99,9 @@ for name in "${names[@]}"; do
     status=1
   fi
   grep -q ": PASS$" "$build/$name.check.log" 2>/dev/null || status=1
+  if grep -q ": FAIL" "$build/$name.check.log" 2>/dev/null; then
+    echo "TB CHECK FAILED: $name against the model"
+  fi
 done
 
 if [ $status -ne 0 ]; then

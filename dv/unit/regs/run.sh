@@ -69,11 +69,19 @@ status=0
 for index in "${!runs[@]}"; do
   set -- ${runs[$index]}
   log="$build/run_${1}_${2#+}.log"
-  if wait "${pids[$index]}" && grep -q "register block test PASSED" "$log"; then
+  run_status=0
+  wait "${pids[$index]}" || run_status=$?
+  if [ $run_status -eq 0 ] && grep -q "register block test PASSED" "$log"; then
     grep "register block test\|commit phases\|event burst" "$log"
   else
     tail -n 30 "$log"
-    echo "run ${runs[$index]} failed"
+    # A simulator exit on a signal is a crash, anything else a failed check,
+    # which the mutant runner counts as a kill
+    if [ $run_status -lt 128 ]; then
+      echo "TB CHECK FAILED: run ${runs[$index]}"
+    else
+      echo "run ${runs[$index]} failed with exit status $run_status"
+    fi
     status=1
   fi
 done
