@@ -16,10 +16,10 @@ ELAB_FLAGS := lint --top bmj_cde_top --rules chip --no-latches $(addprefix --bla
 .PHONY: elab-small elab-large
 
 elab-small:
-	@$(CHECK) elab-small $(GATESYN) $(ELAB_FLAGS) $(SMALL_PARAMS)
+	@$(CHECK) elab-small $(GATESYN) $(ELAB_FLAGS) $(SMALL_PARAMS) || true
 
 elab-large:
-	@$(CHECK) elab-large $(GATESYN) $(ELAB_FLAGS) $(LARGE_PARAMS)
+	@$(CHECK) elab-large $(GATESYN) $(ELAB_FLAGS) $(LARGE_PARAMS) || true
 # ----------------------------------------------------------------------------
 # Top-level tests in the second simulator
 # ----------------------------------------------------------------------------
@@ -33,14 +33,18 @@ SIM2_TESTS  ?= latency random_a channel_reset_a idle_reset
 LARGE_TESTS ?= latency_large qam16_cd_large
 SIM2_JOBS   ?= $(call min,$(JOBS),$(shell echo $$(( $(MEM_GB) / 6 ))))
 
-.PHONY: test-sim2 test-long-sim2 test-large
+# One make job per test, so CI's job limit holds them
+SIM2_TARGETS := $(addprefix sim2-,$(SIM2_TESTS))
 
-test-sim2:
-	@printf '%s\n' $(SIM2_TESTS) | xargs -P $(SIM2_JOBS) -I{} \
-	  env BMJ_TB_SIM=$(TB_SIM) SIM_THREADS=1 $(CHECK) sim2-{} bash dv/tb/run.sh $(BUILD)/sim2/{} small {} || true
+.PHONY: test-sim2 test-long-sim2 test-large $(SIM2_TARGETS)
+
+test-sim2: $(SIM2_TARGETS)
+
+$(SIM2_TARGETS): sim2-%:
+	@BMJ_TB_SIM=$(TB_SIM) SIM_THREADS=1 $(CHECK) sim2-$* bash dv/tb/run.sh $(BUILD)/sim2/$* small $* || true
 
 test-long-sim2:
-	@printf '%s\n' $(LONG_TESTS) | xargs -P $(SIM2_JOBS) -I{} \
+	@printf '%s\n' $(LONG_TESTS) $(LONG_EXTRA_TESTS) | xargs -P $(SIM2_JOBS) -I{} \
 	  env BMJ_TB_SIM=$(TB_SIM) $(CHECK) sim2-{} bash dv/tb/run.sh $(BUILD)/sim2/{} long {} || true
 
 test-large:
