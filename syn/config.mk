@@ -72,5 +72,8 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_64x256.lib \
 # the last detailed-route repair.
 export HOLD_SLACK_MARGIN = 10
 
-# Hold repair without the flow's buffer cap
-export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))cts_hold.tcl
+# The data ports' minimum input delay takes the clock tree's latency once
+# the tree is built, so the flow's own repair after the tree is replaced by
+# one that runs on the new delay, with hold repair past the flow's cap.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(dir $(DESIGN_CONFIG))cts_hold.tcl

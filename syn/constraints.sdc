@@ -30,6 +30,13 @@ set_input_delay  -clock clk -min $input_min  $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
+# A data port is launched by a register of the neighbouring unit, whose
+# clock comes through a tree like this unit's own. Counted from an ideal
+# edge, the minimum delay makes hold repair pad every port-fed register by
+# the whole tree. Once the tree is built, layout adds to the minimum input
+# delay of the data ports (not the reset) the smallest clock latency of the
+# unit's own registers at the fast corner (cts_hold.tcl).
+
 # The reset comes from a synchronizer through a tree that layout builds, so
 # it gets no driving cell here.
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $plain_inputs
