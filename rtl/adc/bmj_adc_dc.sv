@@ -6,21 +6,22 @@
 module bmj_adc_dc
   import bmj_pkg::*;
 #(
+    parameter int SAMPLES  = LANES,
     parameter int DC_OUT_W = ADC_W + 6,
     parameter int DC_W     = ADC_W + 16
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  cfg_dc_en,
-    input  logic        [      3:0]               cfg_dc_shift,
-    input  logic        [LANES-1:0][   ADC_W-1:0] in_samples,
-    input  logic                                  in_clean,
-    output logic signed [LANES-1:0][DC_OUT_W-1:0] out_samples,
-    output logic signed [ DC_W-1:0]               out_level
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    cfg_dc_en,
+    input  logic        [        3:0]               cfg_dc_shift,
+    input  logic        [SAMPLES-1:0][   ADC_W-1:0] in_samples,
+    input  logic                                    in_clean,
+    output logic signed [SAMPLES-1:0][DC_OUT_W-1:0] out_samples,
+    output logic signed [   DC_W-1:0]               out_level
 );
 
   localparam int DC_FRAC = DC_W - ADC_W;
-  localparam int SUM_W = ADC_W + $clog2(LANES);
+  localparam int SUM_W = ADC_W + $clog2(SAMPLES);
   localparam int SUB_W = ADC_W + 5;
   localparam int SUB_SHIFT = DC_FRAC - 4;
 
@@ -31,7 +32,7 @@ module bmj_adc_dc
   logic                    word_sum_clean;
 
   bmj_sum_tree #(
-      .TERMS(LANES),
+      .TERMS(SAMPLES),
       .IN_W (ADC_W),
       .TAG_W(1)
   ) u_sum (
@@ -53,7 +54,7 @@ module bmj_adc_dc
   logic signed [DC_W-1:0] dc_level_q;
 
   always_ff @(posedge clk) begin
-    mean_level_q <= DC_W'(word_sum) <<< (DC_FRAC - $clog2(LANES));
+    mean_level_q <= DC_W'(word_sum) <<< (DC_FRAC - $clog2(SAMPLES));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -92,7 +93,7 @@ module bmj_adc_dc
   end
 
   always_ff @(posedge clk) begin
-    for (int j = 0; j < LANES; j++) begin
+    for (int j = 0; j < SAMPLES; j++) begin
       out_samples[j] <= (DC_OUT_W'($signed(in_samples[j])) <<< 4) - DC_OUT_W'(dc_sub_q);
     end
   end

@@ -5,25 +5,27 @@
 
 module bmj_adc_deskew
   import bmj_pkg::*;
-(
+#(
+    parameter int SAMPLES = LANES
+) (
     input  logic                           clk,
     input  logic [DESKEW_W-1:0]            cfg_deskew,
-    input  logic [   LANES-1:0][ADC_W-1:0] in_samples,
-    output logic [   LANES-1:0][ADC_W-1:0] out_samples
+    input  logic [ SAMPLES-1:0][ADC_W-1:0] in_samples,
+    output logic [ SAMPLES-1:0][ADC_W-1:0] out_samples
 );
 
   localparam int FINE_W = 4;
   localparam int FINE_SPAN = 1 << FINE_W;
   localparam int COARSE_W = DESKEW_W - FINE_W;
   localparam int COARSE_CNT = 1 << COARSE_W;
-  localparam int WINDOW = LANES + FINE_SPAN - 1;
-  localparam int BASE = LANES - (FINE_SPAN - 1);
+  localparam int WINDOW = SAMPLES + FINE_SPAN - 1;
+  localparam int BASE = SAMPLES - (FINE_SPAN - 1);
 
   // --------------------------------------------------------------------------
   // Previous word and joined window
   // --------------------------------------------------------------------------
-  logic [  LANES-1:0][ADC_W-1:0] prev_samples_q;
-  logic [2*LANES-1:0][ADC_W-1:0] joined_samples;
+  logic [  SAMPLES-1:0][ADC_W-1:0] prev_samples_q;
+  logic [2*SAMPLES-1:0][ADC_W-1:0] joined_samples;
 
   always_ff @(posedge clk) begin
     prev_samples_q <= in_samples;
@@ -60,10 +62,10 @@ module bmj_adc_deskew
   // --------------------------------------------------------------------------
   // Fine step, one sample at a time
   // --------------------------------------------------------------------------
-  logic [LANES-1:0][ADC_W-1:0] fine_samples_d;
+  logic [SAMPLES-1:0][ADC_W-1:0] fine_samples_d;
 
   always_comb begin
-    for (int j = 0; j < LANES; j++) begin
+    for (int j = 0; j < SAMPLES; j++) begin
       fine_samples_d[j] = coarse_samples_q[j+FINE_SPAN-1];
       for (int b = 1; b < FINE_SPAN; b++) begin
         if (fine_shift_q == FINE_W'(b)) begin

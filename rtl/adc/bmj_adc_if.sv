@@ -5,18 +5,20 @@
 
 module bmj_adc_if
   import bmj_pkg::*;
-(
-    input  logic                                              clk,
-    input  logic                                              rst_n,
+#(
+    parameter int SAMPLES = LANES
+) (
+    input  logic                                                clk,
+    input  logic                                                rst_n,
     // Only the ADC fields of the configuration are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ch_cfg_t                                           cfg,
+    input  ch_cfg_t                                             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [NUM_ADC_LANES-1:0][LANES-1:0][ADC_W-1:0] in_adc,
-    input  side_t                                             in_side,
-    output cpx_t    [        LANES-1:0]                       out_x,
-    output cpx_t    [        LANES-1:0]                       out_y,
-    output side_t                                             out_side
+    input  logic    [NUM_ADC_LANES-1:0][SAMPLES-1:0][ADC_W-1:0] in_adc,
+    input  side_t                                               in_side,
+    output cpx_t    [      SAMPLES-1:0]                         out_x,
+    output cpx_t    [      SAMPLES-1:0]                         out_y,
+    output side_t                                               out_side
 );
 
   localparam int POLS = 2;
@@ -29,10 +31,10 @@ module bmj_adc_if
   // --------------------------------------------------------------------------
   // Input register, rejected words enter as zeros
   // --------------------------------------------------------------------------
-  logic [NUM_ADC_LANES-1:0][LANES-1:0][ADC_W-1:0] adc_samples_s0;
-  logic                                           valid_s0;
-  logic                                           valid_prev_s0;
-  logic                                           clean_s0;
+  logic [NUM_ADC_LANES-1:0][SAMPLES-1:0][ADC_W-1:0] adc_samples_s0;
+  logic                                             valid_s0;
+  logic                                             valid_prev_s0;
+  logic                                             clean_s0;
 
   // Words presented during reset enter as zeros, so the deskew of the first
   // word after release pulls in no stale samples. The channel reset comes
@@ -57,13 +59,15 @@ module bmj_adc_if
   // --------------------------------------------------------------------------
   // Per-lane deskew and DC removal
   // --------------------------------------------------------------------------
-  logic        [NUM_ADC_LANES-1:0][LANES-1:0][   ADC_W-1:0] deskew_dc_samples_s2;
-  logic signed [NUM_ADC_LANES-1:0][LANES-1:0][DC_OUT_W-1:0] dc_pol_samples_s3;
-  logic signed [NUM_ADC_LANES-1:0][ DC_W-1:0]               dc_lane_level;
-  logic                                                     clean_s2;
+  logic        [NUM_ADC_LANES-1:0][SAMPLES-1:0][   ADC_W-1:0] deskew_dc_samples_s2;
+  logic signed [NUM_ADC_LANES-1:0][SAMPLES-1:0][DC_OUT_W-1:0] dc_pol_samples_s3;
+  logic signed [NUM_ADC_LANES-1:0][   DC_W-1:0]               dc_lane_level;
+  logic                                                       clean_s2;
 
   for (genvar lane = 0; lane < NUM_ADC_LANES; lane++) begin : g_lane
-    bmj_adc_deskew u_deskew (
+    bmj_adc_deskew #(
+        .SAMPLES(SAMPLES)
+    ) u_deskew (
         .clk        (clk),
         .cfg_deskew (cfg.deskew[lane]),
         .in_samples (adc_samples_s0[lane]),
@@ -71,6 +75,7 @@ module bmj_adc_if
     );
 
     bmj_adc_dc #(
+        .SAMPLES (SAMPLES),
         .DC_OUT_W(DC_OUT_W),
         .DC_W    (DC_W)
     ) u_dc (
@@ -98,12 +103,12 @@ module bmj_adc_if
   // --------------------------------------------------------------------------
   // Per-polarization gain and I/Q correction, lanes 2p (I) and 2p+1 (Q)
   // --------------------------------------------------------------------------
-  logic signed [POLS-1:0][ LANES-1:0][SAMPLE_W-1:0] pol_out_i_s9;
-  logic signed [POLS-1:0][ LANES-1:0][SAMPLE_W-1:0] pol_out_q_s9;
-  logic        [POLS-1:0][GAIN_W-1:0]               loop_pol_gain;
-  logic signed [POLS-1:0][COEF_W-1:0]               loop_pol_rho;
-  logic        [POLS-1:0][COEF_W-1:0]               loop_pol_beta;
-  logic                                             clean_s9;
+  logic signed [POLS-1:0][SAMPLES-1:0][SAMPLE_W-1:0] pol_out_i_s9;
+  logic signed [POLS-1:0][SAMPLES-1:0][SAMPLE_W-1:0] pol_out_q_s9;
+  logic        [POLS-1:0][ GAIN_W-1:0]               loop_pol_gain;
+  logic signed [POLS-1:0][ COEF_W-1:0]               loop_pol_rho;
+  logic        [POLS-1:0][ COEF_W-1:0]               loop_pol_beta;
+  logic                                              clean_s9;
 
   bmj_delay_ctl #(
       .WIDTH (1),
@@ -117,7 +122,8 @@ module bmj_adc_if
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     bmj_adc_pol #(
-        .IN_W  (DC_OUT_W),
+        .SAMPLES(SAMPLES),
+        .IN_W   (DC_OUT_W),
         .GAIN_W(GAIN_W),
         .COEF_W(COEF_W)
     ) u_pol (
@@ -132,8 +138,9 @@ module bmj_adc_if
     );
 
     bmj_adc_pol_loop #(
-        .GAIN_W(GAIN_W),
-        .COEF_W(COEF_W)
+        .SAMPLES(SAMPLES),
+        .GAIN_W (GAIN_W),
+        .COEF_W (COEF_W)
     ) u_loop (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -155,7 +162,7 @@ module bmj_adc_if
   // Outputs
   // --------------------------------------------------------------------------
   always_comb begin
-    for (int j = 0; j < LANES; j++) begin
+    for (int j = 0; j < SAMPLES; j++) begin
       out_x[j].re = pol_out_i_s9[0][j];
       out_x[j].im = pol_out_q_s9[0][j];
       out_y[j].re = pol_out_i_s9[1][j];

@@ -6,26 +6,27 @@
 module bmj_adc_pol_loop
   import bmj_pkg::*;
 #(
-    parameter int GAIN_W = 18,
-    parameter int COEF_W = 16
+    parameter int SAMPLES = LANES,
+    parameter int GAIN_W  = 18,
+    parameter int COEF_W  = 16
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   cfg_gain_en,
-    input  logic                                   cfg_iq_en,
-    input  logic        [       3:0]               cfg_gain_shift,
-    input  logic        [       3:0]               cfg_iq_shift,
-    input  logic        [      15:0]               cfg_gain_target,
-    input  logic signed [ LANES-1:0][SAMPLE_W-1:0] in_i,
-    input  logic signed [ LANES-1:0][SAMPLE_W-1:0] in_q,
-    input  logic                                   in_clean,
-    output logic        [GAIN_W-1:0]               out_gain,
-    output logic signed [COEF_W-1:0]               out_rho,
-    output logic        [COEF_W-1:0]               out_beta
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    cfg_gain_en,
+    input  logic                                    cfg_iq_en,
+    input  logic        [        3:0]               cfg_gain_shift,
+    input  logic        [        3:0]               cfg_iq_shift,
+    input  logic        [       15:0]               cfg_gain_target,
+    input  logic signed [SAMPLES-1:0][SAMPLE_W-1:0] in_i,
+    input  logic signed [SAMPLES-1:0][SAMPLE_W-1:0] in_q,
+    input  logic                                    in_clean,
+    output logic        [ GAIN_W-1:0]               out_gain,
+    output logic signed [ COEF_W-1:0]               out_rho,
+    output logic        [ COEF_W-1:0]               out_beta
 );
 
   localparam int STAT_STRIDE = 4;
-  localparam int STAT_TERMS = LANES / STAT_STRIDE;
+  localparam int STAT_TERMS = SAMPLES / STAT_STRIDE;
   localparam int STAT_LOG2 = $clog2(STAT_TERMS);
   localparam int SQ_W = 2 * SAMPLE_W;
   localparam int POWER_W = SQ_W + 2;

@@ -5,20 +5,22 @@
 
 module bmj_farrow
   import bmj_pkg::*;
-(
-    input  logic                clk,
-    input  logic                rst_n,
+#(
+    parameter int SAMPLES = LANES
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
     // Only the Farrow fields of the configuration are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ch_cfg_t             cfg,
+    input  ch_cfg_t               cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  cpx_t    [LANES-1:0] in_x,
-    input  cpx_t    [LANES-1:0] in_y,
-    input  side_t               in_side,
-    output cpx_t    [LANES-1:0] out_x,
-    output cpx_t    [LANES-1:0] out_y,
-    output side_t               out_side,
-    output logic                out_clamp
+    input  cpx_t    [SAMPLES-1:0] in_x,
+    input  cpx_t    [SAMPLES-1:0] in_y,
+    input  side_t                 in_side,
+    output cpx_t    [SAMPLES-1:0] out_x,
+    output cpx_t    [SAMPLES-1:0] out_y,
+    output side_t                 out_side,
+    output logic                  out_clamp
 );
 
   localparam int POW_W = 17;
@@ -28,8 +30,8 @@ module bmj_farrow
   // --------------------------------------------------------------------------
   // Input register
   // --------------------------------------------------------------------------
-  cpx_t [LANES-1:0] word_x_s0;
-  cpx_t [LANES-1:0] word_y_s0;
+  cpx_t [SAMPLES-1:0] word_x_s0;
+  cpx_t [SAMPLES-1:0] word_y_s0;
 
   always_ff @(posedge clk) begin
     word_x_s0 <= in_x;
@@ -61,12 +63,12 @@ module bmj_farrow
   // --------------------------------------------------------------------------
   // Four real streams, the next word's head comes from the input port
   // --------------------------------------------------------------------------
-  logic signed [STREAMS-1:0][LANES-1:0][SAMPLE_W-1:0] stream_word_s0;
-  logic signed [STREAMS-1:0][      1:0][SAMPLE_W-1:0] stream_next_head;
-  logic signed [STREAMS-1:0][LANES-1:0][SAMPLE_W-1:0] stream_out;
+  logic signed [STREAMS-1:0][SAMPLES-1:0][SAMPLE_W-1:0] stream_word_s0;
+  logic signed [STREAMS-1:0][        1:0][SAMPLE_W-1:0] stream_next_head;
+  logic signed [STREAMS-1:0][SAMPLES-1:0][SAMPLE_W-1:0] stream_out;
 
   always_comb begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int n = 0; n < SAMPLES; n++) begin
       stream_word_s0[0][n] = word_x_s0[n].re;
       stream_word_s0[1][n] = word_x_s0[n].im;
       stream_word_s0[2][n] = word_y_s0[n].re;
@@ -82,7 +84,8 @@ module bmj_farrow
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
     bmj_farrow_path #(
-        .POW_W(POW_W)
+        .SAMPLES(SAMPLES),
+        .POW_W  (POW_W)
     ) u_path (
         .clk         (clk),
         .in_word_s0  (stream_word_s0[stream]),
@@ -95,7 +98,7 @@ module bmj_farrow
   end
 
   always_comb begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int n = 0; n < SAMPLES; n++) begin
       out_x[n].re = stream_out[0][n];
       out_x[n].im = stream_out[1][n];
       out_y[n].re = stream_out[2][n];

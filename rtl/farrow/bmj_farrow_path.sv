@@ -6,19 +6,20 @@
 module bmj_farrow_path
   import bmj_pkg::*;
 #(
-    parameter int POW_W = 17
+    parameter int SAMPLES = LANES,
+    parameter int POW_W   = 17
 ) (
-    input  logic                                  clk,
-    input  logic signed [LANES-1:0][SAMPLE_W-1:0] in_word_s0,
-    input  logic signed [      1:0][SAMPLE_W-1:0] in_next_head,
-    input  logic signed [POW_W-1:0]               in_mu1_s3,
-    input  logic signed [POW_W-1:0]               in_mu2_s3,
-    input  logic signed [POW_W-1:0]               in_mu3_s3,
-    output logic signed [LANES-1:0][SAMPLE_W-1:0] out_word
+    input  logic                                    clk,
+    input  logic signed [SAMPLES-1:0][SAMPLE_W-1:0] in_word_s0,
+    input  logic signed [        1:0][SAMPLE_W-1:0] in_next_head,
+    input  logic signed [  POW_W-1:0]               in_mu1_s3,
+    input  logic signed [  POW_W-1:0]               in_mu2_s3,
+    input  logic signed [  POW_W-1:0]               in_mu3_s3,
+    output logic signed [SAMPLES-1:0][SAMPLE_W-1:0] out_word
 );
 
   localparam int HALF_SPAN = 2;
-  localparam int SPAN_W = LANES + 2 * HALF_SPAN;
+  localparam int SPAN_W = SAMPLES + 2 * HALF_SPAN;
   localparam int PRE_W = SAMPLE_W + 1;
   localparam int COEF_W = 16;
   localparam int COEF_FRAC = 14;
@@ -48,7 +49,7 @@ module bmj_farrow_path
   logic signed [SPAN_W-1:0][SAMPLE_W-1:0] span;
 
   always_ff @(posedge clk) begin
-    prev_tail_q <= in_word_s0[LANES-1:LANES-2];
+    prev_tail_q <= in_word_s0[SAMPLES-1:SAMPLES-2];
   end
 
   assign span = {in_next_head, in_word_s0, prev_tail_q};
@@ -56,14 +57,14 @@ module bmj_farrow_path
   // --------------------------------------------------------------------------
   // Symmetric and antisymmetric pre-sums
   // --------------------------------------------------------------------------
-  logic signed [LANES-1:0][PRE_W-1:0]    diff1_s1;
-  logic signed [LANES-1:0][PRE_W-1:0]    diff2_s1;
-  logic signed [LANES-1:0][PRE_W-1:0]    sum1_s1;
-  logic signed [LANES-1:0][PRE_W-1:0]    sum2_s1;
-  logic signed [LANES-1:0][SAMPLE_W-1:0] center_s1;
+  logic signed [SAMPLES-1:0][PRE_W-1:0]    diff1_s1;
+  logic signed [SAMPLES-1:0][PRE_W-1:0]    diff2_s1;
+  logic signed [SAMPLES-1:0][PRE_W-1:0]    sum1_s1;
+  logic signed [SAMPLES-1:0][PRE_W-1:0]    sum2_s1;
+  logic signed [SAMPLES-1:0][SAMPLE_W-1:0] center_s1;
 
   always_ff @(posedge clk) begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int n = 0; n < SAMPLES; n++) begin
       diff1_s1[n]  <= PRE_W'($signed(span[n+3])) - PRE_W'($signed(span[n+1]));
       diff2_s1[n]  <= PRE_W'($signed(span[n+4])) - PRE_W'($signed(span[n]));
       sum1_s1[n]   <= PRE_W'($signed(span[n+3])) + PRE_W'($signed(span[n+1]));
@@ -75,11 +76,11 @@ module bmj_farrow_path
   // --------------------------------------------------------------------------
   // Branch products
   // --------------------------------------------------------------------------
-  logic signed [LANES-1:0][6:0][PROD_W-1:0] prod_s2;
-  logic signed [LANES-1:0][SAMPLE_W-1:0]    center_s2;
+  logic signed [SAMPLES-1:0][6:0][PROD_W-1:0] prod_s2;
+  logic signed [SAMPLES-1:0][SAMPLE_W-1:0]    center_s2;
 
   always_ff @(posedge clk) begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int n = 0; n < SAMPLES; n++) begin
       prod_s2[n][0] <= $signed(diff1_s1[n]) * C11;
       prod_s2[n][1] <= $signed(diff2_s1[n]) * C12;
       prod_s2[n][2] <= $signed(PRE_W'($signed(center_s1[n]))) * C20;
@@ -94,8 +95,8 @@ module bmj_farrow_path
   // --------------------------------------------------------------------------
   // Branch sums, rounded to two fraction bits
   // --------------------------------------------------------------------------
-  logic signed [LANES-1:0][         2:0][BRANCH_W-1:0] branch_s3;
-  logic signed [LANES-1:0][SAMPLE_W-1:0]               center_s3;
+  logic signed [SAMPLES-1:0][         2:0][BRANCH_W-1:0] branch_s3;
+  logic signed [SAMPLES-1:0][SAMPLE_W-1:0]               center_s3;
 
   localparam logic signed [BSUM_W-1:0] BRANCH_HALF = BSUM_W'(1 << (BRANCH_DROP - 1));
 
@@ -105,7 +106,7 @@ module bmj_farrow_path
   endfunction
 
   always_ff @(posedge clk) begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int n = 0; n < SAMPLES; n++) begin
       branch_s3[n][0] <= branch_round(
           (BSUM_W'($signed(prod_s2[n][0])) + BSUM_W'($signed(prod_s2[n][1]))) + BRANCH_HALF
       );
@@ -127,11 +128,11 @@ module bmj_farrow_path
   // --------------------------------------------------------------------------
   // Power products
   // --------------------------------------------------------------------------
-  logic signed [LANES-1:0][2:0][TERM_W-1:0] term_s4;
-  logic signed [LANES-1:0][SAMPLE_W-1:0]    center_s4;
+  logic signed [SAMPLES-1:0][2:0][TERM_W-1:0] term_s4;
+  logic signed [SAMPLES-1:0][SAMPLE_W-1:0]    center_s4;
 
   always_ff @(posedge clk) begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int n = 0; n < SAMPLES; n++) begin
       term_s4[n][0] <= $signed(branch_s3[n][0]) * in_mu1_s3;
       term_s4[n][1] <= $signed(branch_s3[n][1]) * in_mu2_s3;
       term_s4[n][2] <= $signed(branch_s3[n][2]) * in_mu3_s3;
@@ -142,27 +143,27 @@ module bmj_farrow_path
   // --------------------------------------------------------------------------
   // Polynomial sum, rounding and saturation
   // --------------------------------------------------------------------------
-  logic signed [LANES-1:0][ACC_W-1:0]    acc_s5;
-  logic signed [LANES-1:0][SAMPLE_W-1:0] sample_s6;
+  logic signed [SAMPLES-1:0][ACC_W-1:0]    acc_s5;
+  logic signed [SAMPLES-1:0][SAMPLE_W-1:0] sample_s6;
 
   always_ff @(posedge clk) begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int n = 0; n < SAMPLES; n++) begin
       acc_s5[n] <= ((ACC_W'($signed(center_s4[n])) <<< TERM_FRAC) + ACC_W'(1 << (TERM_FRAC - 1)) +
                     ACC_W'($signed(term_s4[n][0]))) +
           (ACC_W'($signed(term_s4[n][1])) + ACC_W'($signed(term_s4[n][2])));
     end
   end
 
-  logic signed [LANES-1:0][ACC_W-1:0] acc_shifted_s5;
+  logic signed [SAMPLES-1:0][ACC_W-1:0] acc_shifted_s5;
 
   always_comb begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int n = 0; n < SAMPLES; n++) begin
       acc_shifted_s5[n] = $signed(acc_s5[n]) >>> TERM_FRAC;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int n = 0; n < SAMPLES; n++) begin
       if ($signed(acc_shifted_s5[n]) > ACC_W'(SAMPLE_MAX)) begin
         sample_s6[n] <= SAMPLE_W'(SAMPLE_MAX);
       end else if ($signed(acc_shifted_s5[n]) < -ACC_W'(SAMPLE_MAX + 1)) begin
