@@ -89,11 +89,20 @@ eq_secs=$(( $(date +%s) - start ))
 # Results
 # ----------------------------------------------------------------------------
 cells=$(awk '$1 == "cells" {print $2}' "$out/results.txt")
+logs=$work/logs/asap7/$top/base
+metric() {
+  grep -ho "\"$1\": [0-9.e+-]*" "$2" | head -1 | awk '{print $2}'
+}
 {
   echo "unit $unit"
   echo "top $top"
   echo "parameters ${params:-none}"
   echo "cells_synthesized $cells"
+  echo "cells_routed $(metric 'finish__design__instance__count__stdcell' "$logs/6_report.json")"
+  echo "repair_buffers $(metric 'finish__design__instance__count__class:timing_repair_buffer' \
+    "$logs/6_report.json")"
+  echo "die_area_um2 $(metric 'floorplan__design__die__area' "$logs/2_1_floorplan.json")"
+  grep -ho 'cts_hold: minimum input delay.*' "$logs/4_1_cts.log" | sed 's/^cts_hold: /port_/' || true
   cat "$out/signoff.txt"
   echo "eqcheck_exit $eq_status"
   grep -o 'Verdict: [A-Z-]*' "$eq/eqcheck.log" | head -1 | sed 's/Verdict: /eqcheck_verdict /'
