@@ -8,32 +8,32 @@ module bmj_cd_mult
   import bmj_cd_pkg::*;
 #(
     parameter int POINTS = 1024,
-    parameter int BINS   = FFT_LANES
+    parameter int BIN_LANES = FFT_LANES
 ) (
-    input  logic                     clk,
+    input  logic                        clk,
     // The bound checker samples the reset in its disable condition
     // verilator lint_off SYNCASYNCNET
-    input  logic                     rst_n,
+    input  logic                        rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  bank_wr_t                 in_bank,
-    input  logic                     in_ready,
-    output logic                     out_taken,
-    input  logic                     in_valid,
-    input  logic                     in_first,
-    input  cpx_t        [  BINS-1:0] in_x,
-    input  cpx_t        [  BINS-1:0] in_y,
-    output logic                     out_valid,
-    output logic                     out_first,
-    output cpx_t        [  BINS-1:0] out_x,
-    output cpx_t        [  BINS-1:0] out_y,
-    output logic                     out_bank_valid,
-    output logic signed [DISP_W-1:0] out_disp_active,
-    output logic                     out_bank_swap
+    input  bank_wr_t                    in_bank,
+    input  logic                        in_ready,
+    output logic                        out_taken,
+    input  logic                        in_valid,
+    input  logic                        in_first,
+    input  cpx_t        [BIN_LANES-1:0] in_x,
+    input  cpx_t        [BIN_LANES-1:0] in_y,
+    output logic                        out_valid,
+    output logic                        out_first,
+    output cpx_t        [BIN_LANES-1:0] out_x,
+    output cpx_t        [BIN_LANES-1:0] out_y,
+    output logic                        out_bank_valid,
+    output logic signed [   DISP_W-1:0] out_disp_active,
+    output logic                        out_bank_swap
 );
 
   localparam int LOG2N = $clog2(POINTS);
   localparam int BANK_SIZE = POINTS / 2 + 1;
-  localparam int BLOCK_CLOCKS = POINTS / BINS;
+  localparam int BLOCK_CLOCKS = POINTS / BIN_LANES;
   localparam int CLOCK_W = (BLOCK_CLOCKS > 1) ? $clog2(BLOCK_CLOCKS) : 1;
   localparam int MULT_W = 2 * SAMPLE_W;
   localparam int SUM_W = MULT_W + 1;
@@ -46,10 +46,10 @@ module bmj_cd_mult
   // --------------------------------------------------------------------------
   // Input stage and block position
   // --------------------------------------------------------------------------
-  logic                         valid_s0;
-  logic                         first_s0;
-  logic [CLOCK_W-1:0]           clock_s0;
-  cpx_t [   POLS-1:0][BINS-1:0] data_s0;
+  logic                              valid_s0;
+  logic                              first_s0;
+  logic [CLOCK_W-1:0]                clock_s0;
+  cpx_t [   POLS-1:0][BIN_LANES-1:0] data_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,19 +125,19 @@ module bmj_cd_mult
   // --------------------------------------------------------------------------
   // Coefficient read
   // --------------------------------------------------------------------------
-  logic                               valid_s1;
-  logic                               first_s1;
-  logic                               swap_s1;
-  logic signed [DISP_W-1:0]           disp_s1;
-  cpx_t        [  POLS-1:0][BINS-1:0] data_s1;
-  cpx_t        [  BINS-1:0]           coef_s1;
+  logic                                       valid_s1;
+  logic                                       first_s1;
+  logic                                       swap_s1;
+  logic signed [   DISP_W-1:0]                disp_s1;
+  cpx_t        [     POLS-1:0][BIN_LANES-1:0] data_s1;
+  cpx_t        [BIN_LANES-1:0]                coef_s1;
 
-  for (genvar l = 0; l < BINS; l++) begin : g_read
+  for (genvar l = 0; l < BIN_LANES; l++) begin : g_read
     cpx_t [BLOCK_CLOCKS-1:0][1:0] candidate;
     cpx_t                         coef_read;
 
     for (genvar c = 0; c < BLOCK_CLOCKS; c++) begin : g_clock
-      localparam int Entry = bank_index(c * BINS + l, LOG2N);
+      localparam int Entry = bank_index(c * BIN_LANES + l, LOG2N);
       assign candidate[c][0] = bank_q[0][Entry];
       assign candidate[c][1] = bank_q[1][Entry];
     end
@@ -156,15 +156,15 @@ module bmj_cd_mult
   // --------------------------------------------------------------------------
   // Complex multiply
   // --------------------------------------------------------------------------
-  logic                               valid_s2;
-  logic                               first_s2;
-  logic                               swap_s2;
-  logic signed [DISP_W-1:0]           disp_s2;
-  logic                               valid_s3;
-  logic                               first_s3;
-  logic                               swap_s3;
-  logic signed [DISP_W-1:0]           disp_s3;
-  cpx_t        [  POLS-1:0][BINS-1:0] data_s4;
+  logic                                    valid_s2;
+  logic                                    first_s2;
+  logic                                    swap_s2;
+  logic signed [DISP_W-1:0]                disp_s2;
+  logic                                    valid_s3;
+  logic                                    first_s3;
+  logic                                    swap_s3;
+  logic signed [DISP_W-1:0]                disp_s3;
+  cpx_t        [  POLS-1:0][BIN_LANES-1:0] data_s4;
 
   always_ff @(posedge clk) begin
     data_s1 <= data_s0;
@@ -174,7 +174,7 @@ module bmj_cd_mult
   end
 
   for (genvar p = 0; p < POLS; p++) begin : g_pol
-    for (genvar l = 0; l < BINS; l++) begin : g_lane
+    for (genvar l = 0; l < BIN_LANES; l++) begin : g_lane
       logic signed [SAMPLE_W-1:0] data_re_s1;
       logic signed [SAMPLE_W-1:0] data_im_s1;
       logic signed [SAMPLE_W-1:0] coef_re_s1;
