@@ -8,10 +8,14 @@ Findings
 ========
 
 The plan was reviewed before design work by reviewers who had no part in it, and a second set of
-cases was found later by reading the plan against the requirements. Each finding below was fixed
+cases was found later by reading the plan against the requirements. A code review of the landed
+design found a third set. Each finding below was fixed
 in the plan or in the design, and each names the checks that cover it, by the names that the
-summary of ``make ci`` prints. ``est-trials`` is the 200-trial run of ``make trials``, and
-``carrier-quarter-step`` is a listed known issue.
+summary of ``make ci`` prints. ``est-trials`` is the 200-trial run of ``make trials`` in each
+build, ``top-latency_large`` is a run of ``make test-large``, and ``carrier-quarter-step`` and
+``cd-band`` are listed known issues. The scenarios ``qpsk_fo_0``, ``qpsk_fo_p1``, ``qpsk_fo_m1``,
+``qpsk_fo_p2``, ``disp_max_pos`` and ``timing_drift_neg`` run outside CI under
+``make test-long-extra``.
 
 The following table lists the findings of the first review.
 
@@ -64,4 +68,26 @@ S3     A completed COMMIT could be lost when the channel was reset     Medium   
 S4     Latency and conservation checked on the valid marks alone       Medium    A pattern scenario with zero dispersion and frozen    ``top-small`` (pattern) at the soft-symbol ports, across swaps
        would pass a datapath that delivers data one clock late.                   loops requires each word's pattern at the output    
                                                                                   at exactly the latency, with no lag search.
+=====  ==============================================================  ========  ====================================================  ==============================================
+
+The following table lists the findings of the code review.
+
+=====  ==============================================================  ========  ====================================================  ==============================================
+ID     Failing case                                                    Severity  Fix                                                   Covered by
+=====  ==============================================================  ========  ====================================================  ==============================================
+C1     The coefficient's group delay grew out to the Nyquist bin, so   Medium    A programmable band edge (``CD_BAND``, reset 0.3008   ``unit-cd`` band edge banks; ``cd-band`` (known issue in the small build); ``top-qam16_cd``; ``est-trials``
+       at the range ends a tone at 0.3 of the sample rate round-                  of the sample rate) folds the phase past the edge,
+       tripped at 27.5 dB (small) and 33.4 dB (large).                            so the group delay falls back and the gain stays 1.
+C2     Eight words of MIMO input delay only filled a latency budget,   Low       The pad is removed. The latency falls by 8 clocks     ``unit-mimo``; ``top-small`` (latency); ``top-latency_large``
+       about 65,000 flip-flops per channel.                                       to 107 (small) and 123 (large).
+C3     The RAM wrappers' read-valid flop had no reset, and every       Medium    Control flops take the reset, and the output hold     ``unit-ram`` reset from a random state and hold-off cases
+       wrapper kept a hold register that the MIMO delay never needs.              is a parameter, off for the MIMO gradient delay.
+C4     Three CORDIC vectoring units implemented one algorithm in       Low       One pipelined module serves the timing detector,     ``unit-carrier`` CORDIC part; ``unit-front``; ``unit-est``
+       three styles.                                                              the frequency estimator and the estimator.
+C5     The slip counter led the soft-symbol port by three clocks, so   Medium    A word's slips are counted at the edge that samples   ``unit-carrier`` slips per output line; ``top-phase_step``, ``top-phase_noise`` windows
+       a scenario window counted the wrong words.                                 it at the ports.
+C6     Mutant M16 survived, and the mutant runner counted any failing  Medium    Each test runs clean first, and a kill needs a        ``mutants``; M16 stays a listed survivor
+       test as a kill.                                                            passing clean run and a failed testbench check.
+C7     The loop gains' reset values were never exercised, because      Low       None yet. A scenario at the reset gains with a        none (listed known issue)
+       every scenario programs faster gains.                                      stated lock time has not been written.
 =====  ==============================================================  ========  ====================================================  ==============================================

@@ -409,8 +409,9 @@ to one requesting channel for a whole sweep, so no channel waits for more than
 ``NUM_CHANNELS - 1`` other sweeps. A sweep is a coarse pass from ``-DISP_MAX`` to ``+DISP_MAX`` in
 steps of 500 ps/nm and a fine pass in steps of 20 ps/nm over plus or minus 500 ps/nm around the
 coarse minimum, clipped to the range. When it ends, the five result registers (``EST_DISP``,
-``EST_COST``, ``EST_FREQ``, ``EST_CYCLES`` and ``EST_OVF``) are written together, event 7 is raised
-and ``BUSY`` falls one clock later. A large-build sweep finishes within 333,000 clocks of its grant.
+``EST_COST``, ``EST_FREQ``, ``EST_CYCLES`` and ``EST_OVF``) are written together at one edge. That
+edge starts the clock of event 7, whose ``IRQ_STATUS`` bit is set at the end of that clock like that
+of every event, and ``BUSY`` falls at the same edge as the status bit, one clock after the results. A large-build sweep finishes within 333,000 clocks of its grant.
 
 The estimator runs its own forward transform on each block of the snapshot and its own inverse
 transform on each block of every trial, with the default scaling schedules of the datapath. A

@@ -302,9 +302,10 @@ Formal, two and three channels              Proved, cover reached
 ==========================================  ===================================================
 
 Not covered: the large build runs only outside CI (``make test-est-large`` and ``make trials``),
-because its sweep takes about 20 s of simulation per case, the testbench has not been run in the
-second simulator, and synthesis and timing of the
-unit at 333.33 MHz have not been run, so the single-clock CORDIC step (a variable shift and an
-add) and the 76-bit cost subtractions are not yet confirmed on ASAP7. The inverse saturation
+because its sweep takes about 20 s of simulation per case, and the testbench has not been run in
+the second simulator. The whole unit is synthesized and timed at full size (``make synth``). It
+meets setup at the slow corner, with the shared CORDIC and the cost subtractions inside that row,
+and misses hold at the fast corner by 1.4 ps at the capture memories' write-data pins before
+layout (see the known issues). The inverse saturation
 count is checked against bounds, not exactly, because the design's offset estimate may differ
 from the model's by a few units.
