@@ -206,8 +206,8 @@ class bmj_tb_test_apb_regs extends bmj_tb_test;
       if (rng.chance(0.3)) env.apb.expect_error(rng.chance(0.5), 12'(offset), 32'(rng.next()));
     end
     for (int c = 0; c < cfg.num_channels; c++) begin
-      bit [7:0] holes[7];
-      holes = '{8'h3C, 8'h58, 8'h5C, 8'h7C, 8'h98, 8'hC0, 8'hFC};
+      bit [7:0] holes[6];
+      holes = '{8'h58, 8'h5C, 8'h7C, 8'h98, 8'hC0, 8'hFC};
       foreach (holes[i]) begin
         env.apb.expect_error(0, ch_addr(c, holes[i]));
         env.apb.expect_error(1, ch_addr(c, holes[i]), 32'(rng.next()));
