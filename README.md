@@ -28,7 +28,8 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
 - Overlap-save chromatic-dispersion compensation with a parallel pipelined radix-2^2 FFT at 256
   points per clock, per-stage scaling schedules and per-block saturation flags.
 - Dispersion coefficients from a second-order phase accumulator and a quarter-wave table, double
-  banked and swapped hitlessly at a block boundary.
+  banked and swapped hitlessly at a block boundary, with a programmable band edge past which the
+  group delay folds back.
 - Frequency-domain Godard timing detector with feed-forward Farrow correction and a type-2 loop
   driving the clock synthesizer word. The Farrow clamps and flags at ±0.5 sample and never slips.
 - 2x2 T/2 MIMO, 15 taps, with CMA, radius-directed and decision-directed block updates.
@@ -40,27 +41,34 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
   FFT, coarse and fine CMA-cost sweep and a saturation count per sweep.
 - Memories over 4,096 bits (estimator capture, spectrum and hold, MIMO gradient delay) sit
   behind RAM wrappers that tile the ASAP7 RAM and register-file macros.
+- One pipelined vectoring CORDIC serves the timing detector, the frequency estimator and the
+  dispersion estimator.
 
 ## Using it
 
-The test command is `make ci`. It runs `make lint test elab formal coverage mutants`, and
-`.ci/run` installs what it needs, calls it and prints one closing line with the counts. A check
-that fails is printed with the tail of its log, which is kept in `build/logs/`. The following table
-lists the targets.
+The test command is `make ci`. It runs `make lint test elab formal coverage mutants` side by side
+under one job limit taken from the cores and the free memory, and `.ci/run` installs what it
+needs, calls it and prints one closing line with the counts. A check that fails is printed with
+the tail of its log, which is kept in `build/logs/`. The following table lists the targets.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, with the bound checkers |
-| `make test` | Unit testbenches (line and branch coverage recorded), the register header check, the small-build top-level tests and the long scenario tests in Verilator, and the short top-level tests again in the second simulator |
+| `make test` | Unit testbenches (line and branch coverage recorded), the band-edge tone check, the register header check, the small-build top-level tests, ten long scenario tests in Verilator, and four short top-level tests again in the second simulator |
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
 | `make coverage` | Line and branch coverage of the unit tests run by `make test` in the same build folder, and the test plan's cover points over the top-level runs |
-| `make mutants` | The mutant table of the units that have joined, each mutant against its test, and the equivalence proof of a survivor whose row has one |
+| `make mutants` | The mutant table, each test run clean first and then against each of its mutants, and the equivalence proof of a survivor whose row has one |
+| `make test-long-extra` | The other six long scenarios (outside CI) |
 | `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator (outside CI) |
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
-| `make trials` | The estimator's 200 seeded accuracy trials (outside CI, about nine minutes) |
-| `make synth`, `make pnr` | Unit synthesis and timing, and layout of the small units (outside CI) |
-| `make gls` | Synthesized netlists of three units simulated from unknown state, alone and in the small top (outside CI) |
+| `make tb-test-sweep`, `make tb-cover-sweep` | Small-build dispersion sweeps to their result under traffic, and the cover points with the sweep bins (outside CI, about an hour) |
+| `make tb-test-sweep-large`, `make tb-cover-large` | The same and the large-build cover bins on the large build in Verilator (outside CI, not yet completed) |
+| `make trials` | The estimator's 200 seeded accuracy trials in each build (outside CI) |
+| `make test-est-large` | The estimator's accuracy corners and sweep time in the large build (outside CI) |
+| `make synth` | Full-size synthesis and timing of every unit, part and glue row (outside CI) |
+| `make pnr` | Layout of the units of `tools/README.rst`, some at reduced widths (outside CI) |
+| `make gls`, `make gls-routed` | Synthesized netlists of every unit from unknown state against a reset check and their unit testbenches, a small-build top-level test with seven units as netlists, and the routed netlists of three units (outside CI) |
 
 The tool commands live in `tools/`, whose README gives the tool and version that runs each step
 and the synthesis and layout results. The interface is specified in `doc/interface.rst`, the
@@ -74,24 +82,34 @@ it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, small build | 150 clocks or fewer | 115 clocks, on every word of every test | `make test` |
-| Latency, large build | 200 clocks or fewer | 131 clocks | `make test-large` |
-| SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.07 dB against 17.08 dB) | `make test` |
-| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 16 scenarios, on both channels | `make test` |
-| Estimator within ±100 ps/nm, 200 trials | 95% or more | 200 of 200 | `make trials` |
+| Latency, small build | 150 clocks or fewer | 107 clocks, on every word of every test | `make test` |
+| Latency, large build | 200 clocks or fewer | 123 clocks | `make test-large` |
+| SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
+| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 10 CI scenarios, on both channels | `make test` |
+| Estimator within ±100 ps/nm, 200 trials per build | 95% or more | 200 of 200 in each build (largest error 63 ps/nm small, 80 ps/nm large) | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks | `make test` |
+| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks | `make test-est-large` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more | `make test` |
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
-| Coefficient phase error | 1.45e-4 turn or less | 1.30e-4 turn | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 94.7% of lines, 93.6% of branches | `make coverage` |
+| Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
+| Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
+| Line and branch coverage of the RTL, unit tests | 90% | 94.7% of lines, 93.4% of branches | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 65 of 65 bins (small build) | `make coverage` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 21 killed, 6 proved equivalent, 2 waived, 1 survivor (listed) | `make mutants` |
 
-Timing at 333.33 MHz on ASAP7 is given per unit in `tools/README.rst` (`make synth`), with the
-units that miss it in the known-issues list. Ten units, four of them RAM wrappers with their
-macros, are laid out with no routing or rule fault, positive setup and hold slack at both corners
-and an equivalent routed netlist (`make pnr`). The rest are listed there as not laid out.
+Every unit of the large build, the MIMO and phase search in parts registered at their
+boundaries, the estimator, the channel glue and the top-level glue are synthesized and timed at
+333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). All rows but two meet setup at
+the slow corner and hold at the fast corner. The estimator misses hold by 1.4 ps before layout,
+and the MIMO outside its filter misses setup by 7.4 ps and hold by 2.2 ps (known issues).
+
+Fourteen units are laid out with `make pnr`, four of them RAM wrappers with their macros, and the
+Farrow, ADC interface, dispersion multiplier and forward FFT at reduced widths (sizes in
+`tools/README.rst`). Each has no routing or rule fault and positive setup and hold slack at both
+corners, and all but the ADC interface have a routed netlist proved equivalent. The estimator,
+MIMO, timing detector, frequency estimator, phase search, inverse FFT and channel glue are not
+laid out.
 
 ## Known issues
 
