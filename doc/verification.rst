@@ -465,7 +465,7 @@ in Verilator unless stated. The large-build rows come from ``make test-large``.
 =====================  ==========  =======  ==============================================================
 Test                   Simulator   Result   Measured
 =====================  ==========  =======  ==============================================================
-latency                Verilator   pass     ``L`` = 115 on both channels over about 300 tagged words each,
+latency                Verilator   pass     ``L`` = 107 on both channels over about 300 tagged words each,
                                             one lag fits, equal to ``LATENCY``; target 150
 apb_regs, random_a,    Verilator   pass     Register mirror, committed sets and latency on every word
 random_b,
@@ -477,9 +477,9 @@ unity                  Verilator   pass     Round trip 57.9 dB on both channels,
                                             over 384 blocks (limit 50 dB)
 pattern                Verilator   pass     Every mark exactly ``L`` clocks later, across bank swaps
 idle_reset             Verilator   pass     MIMO_REINIT, SWEEP_START, resets of an idle channel
-16 long scenarios      Verilator   pass     Penalty at most 0.01 dB in every scoring window (limit 0.3 dB);
+10 long scenarios      Verilator   pass     Penalty at most 0.01 dB in every scoring window (limit 0.3 dB);
                                             zero slips wherever the model counts none
-qam16_cd               Verilator   pass     17.07 dB against 17.08 dB of the model, penalty 0.01 dB
+qam16_cd               Verilator   pass     17.32 dB against 17.33 dB of the model, penalty 0.01 dB
 phase_step             Verilator   pass     Two adjacent windows at the step, 0 slips each, penalty 0.00 dB
 mod_change             Verilator   pass     Modulation changes exactly with word 3000 on both channels
 latency, random_a,     simulator   pass     Same checks, with every bound checker
@@ -498,13 +498,15 @@ sweep_all              Verilator   pass     Channel 1 reset while waiting, reque
                                             2,052 and 2,137 equal to the model; 101,951 clocks each;
                                             channel 1 waited for one sweep, result 203,621 clocks after its
                                             capture against a bound of 203,982 (78 minutes)
-latency_large          simulator   pass     ``L`` = 131 on all four channels, target 200
+latency_large          simulator   pass     ``L`` = 123 on all four channels, target 200
 qam16_cd_large         simulator   pass     0 slips in words 4000 to 5988 on all four channels, penalty
                                             0.01 dB (17.25 dB against 17.26 dB)
 =====================  ==========  =======  ==============================================================
 
 The rows of ``stats``, ``sweep`` and ``sweep_all`` come from single runs of those tests on a
-loaded machine, not from a CI run. ``sweep_all`` ran on a build made before the result edge was
+loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios, and the other six
+(``make test-long-extra``) were not run on this tree. ``qam16_cd_large`` comes from a run before the
+dispersion band edge and the MIMO input pad were changed, and was not run again. ``sweep_all`` ran on a build made before the result edge was
 taken two clocks before the rise of ``irq`` rather than one, so its edges and its window check
 were one clock lenient.
 
