@@ -54,11 +54,13 @@ Check                                  Issue and reason
 none                                   No scenario leaves the loop gains at their reset values, so the reset gains are never
                                        exercised and the specification states no lock time for them. Every top-level scenario
                                        programs faster gains.
-none                                   A CI run on two cores takes over the 60-minute aim. Checks now run side by side under a
-                                       job limit from cores and memory, with cached builds and 10 of the 16 scenarios (the other
-                                       six run under ``make test-long-extra``). A two-core run on a loaded host was stopped
-                                       unfinished after 87 minutes and 93 CPU minutes. The figures of the last full run on eight
-                                       cores are in the README.
+none                                   A CI run on two cores takes over the 60-minute aim. Checks run side by side under a job
+                                       limit from cores and memory, with cached builds and 10 of the 16 scenarios (the other six
+                                       run under ``make test-long-extra``). The last full run in a fresh clone took 24.6 minutes
+                                       on an idle 8-core machine and 167 CPU minutes, so about 84 minutes on two cores, inside
+                                       the two-hour limit. The mutant step, with the clean run of every test and the equivalence
+                                       proofs, takes 104 of those CPU minutes. A two-core run on a loaded host was stopped
+                                       unfinished after 87 minutes.
 none                                   The MIMO and the phase search do not fit whole in the machine's 24 GB. They are timed in
                                        parts registered at their boundaries (filter slice, filter with slices as boxes, the rest
                                        of the MIMO, one window phase, the rest of the phase search), and paths between parts and
