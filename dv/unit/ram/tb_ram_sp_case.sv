@@ -97,6 +97,7 @@ module tb_ram_sp_case #(
   // Rows are all written, then all read in order, then random traffic with
   // idle clocks runs. Every clock the output is compared with the last read
   // of the model, so a change without a read is caught too.
+  int errors;
   int cycle;
   int seed_offset;
   int phase_cycles;
@@ -115,7 +116,7 @@ module tb_ram_sp_case #(
     expected_fresh = 1'b0;
     unheld         = 0;
     out_done       = 1'b0;
-    out_errors     = 0;
+    errors         = 0;
     out_checks     = 0;
     cycle          = 0;
     phase_cycles   = 2 * DEPTH;
@@ -132,8 +133,8 @@ module tb_ram_sp_case #(
       if (expected_known && (CHECK_HOLD || expected_fresh)) begin
         out_checks <= out_checks + 1;
         if (read_data !== expected) begin
-          out_errors <= out_errors + 1;
-          if (out_errors < 5) begin
+          errors <= errors + 1;
+          if (errors < 5) begin
             $display("tb_ram_sp %0dx%0d: cycle %0d read data %h, expected %h", DEPTH, WIDTH, cycle,
                      read_data, expected);
           end
@@ -172,7 +173,7 @@ module tb_ram_sp_case #(
         enable   <= 1'b0;
         out_done <= 1'b1;
         if (!CHECK_HOLD && unheld == 0) begin
-          out_errors <= out_errors + 1;
+          errors <= errors + 1;
           $display("tb_ram_sp %0dx%0d: output held without the hold", DEPTH, WIDTH);
         end
       end
@@ -183,35 +184,26 @@ module tb_ram_sp_case #(
   // --------------------------------------------------------------------------
   // Read valid of the hold
   // --------------------------------------------------------------------------
-  // The flag must clear as the reset asserts, before any clock, and stay low
-  // until the first read after the reset.
+  int read_valid_errors;
+
   if (USE_MACROS && HOLD) begin : g_read_valid
-    logic read_valid;
-    bit   read_seen;
-
-    assign read_valid = u_dut.g_macros.u_out.g_hold.read_valid_s1;
-
-    initial begin
-      read_seen = 1'b0;
-      @(negedge rst_n);
-      #1;
-      if (read_valid !== 1'b0) begin
-        out_errors = out_errors + 1;
-        $display("tb_ram_sp %0dx%0d: read valid %b in reset before any clock", DEPTH, WIDTH,
-                 read_valid);
-      end
-    end
-
-    always @(posedge clk) begin
-      if (!out_done && !read_seen && read_valid !== 1'b0) begin
-        out_errors <= out_errors + 1;
-        $display("tb_ram_sp %0dx%0d: cycle %0d read valid %b before the first read", DEPTH, WIDTH,
-                 cycle, read_valid);
-      end
-      if (rst_n && (enable && !write)) begin
-        read_seen = 1'b1;
-      end
-    end
+    tb_ram_read_valid #(
+        .NAME ("tb_ram_sp"),
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_read_valid (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_read      (enable && !write),
+        .in_read_valid(u_dut.g_macros.u_out.g_hold.read_valid_s1),
+        .in_done      (out_done),
+        .in_cycle     (cycle),
+        .out_errors   (read_valid_errors)
+    );
+  end else begin : g_no_read_valid
+    assign read_valid_errors = 0;
   end
+
+  assign out_errors = errors + read_valid_errors;
 
 endmodule
