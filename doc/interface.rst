@@ -169,6 +169,94 @@ forward and inverse scaling schedules, the modulation and the Farrow delay. In d
 ``c`` of a block, lane ``l`` holds bin ``bmj_pkg::perm_bin(c*256 + l, log2(FFT_POINTS))``. The FFT
 input of block ``b`` holds input samples ``(N/2)b - N/4`` to ``(N/2)b + 3N/4 - 1``.
 
+Loop acquisition at reset settings
+----------------------------------
+
+Every adaptive loop of a channel locks from its reset state with its gains and steps at their
+register reset values. The lock times below follow from the loop equations of the unit documents.
+Each loop's time constant is set by its shift and its update period, and the stated lock time is
+a whole number of time constants, chosen so that the error that the loop equations leave at that
+time is at most half of the lock criterion. The other half is left for noise. Words are counted
+from the first accepted word after the channel's release (word 0), and with every word accepted
+word ``n`` is also clock ``n``.
+
+The time constants are these:
+
+* The DC loop is a first-order average of the input codes, updated on every clean word, with a
+  time constant of ``2^DC_SHIFT`` words (1,024 words, 3.07 us).
+* The gain loop also updates on every clean word. With ``x`` the output power over its target,
+  ``(1 - x) / x`` falls as ``exp(-n / 2^GAIN_SHIFT)``, so from a quarter of the target the power
+  is within 0.7 % of it after six time constants.
+* The I/Q loops have a time constant of ``2^IQ_SHIFT`` words at the target power. Their gain
+  scales with ``x``, so while the gain loop acquires they lag by ``ln(1 / x0)`` time constants,
+  1.4 from a quarter of the target.
+* The timing loop is the type-2 loop of the front-end document, section 3.4. Its damping times
+  its natural frequency is ``Kp / 2`` per update, so the envelope of its response decays with a
+  time constant of ``2^(9 + KP_SHIFT)`` clocks in both builds (8,192 clocks, 24.6 us).
+* The MIMO equalizer has a normalized step of ``2^-(MU + 4)`` per gradient symbol and 64 gradient
+  symbols per update, so its time constant is ``2^(MU - 2)`` updates, which is 256 updates or
+  4,096 words at ``MU`` = 10. It runs CMA for ``CMA_UPDATES`` (256) updates and then, for QPSK,
+  decision directed.
+* The frequency estimator and the phase search have no loop gain. The estimator averages
+  ``2^AVG_LOG2`` (64) words of the equalizer's output and the phase search a window of 15
+  symbols, so both lock with the equalizer.
+
+The lock times are stated for the small build and the stimulus in the following table. Every
+register other than ``DISP``, ``MODE`` and ``DESKEW`` keeps its reset value. The large build has
+the same time constants in words and clocks, and its timing loop is better damped (0.5), but no
+lock time is stated for it.
+
+=======================  =====================================================================
+Impairment               Value
+=======================  =====================================================================
+Signal                   QPSK, Es/N0 = 14 dB, root-raised-cosine roll-off 0.2
+Dispersion               6,000 ps/nm, compensated by ``DISP``
+Polarization             A random lossless rotation
+Frequency offset         +1 GHz
+Transmitter clock        +2 ppm, with the synthesizer word driving the ADC sample clock
+Initial timing phase     0.3 sample
+ADC loading              32 codes rms per component, a quarter of the target power at reset
+DC offsets               2.5, -1.5, -3.0 and 1.0 codes on XI, XQ, YI and YQ
+I/Q imbalance            Gain 0.8 dB (X) and -0.6 dB (Y), quadrature 4 and -3 degrees
+I/Q time skew            1.5 ps (X) and -1.0 ps (Y)
+Lane skew                3, 0, 17 and 5 samples, removed by ``DESKEW``
+=======================  =====================================================================
+
+The following table gives the lock time of each loop and the criterion that holds from then on.
+The ADC interface statistics are taken at its output (``adcif_framer_x_s0`` and
+``adcif_framer_y_s0``) over windows of 1,024 words. The register criteria hold at every read.
+
+=================  ==============  ============  ===========================================================
+Loop               Time constant   Lock time     Criterion
+=================  ==============  ============  ===========================================================
+DC                 1,024 words     3,072 words   Mean of each component within 1.5 % of its rms
+Gain               1,024 words     6,144 words   Mean ``|s|^2`` of each polarization within 3 % of
+                                                 ``GAIN_TARGET * 2^10``
+I/Q                1,024 words     5,120 words   Correlation coefficient of I and Q within 0.02, and
+                                                 their power ratio within 4 % of one
+Timing             8,192 clocks    24,576 words  ``SYNTH`` within 10 % of the word that the clock offset
+                                                 needs (offset times 2^30 above ``0x8000``), and
+                                                 ``TED_TAU`` within 0.1 sample
+MIMO mode          16 words        4,352 words   ``STATUS.MIMO_MODE`` decision directed, and ``MIMO_COUNT``
+                                                 one update per 16 words, at most 256 words behind
+Equalizer and      4,096 words     12,288 words  SNR of the soft symbols at least Es/N0 - 1.5 dB over
+phase search                                     every 512 words, as the squared mean magnitude of the
+                                                 components over their variance
+Frequency          64 words        12,416 words  ``FOE_STEP`` within 182 (one degree per symbol) of the
+                                                 offset over the symbol rate
+=================  ==============  ============  ===========================================================
+
+The lock times come from the time constants as follows. The DC loop takes three time constants,
+which bring an offset of 9.4 % of the rms to 0.5 %. The gain loop takes six, which leave 0.7 %.
+The I/Q loops take five, of which 1.4 are lost to the gain loop's acquisition, and bring a
+quadrature error of 4 degrees (correlation 0.07) to 0.002 and a power ratio of 1.2 to within
+0.5 % of one. The timing loop takes three, at which its envelope is down to 5 %. The MIMO mode
+changes after ``CMA_UPDATES`` updates of 16 words and the update and pipeline delays, and
+4,352 words leaves 256 words for those. The equalizer takes the 4,096 words of CMA and two time
+constants of decision-directed updates, and the frequency estimator two averaging periods more.
+The phase search has no gain of its own and locks with the equalizer. A cycle slip after that
+time is a rare random event, which the SNR criterion does not cover.
+
 Resets
 ======
 
