@@ -69,7 +69,26 @@ DEFAULTS = {
     "phase_step": None,
     "pattern": False,
     "registers": {},
+    "lock": None,
 }
+
+# Lock checks at the reset settings, definition field to config key and scale
+LOCK_FIELDS = [
+    ("poll_words",      "lock_poll_words",      1),
+    ("window_words",    "lock_window_words",    1),
+    ("block_words",     "lock_block_words",     1),
+    ("dc_word",         "lock_dc_word",         1),
+    ("dc_limit",        "lock_dc_limit_e4",     1e4),
+    ("gain_word",       "lock_gain_word",       1),
+    ("gain_limit",      "lock_gain_limit_e4",   1e4),
+    ("iq_word",         "lock_iq_word",         1),
+    ("iq_corr_limit",   "lock_iq_corr_e4",      1e4),
+    ("iq_ratio_limit",  "lock_iq_ratio_e4",     1e4),
+    ("timing_word",     "lock_timing_word",     1),
+    ("mimo_word",       "lock_mimo_word",       1),
+    ("foe_word",        "lock_foe_word",        1),
+    ("output_word",     "lock_output_word",     1),
+]
 
 MODULATIONS = {"qpsk": ch.MOD_QPSK, "16qam": ch.MOD_16QAM}
 
@@ -149,7 +168,29 @@ def resolve(definition):
         regs[name] = int(value, 0) if isinstance(value, str) else int(value)
     p["regs"] = regs
     p["phi_init_q30"] = int(round(float(p["phi_init"]) * 2 ** 30))
+    if p["lock"]:
+        p["lock_keys"] = lock_keys(p)
     return p
+
+
+def lock_keys(p):
+    """Lock check keys. The expected synthesizer word and frequency step follow from the
+    channel alone: the word holds the clock offset times 2^30 and the step is the offset
+    over the symbol rate in turns times 2^16."""
+    lock = p["lock"]
+    if p["modulation"] != ch.MOD_QPSK or p["mod_change_clock"] >= 0:
+        raise ValueError("the lock checks measure the output SNR of QPSK")
+    rows = [(key, int(round(float(lock[name]) * scale))) for name, key, scale in LOCK_FIELDS]
+    need = p["clock_ppm"] * 1e-6 * 2 ** 30
+    rows += [
+        ("lock_synth_need", int(round(need))),
+        ("lock_synth_limit", int(round(abs(need) * float(lock["synth_limit"])))),
+        ("lock_tau_limit", int(round(float(lock["tau_limit_samples"]) * 2 ** 15))),
+        ("lock_foe_step", int(round(p["freq_offset_hz"] / ch.RS * 2 ** 16))),
+        ("lock_foe_limit", int(round(float(lock["foe_limit_deg"]) / 360.0 * 2 ** 16))),
+        ("lock_snr_mdb", int(round((p["esn0_db"] - float(lock["snr_margin_db"])) * 1000))),
+    ]
+    return rows
 
 
 def load(path):
@@ -180,6 +221,7 @@ def config_lines(p, wave_points, expect_slips, run_slips):
                  ("expect_slips_%d" % k, int(expect_slips[k]))]
     rows.append(("expect_slips_run", int(run_slips)))
     rows.append(("pattern", int(bool(p["pattern"]))))
+    rows += p.get("lock_keys", [])
     rows += [("reg_" + name, to_signed32(p["regs"][name])) for name in REGISTER_ORDER]
     return ["%s %d" % (k, v) for k, v in rows]
 
