@@ -1,7 +1,453 @@
 // ============================================================================
 // bmj_tb_scoreboard.svh
-// Word conservation, exact latency and pattern check per channel
+// Word conservation, exact latency, pattern and loop lock checks
 // ============================================================================
+
+// ----------------------------------------------------------------------------
+// Loop lock at the reset settings
+// ----------------------------------------------------------------------------
+typedef enum int {
+  LOCK_DC,
+  LOCK_GAIN,
+  LOCK_IQ,
+  LOCK_TIMING,
+  LOCK_MIMO,
+  LOCK_FOE,
+  LOCK_OUTPUT,
+  LOCK_LOOPS
+} lock_loop_e;
+
+class bmj_tb_lock_check;
+  bmj_tb_cfg cfg;
+  bmj_tb_scenario scenario;
+  bmj_tb_apb_agent apb;
+  longint stream_start[NUM_CHANNELS_MAX];
+  int words;
+  int poll_words;
+  int window_words;
+  int block_words;
+  int next_poll[NUM_CHANNELS_MAX];
+
+  // Stated lock word of each loop, and per channel the word after the last
+  // failing measurement, the measurements from the stated word on, the
+  // failures among them and the words between measurements
+  int stated[LOCK_LOOPS];
+  int lock_word[NUM_CHANNELS_MAX][LOCK_LOOPS];
+  int checked[NUM_CHANNELS_MAX][LOCK_LOOPS];
+  int failed[NUM_CHANNELS_MAX][LOCK_LOOPS];
+  int resolution[LOCK_LOOPS];
+
+  // ADC interface output, sums over the current window: lanes XI, XQ, YI, YQ
+  real adc_sum[NUM_CHANNELS_MAX][4];
+  real adc_square[NUM_CHANNELS_MAX][4];
+  real adc_cross[NUM_CHANNELS_MAX][2];
+  int adc_count[NUM_CHANNELS_MAX];
+  int adc_window[NUM_CHANNELS_MAX];
+  int adc_words[NUM_CHANNELS_MAX];
+
+  // Soft-symbol components, sums over the current block
+  real soft_sum[NUM_CHANNELS_MAX];
+  real soft_square[NUM_CHANNELS_MAX];
+  int soft_count[NUM_CHANNELS_MAX];
+  int soft_block[NUM_CHANNELS_MAX];
+  int soft_words[NUM_CHANNELS_MAX];
+
+  static
+  string
+  names[LOCK_LOOPS] = '{"DC", "gain", "I/Q", "timing", "MIMO mode", "frequency", "output"};
+
+  function new(bmj_tb_cfg cfg, bmj_tb_scenario scenario, bmj_tb_apb_agent apb,
+               longint stream_start[NUM_CHANNELS_MAX]);
+    this.cfg                = cfg;
+    this.scenario           = scenario;
+    this.apb                = apb;
+    this.stream_start       = stream_start;
+    words                   = scenario.get("clocks");
+    poll_words              = scenario.get("lock_poll_words");
+    window_words            = scenario.get("lock_window_words");
+    block_words             = scenario.get("lock_block_words");
+    stated[LOCK_DC]         = scenario.get("lock_dc_word");
+    stated[LOCK_GAIN]       = scenario.get("lock_gain_word");
+    stated[LOCK_IQ]         = scenario.get("lock_iq_word");
+    stated[LOCK_TIMING]     = scenario.get("lock_timing_word");
+    stated[LOCK_MIMO]       = scenario.get("lock_mimo_word");
+    stated[LOCK_FOE]        = scenario.get("lock_foe_word");
+    stated[LOCK_OUTPUT]     = scenario.get("lock_output_word");
+    resolution[LOCK_DC]     = window_words;
+    resolution[LOCK_GAIN]   = window_words;
+    resolution[LOCK_IQ]     = window_words;
+    resolution[LOCK_TIMING] = poll_words;
+    resolution[LOCK_MIMO]   = poll_words;
+    resolution[LOCK_FOE]    = poll_words;
+    resolution[LOCK_OUTPUT] = block_words;
+    if (poll_words < 64 || window_words < 64 || block_words < 64)
+      tb_error("lock check: poll, window and block lengths must be 64 words or more");
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      next_poll[c]  = poll_words;
+      adc_window[c] = 0;
+      soft_block[c] = 0;
+      clear_adc(c);
+      clear_soft(c);
+      for (int k = 0; k < LOCK_LOOPS; k++) begin
+        lock_word[c][k] = 0;
+        checked[c][k]   = 0;
+        failed[c][k]    = 0;
+      end
+
+      // Every word at the ADC interface output, LAT_ADC_IF after the port
+      bmj_tb_probe_hub::tap_from[c]  = stream_start[c] + longint'(LAT_ADC_IF);
+      bmj_tb_probe_hub::tap_until[c] = stream_start[c] + longint'(LAT_ADC_IF + words - 1);
+      bmj_tb_probe_hub::tap_on[c]    = 1;
+    end
+  endfunction
+
+  function void clear_adc(int c);
+    for (int l = 0; l < 4; l++) begin
+      adc_sum[c][l]    = 0.0;
+      adc_square[c][l] = 0.0;
+    end
+    adc_cross[c][0] = 0.0;
+    adc_cross[c][1] = 0.0;
+    adc_count[c]    = 0;
+  endfunction
+
+  function void clear_soft(int c);
+    soft_sum[c]    = 0.0;
+    soft_square[c] = 0.0;
+    soft_count[c]  = 0;
+  endfunction
+
+  // One measurement covering words word to word + span - 1, a register read
+  // covering one word
+  function void record(int c, lock_loop_e loop, int word, int span, bit pass, string detail);
+    if (!pass && word + span > lock_word[c][loop]) lock_word[c][loop] = word + span;
+    if (word < stated[loop]) return;
+    checked[c][loop]++;
+    if (!pass) begin
+      failed[c][loop]++;
+      tb_error($sformatf(
+               "channel %0d: %s loop not locked at word %0d, stated lock by word %0d: %s",
+               c,
+               names[loop],
+               word,
+               stated[loop],
+               detail
+               ));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // ADC interface statistics per window
+  // --------------------------------------------------------------------------
+  function void drain_taps(int c);
+    longint sample;
+    if (bmj_tb_probe_hub::taps[c].first(sample) != 0) begin
+      do begin
+        bmj_tb_tap_word tap;
+        int             word;
+        tap  = bmj_tb_probe_hub::taps[c][sample];
+        word = int'(sample - stream_start[c] - longint'(LAT_ADC_IF));
+        if (!tap.valid)
+          tb_error($sformatf("channel %0d: word %0d invalid at the ADC interface", c, word));
+        else adc_word(c, word, tap);
+      end while (bmj_tb_probe_hub::taps[c].next(
+          sample
+      ) != 0);
+    end
+    bmj_tb_probe_hub::taps[c].delete();
+  endfunction
+
+  function void adc_word(int c, int word, bmj_tb_tap_word tap);
+    if (word / window_words != adc_window[c]) begin
+      if (adc_count[c] == window_words) adc_check(c);
+      clear_adc(c);
+      adc_window[c] = word / window_words;
+    end
+    for (int i = 0; i < LANES; i++) begin
+      real v[4];
+      v[0] = real'(tap.x[i].re);
+      v[1] = real'(tap.x[i].im);
+      v[2] = real'(tap.y[i].re);
+      v[3] = real'(tap.y[i].im);
+      for (int l = 0; l < 4; l++) begin
+        adc_sum[c][l] += v[l];
+        adc_square[c][l] += v[l] * v[l];
+      end
+      adc_cross[c][0] += v[0] * v[1];
+      adc_cross[c][1] += v[2] * v[3];
+    end
+    adc_count[c]++;
+    adc_words[c]++;
+  endfunction
+
+  // DC of each lane against its rms, power of each polarization against the
+  // gain target, I/Q correlation and I/Q power ratio
+  function void adc_check(int c);
+    real n;
+    real target;
+    real dc_limit;
+    real gain_limit;
+    real corr_limit;
+    real ratio_limit;
+    real dc_worst;
+    real gain_worst;
+    real corr_worst;
+    real ratio_worst;
+    int  word;
+    n           = real'(adc_count[c]) * LANES;
+    target      = real'(scenario.get("reg_GAIN_TARGET") & 32'hFFFF) * 1024.0;
+    dc_limit    = real'(scenario.get("lock_dc_limit_e4")) * 1.0e-4;
+    gain_limit  = real'(scenario.get("lock_gain_limit_e4")) * 1.0e-4;
+    corr_limit  = real'(scenario.get("lock_iq_corr_e4")) * 1.0e-4;
+    ratio_limit = real'(scenario.get("lock_iq_ratio_e4")) * 1.0e-4;
+    dc_worst    = 0.0;
+    gain_worst  = 0.0;
+    corr_worst  = 0.0;
+    ratio_worst = 0.0;
+    for (int l = 0; l < 4; l++) begin
+      real dc;
+      dc = magnitude(adc_sum[c][l] / n) / $sqrt(adc_square[c][l] / n);
+      if (dc > dc_worst) dc_worst = dc;
+    end
+    for (int p = 0; p < 2; p++) begin
+      real power_i;
+      real power_q;
+      real value;
+      power_i = adc_square[c][2*p] / n;
+      power_q = adc_square[c][2*p+1] / n;
+      value   = magnitude((power_i + power_q) / target - 1.0);
+      if (value > gain_worst) gain_worst = value;
+      value = magnitude(adc_cross[c][p] / n) / $sqrt(power_i * power_q);
+      if (value > corr_worst) corr_worst = value;
+      value = magnitude(power_i / power_q - 1.0);
+      if (value > ratio_worst) ratio_worst = value;
+    end
+    word = adc_window[c] * window_words;
+    record(c, LOCK_DC, word, window_words, dc_worst <= dc_limit, $sformatf(
+           "DC %.4f of rms, limit %.4f", dc_worst, dc_limit));
+    record(c, LOCK_GAIN, word, window_words, gain_worst <= gain_limit, $sformatf(
+           "power %.4f off the target, limit %.4f", gain_worst, gain_limit));
+    record(c, LOCK_IQ, word, window_words, corr_worst <= corr_limit && ratio_worst <= ratio_limit,
+           $sformatf(
+           "I/Q correlation %.4f, limit %.4f, power ratio %.4f off one, limit %.4f",
+           corr_worst,
+           corr_limit,
+           ratio_worst,
+           ratio_limit
+           ));
+    if (c == 0)
+      tb_info($sformatf(
+              "lock trace: channel 0 words %0d to %0d at the ADC interface: DC %.4f, power %.4f, correlation %.4f, ratio %.4f",
+              word,
+              word + window_words - 1,
+              dc_worst,
+              gain_worst,
+              corr_worst,
+              ratio_worst
+              ));
+  endfunction
+
+  static function real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Soft-symbol SNR per block: squared mean magnitude of the QPSK components
+  // over their variance, which is Es/N0 for a locked output
+  // --------------------------------------------------------------------------
+  function void output_word(int c, soft_t [SYMS-1:0] out_x, soft_t [SYMS-1:0] out_y);
+    int word;
+    word = soft_words[c];
+    soft_words[c]++;
+    if (word / block_words != soft_block[c]) begin
+      if (soft_count[c] == block_words) output_check(c);
+      clear_soft(c);
+      soft_block[c] = word / block_words;
+    end
+    for (int i = 0; i < SYMS; i++) begin
+      real v[4];
+      v[0] = magnitude(real'(out_x[i].re));
+      v[1] = magnitude(real'(out_x[i].im));
+      v[2] = magnitude(real'(out_y[i].re));
+      v[3] = magnitude(real'(out_y[i].im));
+      for (int k = 0; k < 4; k++) begin
+        soft_sum[c] += v[k];
+        soft_square[c] += v[k] * v[k];
+      end
+    end
+    soft_count[c]++;
+  endfunction
+
+  function void output_check(int c);
+    real n;
+    real mean;
+    real variance;
+    real snr_db;
+    real limit_db;
+    int  word;
+    n        = real'(soft_count[c]) * SYMS * 4;
+    mean     = soft_sum[c] / n;
+    variance = soft_square[c] / n - mean * mean;
+    snr_db   = variance > 0.0 ? 10.0 * $log10(mean * mean / variance) : 99.0;
+    limit_db = real'(scenario.get("lock_snr_mdb")) / 1000.0;
+    word     = soft_block[c] * block_words;
+    record(c, LOCK_OUTPUT, word, block_words, snr_db >= limit_db, $sformatf(
+           "soft-symbol SNR %.2f dB, limit %.2f dB", snr_db, limit_db));
+    if (c == 0 && word % (4 * block_words) == 0)
+      tb_info($sformatf(
+              "lock trace: channel 0 output words %0d to %0d: SNR %.2f dB",
+              word,
+              word + block_words - 1,
+              snr_db
+              ));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Register polls. The scenario test calls poll_until before each timed
+  // command, with the edge that the command must keep free.
+  // --------------------------------------------------------------------------
+  localparam int POLL_CLOCKS = 16;
+
+  task poll_until(longint limit);
+    forever begin
+      int     c;
+      longint due;
+      c   = 0;
+      due = -1;
+      for (int k = 0; k < cfg.num_channels; k++) begin
+        longint at;
+        at = stream_start[k] + longint'(next_poll[k]);
+        if (next_poll[k] <= words && (due < 0 || at < due)) begin
+          c   = k;
+          due = at;
+        end
+      end
+      if (due < 0) return;
+      if (limit >= 0 && (due > limit - longint'(POLL_CLOCKS)
+          || edge_now() > limit - longint'(POLL_CLOCKS)))
+        return;
+      while (edge_now() < due) @(apb.vif.cb);
+      drain_taps(c);
+      poll(c);
+      next_poll[c] += poll_words;
+    end
+  endtask
+
+  task poll(int c);
+    bit [31:0] tau_value;
+    bit [31:0] synth_value;
+    bit [31:0] step_value;
+    bit [31:0] status_value;
+    bit [31:0] count_value;
+    int        word;
+    int        tau;
+    int        synth_offset;
+    int        step;
+    int        mode;
+    int        count;
+    int        count_low;
+    int        count_high;
+    word = int'(edge_now() - stream_start[c]);
+    apb.read(ch_addr(c, CH_TED_TAU), tau_value);
+    apb.read(ch_addr(c, CH_SYNTH), synth_value);
+    apb.read(ch_addr(c, CH_FOE_STEP), step_value);
+    apb.read(ch_addr(c, CH_STATUS), status_value);
+    apb.read(ch_addr(c, CH_MIMO_COUNT), count_value);
+    tau          = int'($signed(tau_value[15:0]));
+    synth_offset = int'(synth_value[15:0]) - 32768;
+    step         = int'($signed(step_value[15:0]));
+    mode         = int'(status_value[5:4]);
+    count        = int'(count_value[15:0]);
+
+    record(c, LOCK_TIMING, word, 1, abs_int(synth_offset - scenario.get("lock_synth_need")
+           ) <= scenario.get("lock_synth_limit") && abs_int(tau) <= scenario.get("lock_tau_limit"),
+           $sformatf(
+           "SYNTH 0x%04h, need 0x%04h within %0d, TED_TAU %0d within %0d",
+           synth_value[15:0],
+           32'h8000 + scenario.get(
+               "lock_synth_need"
+           ),
+           scenario.get(
+               "lock_synth_limit"
+           ),
+           tau,
+           scenario.get(
+               "lock_tau_limit"
+           )
+           ));
+    record(c, LOCK_FOE, word, 1, abs_int(step - scenario.get("lock_foe_step")) <= scenario.get(
+           "lock_foe_limit"), $sformatf(
+           "FOE_STEP %0d, applied offset %0d within %0d",
+           step,
+           scenario.get(
+               "lock_foe_step"
+           ),
+           scenario.get(
+               "lock_foe_limit"
+           )
+           ));
+
+    // One update per 16 output words, at most 256 words behind the port
+    count_low  = (word > 256) ? (word - 256) / 16 : 0;
+    count_high = word / 16;
+    record(c, LOCK_MIMO, word, 1, mode == 2 && count >= count_low && count <= count_high, $sformatf(
+           "MIMO_MODE %0d, decision directed is 2, MIMO_COUNT %0d within %0d to %0d",
+           mode,
+           count,
+           count_low,
+           count_high
+           ));
+    if (c == 0 && word % 1024 < poll_words)
+      tb_info($sformatf(
+              "lock trace: channel 0 word %0d: SYNTH 0x%04h, TED_TAU %0d, FOE_STEP %0d, MIMO_MODE %0d, MIMO_COUNT %0d",
+              word,
+              synth_value[15:0],
+              tau,
+              step,
+              mode,
+              count
+              ));
+  endtask
+
+  static function int abs_int(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Lock words against the stated ones
+  // --------------------------------------------------------------------------
+  function void report();
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      drain_taps(c);
+      if (adc_count[c] == window_words) adc_check(c);
+      if (soft_count[c] == block_words) output_check(c);
+      bmj_tb_probe_hub::tap_on[c] = 0;
+      if (adc_words[c] != words)
+        tb_error($sformatf(
+                 "channel %0d: %0d words seen at the ADC interface, scenario has %0d",
+                 c,
+                 adc_words[c],
+                 words
+                 ));
+      for (int k = 0; k < LOCK_LOOPS; k++) begin
+        tb_info($sformatf(
+                "channel %0d: %s loop locked from word %0d on (one measurement per %0d words), stated %0d, %0d measurements from then, %0d failed",
+                c,
+                names[k],
+                lock_word[c][k],
+                resolution[k],
+                stated[k],
+                checked[c][k],
+                failed[c][k]
+                ));
+        if (checked[c][k] == 0)
+          tb_error($sformatf(
+                   "channel %0d: no %s lock measurement after word %0d", c, names[k], stated[k]));
+      end
+    end
+  endfunction
+endclass
+
 
 class bmj_tb_scoreboard;
   int        channel;
@@ -18,19 +464,20 @@ class bmj_tb_scoreboard;
   localparam int SETTLE_SAMPLES = 2;
 
   // Counts
-  int             accepted_words;
-  int             output_words;
-  int             discarded_words;
-  int             mismatches;
-  int             pattern_words;
-  int             pattern_errors;
+  int               accepted_words;
+  int               output_words;
+  int               discarded_words;
+  int               mismatches;
+  int               pattern_words;
+  int               pattern_errors;
 
-  // Pattern scenario and dump
-  bmj_tb_scenario scenario;
-  bit             pattern_on;
-  int             dump_fd;
-  int             dump_lines;
-  int             dump_out_of_order;
+  // Pattern scenario, dump and lock checks
+  bmj_tb_scenario   scenario;
+  bmj_tb_lock_check lock;
+  bit               pattern_on;
+  int               dump_fd;
+  int               dump_lines;
+  int               dump_out_of_order;
 
   function new(int channel, bmj_tb_cfg cfg);
     this.channel = channel;
@@ -99,6 +546,7 @@ class bmj_tb_scoreboard;
                ));
     end
 
+    if (out_valid && lock != null) lock.output_word(channel, out_x, out_y);
     if (out_valid && dump_fd != 0) begin
       $fdisplay(dump_fd, "%h %h", out_x, out_y);
       dump_lines++;

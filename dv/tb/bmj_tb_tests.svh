@@ -546,14 +546,15 @@ typedef struct {
 } timed_event_t;
 
 class bmj_tb_test_scenario extends bmj_tb_test;
-  bmj_tb_scenario scenario;
-  string          dump_paths  [NUM_CHANNELS_MAX];
-  int             swaps_before[NUM_CHANNELS_MAX];
-  longint         stream_start[NUM_CHANNELS_MAX];
-  int             trace_count [NUM_CHANNELS_MAX];
-  int             trace_word  [NUM_CHANNELS_MAX];
-  timed_event_t   events      [               $];
-  timed_event_t   unread      [               $];
+  bmj_tb_scenario   scenario;
+  string            dump_paths  [NUM_CHANNELS_MAX];
+  int               swaps_before[NUM_CHANNELS_MAX];
+  longint           stream_start[NUM_CHANNELS_MAX];
+  int               trace_count [NUM_CHANNELS_MAX];
+  int               trace_word  [NUM_CHANNELS_MAX];
+  timed_event_t     events      [               $];
+  timed_event_t     unread      [               $];
+  bmj_tb_lock_check lock;
 
   localparam int EVENT_MODE = 0;
   localparam int EVENT_COMMIT = 1;
@@ -648,6 +649,10 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     add_window_snapshots();
     if (cfg.slip_trace > 0) add_trace_snapshots(words);
     events.sort() with (item.at);
+    if (scenario.has("lock_poll_words")) begin
+      lock = new(cfg, scenario, env.apb, stream_start);
+      for (int c = 0; c < cfg.num_channels; c++) env.scoreboard[c].lock = lock;
+    end
 
     // Counters are read between the timed writes, never later than the
     // next snapshot of the same channel
@@ -658,6 +663,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     end
     foreach (events[i]) begin
       while (unread.size() > 0 && edge_now() + 4 <= events[i].at) read_snapshot(unread.pop_front());
+      if (lock != null) lock.poll_until(events[i].at - 2);
       if (events[i].kind == EVENT_SNAPSHOT) begin
         foreach (unread[j]) begin
           if (unread[j].channel == events[i].channel)
@@ -674,6 +680,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       end
     end
     while (unread.size() > 0) read_snapshot(unread.pop_front());
+    if (lock != null) lock.poll_until(-1);
 
     // Bank swaps of the same value during the pattern run
     while (!streams_done()) begin
@@ -832,6 +839,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     end
     if (scenario.get("mod_change_clock") >= 0 && env.modulation_checked == 0)
       tb_error("modulation change not observed");
+    if (lock != null) lock.report();
 
     // Counters after the run
     for (int c = 0; c < cfg.num_channels; c++) begin
