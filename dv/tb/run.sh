@@ -4,7 +4,7 @@
 # Build and run the top-level testbench tests
 # ============================================================================
 #
-# Usage: dv/tb/run.sh BUILD_DIR [small|large|long|sweep|large_sweep|all] [TEST_NAME ...]
+# Usage: dv/tb/run.sh BUILD_DIR [small|large|long|loops|sweep|large_sweep|all] [TEST_NAME ...]
 # Run from the repository root. Each build is compiled once into
 # BUILD_DIR/<build>, scenarios are written into BUILD_DIR/scenarios, and every
 # test leaves its log and dumps in BUILD_DIR/<build>/<test name>.
@@ -19,7 +19,7 @@
 
 set -u
 
-build_dir=${1:?usage: dv/tb/run.sh BUILD_DIR [small|large|long|sweep|large_sweep|all] [TEST ...]}
+build_dir=${1:?usage: dv/tb/run.sh BUILD_DIR [small|large|long|loops|sweep|large_sweep|all] [TEST ...]}
 which_builds=${2:-small}
 shift $(( $# >= 2 ? 2 : 1 ))
 only=("$@")
@@ -65,6 +65,7 @@ tests=(
   "phase_step       long  scenario       25 phase_step   -"
   "adc_impair       long  scenario       26 adc_impair   -"
   "qam16_cd_large   large scenario       27 qam16_cd_large -"
+  "loops_reset      loops scenario       35 loops_reset  -"
 )
 
 selected() {
@@ -80,7 +81,7 @@ wanted_build() {
 # Scenario runs of several thousand words use the small build
 build_of() {
   case "$1" in
-    long | sweep) echo small ;;
+    long | sweep | loops) echo small ;;
     large_sweep) echo large ;;
     *) echo "$1" ;;
   esac

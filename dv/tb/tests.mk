@@ -20,6 +20,13 @@ tb-test-large:
 tb-test-long:
 	bash dv/tb/run.sh $(TB_BUILD_DIR) long
 
+# Every loop gain at its reset value, lock times against the interface
+# specification, outside CI (32,768 words, about a quarter of an hour)
+.PHONY: tb-test-loops
+
+tb-test-loops:
+	bash dv/tb/run.sh $(TB_BUILD_DIR) loops
+
 # Sweeps to their result under traffic, outside CI. Each small-build sweep
 # takes about 102,000 clocks, so a run takes tens of minutes
 TB_SWEEP_COVERAGE ?= $(TB_BUILD_DIR)/coverage-sweep
