@@ -257,6 +257,8 @@ constants of decision-directed updates, and the frequency estimator two averagin
 The phase search has no gain of its own and locks with the equalizer. A cycle slip after that
 time is a rare random event, which the SNR criterion does not cover.
 
+The ``loops_reset`` scenario checks these lock times and criteria under ``make tb-test-loops``.
+
 Resets
 ======
 

@@ -31,7 +31,7 @@ File                            Content
 ``bmj_tb_apb_agent.svh``        APB4 master (write, read, expect_error, access at a given edge)
 ``bmj_tb_scenario.svh``         Reader of the model's scenario folders
 ``bmj_tb_adc_model.svh``        ADC model, clock synthesizer model, lane-valid gaps
-``bmj_tb_scoreboard.svh``       Conservation, exact latency, latency measurement, pattern, dump
+``bmj_tb_scoreboard.svh``       Conservation, exact latency, latency measurement, pattern, dump, loop lock
 ``bmj_tb_probe_hub.svh``        Blocks at the probe points, unity round trip, transform dump
 ``bmj_tb_coverage.svh``         Cover groups
 ``bmj_tb_env.svh``              Environment and clock loop
@@ -157,6 +157,31 @@ specification, section Commands), so the SNAPSHOT with CLEAR completes at the ed
 the window's first word and the closing SNAPSHOT at the edge that samples the word after its
 last, and the count holds exactly the window's words. The channels start their streams four
 clocks apart, so that every snapshot falls on the exact edge of its own channel's word.
+
+Loop lock at reset settings
+---------------------------
+
+A scenario with lock keys (scenario format document, section Lock keys) checks the lock times and
+criteria of the interface specification, section Loop acquisition at reset settings, on every
+channel. The probe records every word at the ADC interface output, and the checker forms the DC
+of each component over its rms, the power of each polarization over ``GAIN_TARGET * 2^10``, the
+I/Q correlation coefficient and the I/Q power ratio over each window of 1,024 words. It forms the
+SNR of the soft symbols over each block of 512 output words as the squared mean magnitude of the
+QPSK components over their variance, which needs no model. Every 256 words it reads ``TED_TAU``,
+``SYNTH``, ``FOE_STEP``, ``STATUS`` and ``MIMO_COUNT`` of each channel, between the timed slip
+snapshots. The expected ``SYNTH`` is ``0x8000`` plus the clock offset times 2^30 and the expected
+``FOE_STEP`` the frequency offset over the symbol rate, both from the channel definition. Every
+window, block and read that starts at or after a loop's stated lock time must meet that loop's
+criterion, and each loop must have at least one such measurement. The test prints, for each loop,
+the word after its last failing measurement as the measured lock time. The scoring windows of the
+scenario begin at the equalizer's lock time, so ``score.py`` also holds the output within 0.3 dB
+of the model from then on, and the cycle slips there must be zero where the model counts none.
+
+To show that these checks can fail, the scenario's vectors were run once with a copy of its
+configuration in which every ADC loop shift, ``KP_SHIFT`` and the three MIMO steps were one step
+slower. The DC, gain, I/Q, timing, frequency and output criteria all failed after their stated
+lock times (136 errors), and ``score.py`` failed both windows. The MIMO mode criterion passed,
+because the mode follows ``CMA_UPDATES``, which was left at its reset value.
 
 Statistics counters
 -------------------
@@ -309,6 +334,8 @@ sweep_all          small   30    Every channel requesting while one resets, gran
 sweep_large        large   31    ``sweep`` in the large build with the model's ``sweep_large`` scenario
                                  (``run.sh`` group ``large_sweep``)
 sweep_all_large    large   32    ``sweep_all`` in the large build (group ``large_sweep``)
+loops_reset        small   35    The model's ``loops_reset`` scenario, 32,768 words with every loop gain
+                                 and step at its reset value, lock checks (group ``loops``)
 =================  ======  ====  ===========================================================================
 
 Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``.
@@ -450,6 +477,9 @@ and the 16 long scenarios on that binary, several at a time, then four short tes
 of the tool flow, which also runs every bound checker. ``make test-long-sim2`` runs the long
 scenarios in that simulator and ``make test-large`` the large build, both outside CI.
 
+``make tb-test-loops`` builds the small top and runs ``loops_reset`` outside CI, because its
+32,768 words take ten to fifteen minutes in Verilator after the build.
+
 The sweep tests run outside CI, from ``dv/tb/tests.mk``. ``tb-test-sweep`` runs ``sweep`` and
 ``sweep_all`` in the small build and records their cover points, ``tb-cover-sweep`` checks every
 cover point with ``--sweeps`` over the CI data and the sweep data, and ``tb-test-sweep-large``
@@ -501,10 +531,16 @@ sweep_all              Verilator   pass     Channel 1 reset while waiting, reque
 latency_large          simulator   pass     ``L`` = 123 on all four channels, target 200
 qam16_cd_large         simulator   pass     0 slips in words 4000 to 5988 on all four channels, penalty
                                             0.01 dB (17.25 dB against 17.26 dB)
+loops_reset            Verilator   pass     Locked from word (stated): DC 2,048 (3,072), gain 5,120 (6,144), I/Q
+                                            3,072 (5,120), output 10,240 (12,288), windows of 1,024 and 512
+                                            words; timing after 18,944 (24,576), MIMO mode after 4,096 (4,352),
+                                            frequency after 8,192 (12,416), reads every 256 words; channel 1
+                                            within 6 words of channel 0; penalty 0.00 dB in both windows
+                                            (13.31 and 13.52 dB), 0 slips (``make tb-test-loops``, 599 s)
 =====================  ==========  =======  ==============================================================
 
-The rows of ``stats``, ``sweep`` and ``sweep_all`` come from single runs of those tests on a
-loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios, and the other six
+The rows of ``stats``, ``sweep``, ``sweep_all`` and ``loops_reset`` come from single runs of
+those tests on a loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios, and the other six
 (``make test-long-extra``) were not run on this tree. ``qam16_cd_large`` comes from a run before the
 dispersion band edge and the MIMO input pad were changed, and was not run again. ``sweep_all`` ran on a build made before the result edge was
 taken two clocks before the rise of ``irq`` rather than one, so its edges and its window check
@@ -607,7 +643,11 @@ The following items are not covered by the tests above.
 * ``CYCLE_SLIPS`` and ``FEC_SATS`` are not predicted to the count, and event 4 (cycle slip) is
   not forced at the top level. ``IFFT_OVF`` is not predicted where the inverse input has no bound.
 * Counter saturation at ``0xFFFFFFFF`` is checked only in the register unit test.
-* The loop gains at their reset values are exercised by no top-level scenario.
-* ``SYNTH`` and the other status registers are checked for form, not value.
+* ``loops_reset`` runs QPSK, so the equalizer goes from CMA straight to decision-directed
+  updates, and ``MU_RDE`` and ``RDE_UPDATES`` at their reset values are not exercised. It runs
+  in the small build only, so the large build's timing loop (update period 64 clocks, damping
+  0.5) is not checked at its reset gains.
+* Outside ``loops_reset``, ``SYNTH`` and the other status registers are checked for form, not
+  value.
 * No top-level scenario produces a cycle slip, so a non-zero slip count is compared only in the
   carrier unit test.
