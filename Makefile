@@ -18,10 +18,12 @@ CI_JOBS ?= $(call min,$(JOBS),$(shell echo $$(( ($(MEM_GB) - 1) / 3 ))))
 
 # Verilator's C++ compiles through ccache where it is installed, so the
 # mutant copies and their clean runs share every file that an edit leaves
-# alone. The cache lives in the build folder.
+# alone. The cache lives in the build folder, and its cap bounds the disk it
+# takes. The precompiled headers that a full run stores hold most of it.
 ifneq ($(shell command -v ccache),)
-export OBJCACHE   ?= ccache
-export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_MAXSIZE ?= 1G
 endif
 
 SMALL_PARAMS := -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000
@@ -32,7 +34,7 @@ UNITS := fft cd front mimo carrier regs est ram
 include tools/tools.mk
 include dv/tb/tests.mk
 
-.PHONY: all ci ci-checks ci-targets lint test elab formal coverage coverage-lines cover-points \
+.PHONY: all ci ci-checks ci-check-names ci-targets lint test elab formal coverage coverage-lines cover-points \
         mutants clean lint-small lint-large lint-slang lint-slang-small lint-slang-large \
         test-units test-top test-long test-long-extra test-header trials carrier-quarter-step \
         test-est-large cd-band
@@ -44,13 +46,27 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # The checks run side by side under one job limit, CI_JOBS. Every check
 # records its own result, so one that fails stops no other, and the summary
-# then counts them.
+# then counts them. A check of CI_CHECKS without a result counts as failed.
+# A watch records the peak size of the build folder meanwhile.
+CI_CHECKS  = top-small $(addprefix top-,$(LONG_TESTS)) mutants $(addprefix unit-,$(UNITS)) \
+             carrier-quarter-step cd-band regs-header $(addprefix sim2-,$(SIM2_TESTS)) formal \
+             lint-verilator-small lint-verilator-large lint-slang-small lint-slang-large \
+             elab-small elab-large coverage cover-points
+DISK_PEAK  := $(BUILD)/disk_peak.txt
+SUMMARY    = python3 dv/summary.py $(RESULTS) doc/known_issues.rst --peak $(DISK_PEAK) \
+             --expect "$(CI_CHECKS)"
+
 ci: ci-checks
-	@python3 dv/summary.py $(RESULTS) doc/known_issues.rst
+	@$(SUMMARY)
 
 ci-checks:
-	@rm -f $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) CI_JOBS=$(CI_JOBS) ci-targets || true
+	@rm -f $(RESULTS) $(DISK_PEAK)
+	@mkdir -p $(BUILD)
+	@bash dv/disk_watch.sh $(BUILD) $(DISK_PEAK) $$$$ > /dev/null 2>&1 & \
+	  $(MAKE) --no-print-directory -k -j$(CI_JOBS) CI_JOBS=$(CI_JOBS) ci-targets || true
+
+ci-check-names:
+	@echo $(CI_CHECKS)
 
 # The longest chain first: the top-level build, its tests and the cover points
 ci-targets: test-top test-long mutants test-units test-header test-sim2 formal lint elab coverage
@@ -91,7 +107,7 @@ UNIT_TARGETS := $(addprefix unit-,$(UNITS))
 test-units: $(UNIT_TARGETS) carrier-quarter-step cd-band
 
 $(UNIT_TARGETS): unit-%:
-	@BMJ_COVERAGE=$(abspath $(BUILD))/coverage/data/$* \
+	@BMJ_COVERAGE=$(abspath $(BUILD))/coverage/data/$* BMJ_CHECK_DIRS=$(BUILD)/unit/$* \
 	  $(CHECK) unit-$* bash dv/unit/$*/run.sh $(BUILD)/unit/$* || true
 
 carrier-quarter-step: unit-carrier
@@ -110,7 +126,8 @@ TOP_COVERAGE := $(abspath $(BUILD))/coverage/top
 
 test-top:
 	@rm -rf $(TOP_COVERAGE)
-	@BMJ_TB_COVERAGE=$(TOP_COVERAGE) $(CHECK) top-small bash dv/tb/run.sh $(BUILD)/top small || true
+	@BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top \
+	  $(CHECK) top-small bash dv/tb/run.sh $(BUILD)/top small || true
 
 # Scenario runs scored against the model, on the binary that test-top built.
 # CI runs LONG_TESTS, which keep at least one scenario of every feature:
@@ -127,31 +144,33 @@ test-long: $(addprefix long-,$(LONG_TESTS))
 
 test-long-extra: $(addprefix long-,$(LONG_EXTRA_TESTS))
 
+# A passed scenario's vectors, about 70 MB each, are deleted with its result
 $(LONG_TARGETS): long-%: test-top
-	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) \
-	  $(CHECK) top-$* bash dv/tb/run.sh $(BUILD)/top long $* || true
+	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
+	  $(CHECK) top-$* bash dv/tb/run.sh $(BUILD)/top long $* && rm -rf $(BUILD)/top/scenarios/$* || true
 
 # Outside CI: the estimator's 200 trials in each build, and its accuracy
 # corners and sweep time in the large build. The runs in the second simulator
 # (test-sim2 in CI, test-long-sim2 and test-large outside it) are in the tool
 # include.
 trials:
-	@$(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials both || true
+	@BMJ_CHECK_DIRS=$(BUILD)/trials $(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials both || true
 
 test-est-large:
-	@$(CHECK) unit-est-large bash dv/unit/est/run.sh $(BUILD)/unit/est large || true
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/est $(CHECK) unit-est-large bash dv/unit/est/run.sh $(BUILD)/unit/est large || true
 
 # ----------------------------------------------------------------------------
 # Formal proofs and coverage
 # ----------------------------------------------------------------------------
 formal:
-	@$(CHECK) formal bash dv/formal/run.sh $(BUILD)/formal || true
+	@BMJ_CHECK_DIRS=$(BUILD)/formal $(CHECK) formal bash dv/formal/run.sh $(BUILD)/formal || true
 
 # Coverage is taken from the unit and top-level runs of the same build folder
 coverage: coverage-lines cover-points
 
 coverage-lines: test-units
-	@BMJ_COVERAGE_REUSE=1 $(CHECK) coverage bash dv/coverage/run.sh $(BUILD)/coverage || true
+	@BMJ_COVERAGE_REUSE=1 BMJ_CHECK_DIRS=$(BUILD)/coverage \
+	  $(CHECK) coverage bash dv/coverage/run.sh $(BUILD)/coverage || true
 
 cover-points: test-top test-long
 	@$(CHECK) cover-points python3 dv/coverage/cover_points.py --build small \
@@ -165,8 +184,8 @@ elab: elab-small elab-large
 # Under make -j the runner takes a slot of make's job server for every test
 # beyond its first
 mutants:
-	@$(CHECK) mutants python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants \
-	  --jobs $(CI_JOBS) || true
+	@BMJ_CHECK_DIRS=$(BUILD)/mutants $(CHECK) mutants python3 dv/mutants/run_mutants.py \
+	  --build $(BUILD)/mutants --jobs $(CI_JOBS) || true
 
 clean:
 	rm -rf $(BUILD)

@@ -7,6 +7,12 @@
 # The check passes only when the command exits 0. Its output goes to
 # build/logs/NAME.log, and a line with PASS or FAIL, the wall time and the
 # processor time of the command goes to RESULTS_FILE.
+#
+# BMJ_CHECK_DIRS may name the folders that the check builds into. After the
+# command, Verilator's objects, archives, generated C++ and precompiled
+# headers are deleted from them, which keeps executables, coverage data and
+# logs for the checks after it. When the check fails and its log or a log in
+# those folders reports a full disk, the result line ends in "disk-full".
 set -u
 results=$1
 name=$2
@@ -33,7 +39,36 @@ cpu=$(awk 'NR == 2 {
   printf "%d", total
 }' "$log.times")
 rm -f "$log.times"
-echo "$status $name ${secs}s cpu ${cpu}s" | tee -a "$results"
+
+# ----------------------------------------------------------------------------
+# Full disk and build intermediates
+# ----------------------------------------------------------------------------
+dirs=()
+read -r -a dirs <<< "${BMJ_CHECK_DIRS:-}"
+note=
+if [ "$status" = FAIL ]; then
+  full_disk="No space left on device"
+  if grep -q "$full_disk" "$log" 2>/dev/null; then
+    note=" disk-full"
+  elif [ ${#dirs[@]} -gt 0 ] &&
+    find "${dirs[@]}" -name '*.log' -type f -exec grep -l "$full_disk" {} + 2>/dev/null | grep -q .; then
+    note=" disk-full"
+  fi
+fi
+
+# Verilator object folders are the ones that hold a *__ver.d file
+for dir in "${dirs[@]}"; do
+  [ -d "$dir" ] || continue
+  find "$dir" -type f -name '*__ver.d' -printf '%h\n' | sort -u | while read -r objects; do
+    find "$objects" -maxdepth 1 -type f \( -name '*.o' -o -name '*.a' -o -name '*.gch' \
+      -o -name '*.cpp' -o -name '*.h' -o -name '*.d' \) -delete
+  done
+done
+
+# ----------------------------------------------------------------------------
+# Result
+# ----------------------------------------------------------------------------
+echo "$status $name ${secs}s cpu ${cpu}s$note" | tee -a "$results"
 if [ "$status" = FAIL ]; then
   tail -n 25 "$log" | sed 's/^/    /'
   exit 1

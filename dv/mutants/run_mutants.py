@@ -15,6 +15,10 @@ a clean run that did not pass. A survivor whose row carries a proof command
 is then proved equivalent if that command exits 0. Errors, and survivors
 without a waiver, fail the run. Prints one line per mutant and a total.
 
+A copy is deleted once its result is recorded. A copy whose mutant was not
+killed or proved keeps its logs and test outputs, without Verilator's
+objects, archives, generated C++ and precompiled headers.
+
 Under make -j the runner takes a job slot from make's job server for every
 test beyond its first, so the whole build stays within one job limit.
 """
@@ -132,6 +136,35 @@ def copy_tree(dest):
             shutil.copy2(src, dest / name)
 
 
+def copy_kilobytes(tree):
+    total = 0
+    for path in tree.rglob("*"):
+        try:
+            if path.is_file() and not path.is_symlink():
+                total += path.stat().st_blocks // 2
+        except OSError:
+            pass
+    return total
+
+
+INTERMEDIATES = ("*.o", "*.a", "*.gch", "*.cpp", "*.h", "*.d")
+
+
+def release(tree, keep_logs):
+    """Deletes a copy, or only the Verilator intermediates in it where its
+    logs stay. Returns its size before, in kB."""
+    kilobytes = copy_kilobytes(tree) if tree.exists() else 0
+    if not keep_logs:
+        shutil.rmtree(tree, ignore_errors=True)
+        return kilobytes
+    # Verilator object folders are the ones that hold a *__ver.d file
+    for marker in list(tree.rglob("*__ver.d")):
+        for pattern in INTERMEDIATES:
+            for path in marker.parent.glob(pattern):
+                path.unlink(missing_ok=True)
+    return kilobytes
+
+
 def unit_files(unit):
     """Source files of a unit's file list, nested lists followed, as paths
     relative to the tree."""
@@ -165,15 +198,24 @@ def apply(row, tree):
 # Clean runs and mutants
 # ----------------------------------------------------------------------------
 def run_clean(command, tree, timeout):
-    """Runs one test command on an unmutated copy. Returns (passed, detail)."""
+    """Runs one test command on an unmutated copy. Returns (passed, detail,
+    size of the copy in kB)."""
     copy_tree(tree)
     status, output = run_test(command.replace("{build}", str(tree / "build")), tree, timeout)
     if status == 0:
-        return True, ""
+        return True, "", release(tree, False)
     kind, detail = classify(status, output)
     if kind == "check":
         detail = f"exit status {status} on a testbench check"
-    return False, detail + "\n" + output[-400:]
+    return False, detail + "\n" + output[-400:], release(tree, True)
+
+
+def run_and_release(row, build, timeout, clean):
+    """Runs one row, then deletes its copy. Returns (row, outcome, detail,
+    size of the copy in kB)."""
+    row, outcome, detail = run_row(row, build, timeout, clean)
+    kept = outcome not in ("killed", "proved equivalent")
+    return row, outcome, detail, release(build / row["id"], kept)
 
 
 def run_row(row, build, timeout, clean):
@@ -187,7 +229,7 @@ def run_row(row, build, timeout, clean):
     if lint.returncode != 0:
         return row, "error", "the mutant does not build\n" + lint.stderr[-400:]
 
-    passed, detail = clean.result()
+    passed, detail, _ = clean.result()
     if not passed:
         return row, "error", "the clean run of its test failed: " + detail
 
@@ -242,14 +284,18 @@ def main():
         # Clean runs are queued first, so no mutant waits on one that has no thread
         clean = {command: pool.submit(run_clean, command, build / f"clean{index}", args.timeout)
                  for index, command in enumerate(commands)}
-        futures = [pool.submit(run_row, r, build, args.timeout, clean[r["test"]]) for r in rows]
+        futures = [pool.submit(run_and_release, r, build, args.timeout, clean[r["test"]])
+                   for r in rows]
+        sizes = []
         for index, command in enumerate(commands):
-            passed, detail = clean[command].result()
+            passed, detail, kilobytes = clean[command].result()
+            sizes.append(kilobytes)
             print(f"clean{index} {'passed' if passed else 'FAILED'}: {command}")
             if not passed:
                 print("    " + detail.strip().replace("\n", "\n    "))
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, detail = future.result()
+            row, outcome, detail, kilobytes = future.result()
+            sizes.append(kilobytes)
             waived = row.get("waiver", "").strip()
             if outcome == "survived" and waived:
                 counts["waived"] += 1
@@ -261,6 +307,8 @@ def main():
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{note}")
             if detail and (outcome == "proved equivalent" or not ok):
                 print("    " + detail.strip().replace("\n", "\n    "))
+    print(f"copies: {len(sizes)}, the largest {max(sizes, default=0) / 1024:.0f} MB before it was "
+          f"deleted, {copy_kilobytes(build) / 1024:.0f} MB kept")
     print(f"{len(rows) - bad} of {len(rows)} mutants killed, proved equivalent or waived "
           f"({counts['killed']} killed, {counts['proved equivalent']} proved, "
           f"{counts['waived']} waived, {counts['survived']} survived, "
