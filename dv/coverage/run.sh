@@ -37,7 +37,10 @@ done
 # With BMJ_COVERAGE_REUSE=1 the data that the unit tests of this same build
 # folder wrote under data/ are merged instead, and a unit without data fails.
 reuse=${BMJ_COVERAGE_REUSE:-0}
+unit_builds="$build/unit"
 if [ "$reuse" = 1 ]; then
+  # The unit tests built into the unit folder beside this one
+  unit_builds="$(dirname "$build")/unit"
   rm -rf "$build/annotate" "$build/merged.dat"
 else
   rm -rf "$build/unit" "$build/data" "$build/annotate" "$build/logs" "$build/merged.dat"
@@ -116,7 +119,7 @@ fi
 # Report
 # ----------------------------------------------------------------------------
 python3 dv/coverage/report.py --root "$root" --exclusions dv/coverage/exclusions.txt \
-  --target 90 --report "$build/report.txt" --builds "$build/unit" --merged "$build/merged.dat" \
+  --target 90 --report "$build/report.txt" --builds "$unit_builds" --merged "$build/merged.dat" \
   --skeleton "$skeleton/small_zero.dat" "${inputs[@]}" || status=1
 if [ $status -ne 0 ]; then
   echo "coverage: FAIL"
