@@ -41,7 +41,8 @@ SIM2_TARGETS := $(addprefix sim2-,$(SIM2_TESTS))
 test-sim2: $(SIM2_TARGETS)
 
 $(SIM2_TARGETS): sim2-%:
-	@BMJ_TB_SIM=$(TB_SIM) SIM_THREADS=1 $(CHECK) sim2-$* bash dv/tb/run.sh $(BUILD)/sim2/$* small $* || true
+	@BMJ_TB_SIM=$(TB_SIM) SIM_THREADS=1 BMJ_CHECK_DIRS=$(BUILD)/sim2/$* \
+	  $(CHECK) sim2-$* bash dv/tb/run.sh $(BUILD)/sim2/$* small $* || true
 
 test-long-sim2:
 	@printf '%s\n' $(LONG_TESTS) $(LONG_EXTRA_TESTS) | xargs -P $(SIM2_JOBS) -I{} \
