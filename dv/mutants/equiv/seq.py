@@ -13,8 +13,10 @@ through the asserted signals, and then drives the signals that feed the
 mutated logic from outside its fan-out from one shared free source. A
 control run then applies the row's control edit to both copies, which
 uncovers the mutated state, and a bounded run of it must find a trace from
-reset, so a vacuous flow cannot pass. Exits 0 only when every proof passes
-unbounded and every control is refuted.
+reset, so a vacuous flow cannot pass. A settling proof, for a mutant whose
+copies differ only in the clocks after reset, is described under Settling
+proof below. Exits 0 only when every proof passes unbounded and every
+control is refuted.
 """
 
 import argparse
@@ -35,6 +37,7 @@ sys.path.insert(0, str(HERE.parent))
 from run_mutants import TABLE, apply, unit_files  # noqa: E402
 
 SUFFIX = "_mutant"
+SETTLE = "settle"
 
 # ----------------------------------------------------------------------------
 # Proof of each row
@@ -51,6 +54,8 @@ SUFFIX = "_mutant"
 # chain: further files of the level whose modules are renamed in the copy.
 # params: one proof per parameter set. control: (file, old, new) applied to
 # both copies, a bounded run of which must find a trace from reset.
+# A whole proof may also cut free signals, which a free check first shows to
+# lie outside the fan-out of the source registers on the mutated netlist.
 FFT_CONTROL = ("rtl/fft/bmj_fft.sv",
                "assign ovf_last_s0     = ovf_in_block_s0 && (32'(ovf_count_s0) == CLOCKS - 1);",
                "assign ovf_last_s0     = (32'(ovf_count_s0) == CLOCKS - 1);")
@@ -103,6 +108,31 @@ PROOFS = {
                     "assign clamp_event_s0 = clamp_s0 && side_s0.first && side_s0.valid;",
                     "assign clamp_event_s0 = clamp_s0;"),
     },
+    # The ADC interface at 4 samples per clock, the least that keeps one
+    # statistic term per loop, with the DC-corrected samples of stage s3 cut
+    # to one shared free source. They lie outside the fan-out of the gain
+    # register, which the free check shows. The copies differ only in the
+    # clocks after reset, so the proof is split in time (see Settling proof).
+    "M16": {
+        "harness": "bmj_adc_seq.sv",
+        "chain": ["rtl/adc/bmj_adc_if.sv"],
+        "level": "bmj_adc_if",
+        "method": "whole",
+        "params": [{"SAMPLES": 4}],
+        "source": ["g_pol*.u_loop.out_gain"],
+        "free": ["dc_pol_samples_s3"],
+        "engine": SETTLE,
+        "depth": 16,
+        "held": "bmj_adc_held.sv",
+        "harness_registers": ["initial_q", "clock_q"],
+        # The sideband leaves one clock early, which the induction must find
+        "held_control": ("rtl/adc/bmj_adc_if.sv",
+                         ".STAGES(LAT_ADC_IF)",
+                         ".STAGES(LAT_ADC_IF - 1)"),
+        "control": ("rtl/adc/bmj_adc_pol_loop.sv",
+                    "out_gain <= GAIN_W'((gain_state_q + GSTATE_W'(1 << (GAIN_DROP - 1))) >>> GAIN_DROP);",
+                    "out_gain <= out_gain;"),
+    },
     # The load bit is set in more clocks, and every register it enables
     # reloads a function of the unchanged step
     "M24": dict(FOE_LOAD,
@@ -127,7 +157,7 @@ PROOFS = {
 }
 
 # Parameters of the harness that the level module does not take
-HARNESS_ONLY = {"STEP_HELD"}
+HARNESS_ONLY = {"STEP_HELD", "SETTLE_CLOCKS"}
 
 
 def edit(path, old, new):
@@ -142,7 +172,7 @@ def edit(path, old, new):
     return True
 
 
-def write_copies(row, proof, tree, with_control, query_control=False):
+def write_copies(row, proof, tree, with_control, query_control=False, held_control=False):
     """Writes the sources of both copies, and returns (gold, gate) paths."""
     if tree.exists():
         shutil.rmtree(tree)
@@ -168,6 +198,10 @@ def write_copies(row, proof, tree, with_control, query_control=False):
         for side in ("gold", "gate"):
             if not edit(tree / side / file, old, new):
                 raise RuntimeError(f"{row['id']}: control line not found in {file}")
+    if held_control:
+        file, old, new = proof["held_control"]
+        if not edit(tree / "gate" / file, old, new):
+            raise RuntimeError(f"{row['id']}: held control line not found in {file}")
     if query_control:
         file, old, new = proof["query_control"]
         if not edit(tree / "gate" / file, old, new):
@@ -232,6 +266,39 @@ def cone_check(proof, params, gold, gate, work):
     registers = re.findall(rf"^{top}/([^$\s]\S*)$", (work / "registers.txt").read_text(), re.M)
     return "PASS", seconds, (f"outputs reached: {' '.join(outputs) or 'none'}; "
                              f"registers in the cone: {' '.join(registers)}")
+
+
+def free_check(proof, params, gold, gate, work):
+    """Checks on the mutated netlist that no free signal lies in the fan-out
+    of the source registers."""
+    top = proof["level"] + SUFFIX
+    source = " ".join(f"w:{name}" for name in proof["source"])
+    lines = [
+        "plugin -i slang",
+        f"read_slang --top {top} {param_args(params, False)} "
+        + " ".join(str(path) for path in gold + gate),
+        f"prep -top {top}",
+        "flatten",
+        "opt_clean",
+    ]
+    for name in proof["source"]:
+        lines.append(f"select -assert-min 1 w:{name}")
+    for name in proof["free"]:
+        lines.append(f"select -assert-count 1 w:{name}")
+    lines.append(f"select -set reach {source} %co*")
+    for name in proof["free"]:
+        lines.append(f"select -assert-none @reach w:{name} %i")
+    script = work / "free.ys"
+    script.write_text("\n".join(lines) + "\n")
+    start = time.monotonic()
+    result = subprocess.run(["yosys", "-l", str(work / "free.log"), "-q", "-s", str(script)],
+                            cwd=work, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    seconds = time.monotonic() - start
+    log = (work / "free.log").read_text() if (work / "free.log").exists() else ""
+    if result.returncode != 0 or "End of script" not in log:
+        return "FAIL", seconds
+    return "PASS", seconds
 
 
 # ----------------------------------------------------------------------------
@@ -435,23 +502,28 @@ def load_query(proof, params, gold, gate, work):
     return "PASS", seconds, "registers: " + " ".join(registers)
 
 
-def sby_config(proof, params, gold, gate, task):
+def sby_config(proof, params, gold, gate, task, work):
     joins = []
-    if proof["method"] in ("cone", "load"):
+    if proof.get("free"):
         for name in proof["free"]:
             joins.append(f"connect -set u_gate.{name} u_gold.{name}")
         joins.append("cutpoint " + " ".join(f"w:u_gold.{name}" for name in proof["free"]))
     harness = HERE / proof["harness"]
     template = (HERE / "seq.sby").read_text()
-    if task == "control":
+    if proof["engine"] == SETTLE:
+        mode, depth, engine = "bmc", 1, "abc bmc3"
+    elif task == "control":
         mode, depth, engine = "bmc", proof["control_depth"], "smtbmc yices"
     else:
         mode, depth, engine = "prove", proof["depth"], proof["engine"]
+    options = param_args(params, True)
+    if proof["engine"] == SETTLE:
+        options += f" -G SETTLE_CLOCKS={proof['depth']} -D BMJ_SETTLE -I {work}"
     return template.format(mode=mode,
                            depth=depth,
                            engine=engine,
                            harness=harness.stem,
-                           params=param_args(params, True),
+                           params=options,
                            files=" ".join(str(p) for p in gold + gate + [harness]),
                            joins="\n".join(joins),
                            copies="\n".join(str(p) for p in gate))
@@ -459,13 +531,157 @@ def sby_config(proof, params, gold, gate, task):
 
 def run_task(proof, params, gold, gate, work, task):
     config = work / f"{task}.sby"
-    config.write_text(sby_config(proof, params, gold, gate, task))
+    config.write_text(sby_config(proof, params, gold, gate, task, work))
     start = time.monotonic()
     result = subprocess.run(["sby", "-f", str(config)], cwd=work, capture_output=True, text=True,
                             env=dict(os.environ, TMPDIR="/tmp"))
-    seconds = time.monotonic() - start
     (work / f"{task}.log").write_text(result.stdout + result.stderr)
-    return verdict_of(work / task), seconds
+    verdict = verdict_of(work / task)
+    if proof["engine"] == SETTLE and verdict == "PASS":
+        verdict = settle_bounded(proof, work, task)
+    return verdict, time.monotonic() - start
+
+
+# ----------------------------------------------------------------------------
+# Settling proof
+# ----------------------------------------------------------------------------
+# Where the copies differ only for some clocks after reset, the proof has two
+# parts. A bounded run from reset checks the assertions at every clock up to
+# clock D, and at clock D every register of the mutated copy against its
+# twin in the original. The list of registers comes from the harness netlist,
+# and a register without a twin fails the run. The bounded run is unrolled
+# and swept for equivalent nodes by ABC, and SymbiYosys only writes its model.
+# Then equivalence induction on the two level modules, with the reset held
+# high, shows that every signal equal in one clock stays equal in the next.
+# Together they cover every clock after reset, and a later reset returns both
+# copies to a state that the bounded run starts from. Two controls must be
+# refuted: the row's control edit in the bounded run, and an edit of the
+# mutated copy outside reset in the induction.
+FLOP_PREFIX = ("$dff", "$adff", "$sdff", "$aldff")
+
+
+def settle_list(proof, params, gold, gate, work):
+    """Writes the register comparisons at clock D. Returns (verdict, detail)."""
+    harness = HERE / proof["harness"]
+    lines = [
+        "plugin -i slang",
+        f"read_slang --top {harness.stem} {param_args(params, True)} "
+        + " ".join(str(path) for path in gold + gate + [harness]),
+        f"prep -top {harness.stem}",
+        "flatten",
+        "opt_clean",
+        "write_json settle.json",
+    ]
+    script = work / "settle.ys"
+    script.write_text("\n".join(lines) + "\n")
+    result = subprocess.run(["yosys", "-l", str(work / "settle.log"), "-q", "-s", str(script)],
+                            cwd=work, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    if result.returncode != 0:
+        return "ERROR", "the harness netlist was not written"
+    module = json.loads((work / "settle.json").read_text())["modules"][harness.stem]
+    public = {}
+    for name, net in module["netnames"].items():
+        if net.get("hide_name", 0):
+            continue
+        for bit in net["bits"]:
+            if isinstance(bit, int):
+                public.setdefault(bit, set()).add(name)
+    # A register belongs to a copy by the names of its output bits or by
+    # its cell name, and every register must belong to one
+    names, missing = set(), []
+    for cell, data in module["cells"].items():
+        if not data["type"].startswith(FLOP_PREFIX):
+            continue
+        bits = [bit for bit in data["connections"]["Q"] if isinstance(bit, int)]
+        known = set().union(*(public.get(bit, set()) for bit in bits))
+        if not any(n.startswith(("u_gold.", "u_gate.")) for n in known | {cell}) and \
+                "u_gold." not in cell and "u_gate." not in cell:
+            if not known or not known <= set(proof["harness_registers"]):
+                missing.append(cell)
+            continue
+        if "u_gate." not in cell and not any(n.startswith("u_gate.") for n in known):
+            continue
+        for bit in bits:
+            twins = [n for n in public.get(bit, ()) if n.startswith("u_gate.")
+                     and n.replace("u_gate.", "u_gold.", 1) in module["netnames"]]
+            if twins:
+                names.add(min(twins))
+            else:
+                missing.append(cell)
+    if missing or not names:
+        return "FAIL", f"registers not matched: {' '.join(sorted(set(missing))) or 'none found'}"
+    (work / "settle.svh").write_text("".join(
+        f"assert ({name.replace('u_gate.', 'u_gold.', 1)} == {name});\n" for name in sorted(names)))
+    return "PASS", f"{len(names)} registers compared at clock {proof['depth']}"
+
+
+def abc(script, work, name):
+    start = time.monotonic()
+    result = subprocess.run(["yosys-abc", "-c", script], cwd=work, capture_output=True,
+                            text=True, env=dict(os.environ, TMPDIR="/tmp"))
+    text = result.stdout + result.stderr
+    (work / f"{name}.log").write_text(text)
+    return text, time.monotonic() - start
+
+
+def settle_bounded(proof, work, task):
+    """Sweeps the unrolled model. PASS when every assertion output is
+    constant, FAIL on a trace, ERROR otherwise."""
+    model = work / task / "model" / "design_aiger.aig"
+    if not model.exists():
+        return "ERROR"
+    text, _ = abc(f"read_aiger {model}; fold; strash; frames -F {proof['depth'] + 1} -i; "
+                  "strash; iprove", work, f"{task}_unrolled")
+    if re.search(r"^UNSATISFIABLE", text, re.M):
+        return "PASS"
+    if re.search(r"^SATISFIABLE", text, re.M):
+        return "FAIL"
+    return "ERROR"
+
+
+def settle_induction(proof, params, gold, gate, work, name):
+    """Equivalence induction of the level modules with the reset held high."""
+    wrapper = HERE / proof["held"]
+    level = proof["level"]
+    # The wrapper of the mutated copy is the same file with its modules renamed
+    gate_wrapper = work / "src" / "gate" / wrapper.name
+    text = wrapper.read_text()
+    for module in (f"{level}_held", level):
+        text = re.sub(rf"\b{module}\b", module + SUFFIX, text)
+    gate_wrapper.write_text(text)
+    lines = [
+        "plugin -i slang",
+        f"read_slang --top {level}_held {param_args(params, False)} "
+        + " ".join(str(path) for path in gold + [wrapper]),
+        "design -stash gold",
+        f"read_slang --top {level}_held{SUFFIX} {param_args(params, False)} "
+        + " ".join(str(path) for path in gold + gate + [gate_wrapper]),
+        f"design -copy-from gold -as {level}_held {level}_held",
+        "proc",
+        "async2sync",
+        "opt -full",
+        f"equiv_make {level}_held {level}_held{SUFFIX} equiv",
+        "hierarchy -top equiv",
+        "equiv_simple",
+        "equiv_struct",
+        "equiv_induct -seq 1",
+        "equiv_status",
+    ]
+    script = work / f"{name}.ys"
+    script.write_text("\n".join(lines) + "\n")
+    start = time.monotonic()
+    result = subprocess.run(["yosys", "-l", str(work / f"{name}.log"), "-q", "-s", str(script)],
+                            cwd=work, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    seconds = time.monotonic() - start
+    log = (work / f"{name}.log").read_text() if (work / f"{name}.log").exists() else ""
+    counts = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven", log)
+    if result.returncode != 0 or "End of script" not in log or not counts:
+        return "ERROR", seconds, "yosys failed"
+    proven, unproven = int(counts.group(1)), int(counts.group(2))
+    detail = f"{proven} signals proved, {unproven} unproved"
+    return ("PASS" if unproven == 0 and proven > 0 else "FAIL"), seconds, detail
 
 
 def verdict_of(task_dir):
@@ -499,6 +715,8 @@ def main():
         runs = [("mutant", False, "PASS")]
         if not args.no_control:
             runs.append(("control", True, "FAIL"))
+        if proof["engine"] == SETTLE and not args.no_control:
+            runs.append(("held_control", False, "FAIL"))
         if proof["method"] == "load":
             runs.insert(0, ("query", False, "PASS"))
             if not args.no_control:
@@ -506,7 +724,7 @@ def main():
         for name, with_control, wanted in runs:
             work = pathlib.Path(args.build).resolve() / "seq" / args.mutant / folder / name
             gold, gate = write_copies(row, proof, work / "src", with_control,
-                                      name == "query_control")
+                                      name == "query_control", name == "held_control")
             if name.startswith("query"):
                 verdict, seconds, detail = load_query(proof, params, gold, gate, work)
                 print(f"{args.mutant} {label} {name}: {verdict} in {seconds:.1f} s ({detail})")
@@ -521,9 +739,37 @@ def main():
                     print(f"    see {work / 'cone.log'}")
                     status = 1
                     continue
+            if proof["method"] == "whole" and proof.get("free") and name == "mutant":
+                verdict, seconds = free_check(proof, params, gold, gate, work)
+                print(f"{args.mutant} {label} free: {verdict} in {seconds:.1f} s "
+                      f"({' '.join(proof['free'])} outside the fan-out of "
+                      f"{' '.join(proof['source'])})")
+                if verdict != "PASS":
+                    print(f"    see {work / 'free.log'}")
+                    status = 1
+                    continue
+            if proof["engine"] == SETTLE and name != "control":
+                verdict, seconds, detail = settle_induction(proof, params, gold, gate, work,
+                                                            name + "_induction")
+                print(f"{args.mutant} {label} {name} induction: {verdict} in {seconds:.1f} s "
+                      f"({detail}, reset held high)")
+                if verdict != wanted:
+                    print(f"    see {work / (name + '_induction.log')}")
+                    status = 1
+                if name == "held_control":
+                    continue
+            if proof["engine"] == SETTLE:
+                verdict, detail = settle_list(proof, params, gold, gate, work)
+                if verdict != "PASS":
+                    print(f"{args.mutant} {label} {name} registers: {verdict} ({detail})")
+                    status = 1
+                    continue
             task = "control" if with_control else "prove"
             verdict, seconds = run_task(proof, params, gold, gate, work, task)
-            if with_control:
+            if proof["engine"] == SETTLE:
+                how = (f"{detail}, every clock up to it unrolled from reset and swept, "
+                       f"{proof['depth'] + 1} clocks")
+            elif with_control:
                 how = f"smtbmc yices, bounded to {proof['control_depth']}"
             elif proof["engine"].startswith("abc"):
                 how = f"{proof['engine']}, unbounded"
