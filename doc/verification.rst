@@ -543,19 +543,35 @@ at four FFT sizes whose clocks per block match every FFT instance. This relies o
 datapaths, which are the same netlist and take no input from the mutated register, starting from
 the same power-up state.
 
+M16 changes the reset value of the ADC output gain. The gain register holds it for one clock
+after reset, and the datapath multiplies it only into words that leave marked invalid, whose
+content the interface specification leaves free. Its miter holds the ADC interface at 4 samples
+per clock, the least that keeps one statistic term in each correction loop, and a netlist query
+first shows that the DC-corrected samples lie outside the fan-out of the gain register, so they
+are driven from one free input shared by both copies. The reset is asserted in the first clock.
+The first 17 clocks are then unrolled from reset and swept for equivalent nodes by ABC until
+every assertion is constant: the sideband and every valid word equal at every clock, the loop
+states equal, and at clock 16 every register of the mutated copy equal to its twin, from a list
+that the script takes from the netlist. Equivalence induction of the two interfaces with the
+reset held high then proves that signals equal in one clock stay equal in the next. A later
+reset returns both copies to a state that the unrolled run starts from. Besides its control run,
+which must fail in the unrolled run, a second control shortens the sideband delay of the mutated
+copy by one clock and must leave the induction unproved.
+
 Every proof is paired with a control run, in which an edit that exposes the difference is applied,
 and which must be refuted, so a setup that proves everything cannot pass.
 
-The following table gives the outcome of the last run of all 30 rows.
+The following table gives the outcome of the last run of all 30 rows, with M16 from its own run
+(``run_mutants.py --only M16``) after its proof was added.
 
 ==================  =====  =======================================================================
 Outcome             Rows   Mutants
 ==================  =====  =======================================================================
 Killed              21     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33
-Proved equivalent   6      M01, M11 (sequential miters), M13, M14, M17, M31 (eqy)
+Proved equivalent   7      M01, M11, M16 (sequential miters), M13, M14, M17, M31 (eqy)
 Waived              2      M24, M32 (frequency estimator load enable; miters pass, netlist queries
                            not finished)
-Survived            1      M16 (reset value of the ADC output gain), a listed known issue
+Survived            0      none
 ==================  =====  =======================================================================
 
 Planted faults
