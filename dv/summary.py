@@ -95,11 +95,14 @@ def main():
     if expected:
         print(f"{expected} known issues failed as listed")
 
-    # Disk use of the build folder
-    sizes = [f"final {gigabytes(folder_kilobytes(build))}"] if build.is_dir() else ["absent"]
+    # Disk use of the build folder. The watch samples every ten seconds, so
+    # the final size bounds the peak from below.
+    final = folder_kilobytes(build) if build.is_dir() else 0
+    sizes = [f"final {gigabytes(final)}"] if build.is_dir() else ["absent"]
     if args.peak:
         try:
-            sizes.insert(0, f"peak {gigabytes(int(pathlib.Path(args.peak).read_text().split()[0]))}")
+            peak = max(int(pathlib.Path(args.peak).read_text().split()[0]), final)
+            sizes.insert(0, f"peak {gigabytes(peak)}")
         except (OSError, ValueError, IndexError):
             sizes.insert(0, "peak not recorded")
     free = shutil.disk_usage(build if build.is_dir() else ".").free
