@@ -107,7 +107,8 @@ EXCLUDED = {
 }
 
 # Bins that only a sweep to its result reaches, left out unless --sweeps
-SWEEP_ONLY = "a sweep to its result takes about 102,000 clocks and runs only outside CI"
+SWEEP_ONLY = ("a sweep to its result takes about 102,000 clocks (243,000 in the large build) "
+              "and runs only outside CI")
 SWEEP_BINS = {
     ("irq_cg", "source_cp", "sweep_result"): SWEEP_ONLY,
     **{("sweep_cg", "sweep_cp", b): SWEEP_ONLY

@@ -94,11 +94,20 @@ compile() {
   local out="$build_dir/$build"
   local coverage=()
   [ -n "${BMJ_TB_COVERAGE:-}" ] && coverage=(--coverage-user)
+
+  # The large build writes about 130 MB of C++ in over 800 files. Verilator
+  # joins them into one file per build job by default, and a joined file of
+  # over 20 MB did not compile in 25 minutes, so the files are compiled one by
+  # one.
+  local groups=()
+  [ "$build" = large ] && groups=(--output-groups 0)
   mkdir -p "$out"
   echo "build $build: verilator into $out"
+
   # Loops kept as loops and modules not inlined keep the C++ small enough to
   # compile in minutes rather than half an hour
-  verilator --binary --timing --assert -j "$jobs" -Wno-fatal --x-initial unique --x-assign unique \
+  verilator --binary --timing --assert -j "$jobs" "${groups[@]}" -Wno-fatal \
+    --x-initial unique --x-assign unique \
     -fno-inline --unroll-count 4 -CFLAGS -O1 "${coverage[@]}" \
     -f rtl/top.f -f rtl/chk.f -f dv/tb.f --top bmj_tb -GFFT_POINTS="$points" \
     -Mdir "$out/obj" -o vsim > "$out/build.log" 2>&1

@@ -23,27 +23,32 @@ tb-test-long:
 # Sweeps to their result under traffic, outside CI. Each small-build sweep
 # takes about 102,000 clocks, so a run takes tens of minutes
 TB_SWEEP_COVERAGE ?= $(TB_BUILD_DIR)/coverage-sweep
+TB_LARGE_COVERAGE ?= $(TB_BUILD_DIR)/coverage-large
 
 .PHONY: tb-test-sweep tb-test-sweep-large tb-cover-sweep
 
 tb-test-sweep:
 	BMJ_TB_COVERAGE=$(abspath $(TB_SWEEP_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) sweep
 
-# Large build, one sweep per channel and the grant order over four channels
+# Large build, one sweep and then one per channel with the grant order over
+# four channels. A large-build sweep takes about 243,000 clocks. The runs
+# record their cover points with the large-build data, so both targets share
+# one build.
+TB_SWEEP_LARGE_TESTS ?= sweep_large sweep_all_large
+
 tb-test-sweep-large:
-	bash dv/tb/run.sh $(TB_BUILD_DIR) large_sweep
+	BMJ_TB_COVERAGE=$(abspath $(TB_LARGE_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) large_sweep \
+	  $(TB_SWEEP_LARGE_TESTS)
 
 # Every cover point, the sweep bins included, over the CI data and the sweeps
 tb-cover-sweep:
 	python3 dv/coverage/cover_points.py --build small --sweeps \
 	  $(BUILD)/coverage/top $(TB_SWEEP_COVERAGE)
 
-# Large build in Verilator, with the cover bins that only it reaches (block
-# phases 1 to 3 and held COMMITs)
-TB_LARGE_COVERAGE ?= $(TB_BUILD_DIR)/coverage-large
-
 .PHONY: tb-cover-large
 
+# Large build in Verilator, with the cover bins that only it reaches (block
+# phases 1 to 3 and held COMMITs)
 tb-cover-large:
 	BMJ_TB_COVERAGE=$(abspath $(TB_LARGE_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) large \
 	  latency_large random_large
