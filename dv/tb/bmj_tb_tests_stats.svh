@@ -207,6 +207,10 @@ class bmj_tb_test_stats extends bmj_tb_test;
     env.apb.read(REG_IRQ_STATUS, value);
     if (!env.irq_level) tb_error($sformatf("%s: irq low with the event enabled", step));
     env.apb.write(REG_IRQ_STATUS, event_bit(c, e));
+
+    // A recurring event comes once a block, which is four clocks in the
+    // large build, so the read waits for the next block
+    if (recurring) env.clocks(cfg.block_clocks);
     expect_irq_bit({step, ", after write of one"}, c, e, recurring);
     env.apb.write(REG_IRQ_ENABLE, 0);
     env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
@@ -221,6 +225,9 @@ class bmj_tb_test_stats extends bmj_tb_test;
     channel = 0;
     checks  = 0;
     window  = 32 * cfg.block_clocks;
+
+    // Channels past the second carry random traffic throughout
+    for (int c = 2; c < cfg.num_channels; c++) env.adc[c].start_random(0.2, 60);
 
     // Loops off, so code c leaves the ADC interface as 16 c
     env.apb.write(ch_addr(channel, CH_ADC_LOOP), 0);
