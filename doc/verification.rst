@@ -302,6 +302,11 @@ stats              small   33    Counters predicted from the stimulus with and w
                                  clock of an event
 latency_large      large   1     Tagged traffic, latency measurement against 200 clocks
 random_large       large   34    ``random`` over 600 clocks, for the block phases and held COMMITs
+random_large_long  large   36    ``random`` over 4,000 clocks
+seven small tests  large   2 to  ``apb_regs``, ``channel_reset_a``, ``global_reset``, ``random_xinit``,
+                           33    ``unity``, ``idle_reset`` and ``stats`` with their seeds in the large
+                                 build, each named with ``_large`` added (``channel_reset_a`` as
+                                 ``channel_reset_large``)
 sweep              small   29    One sweep under traffic, START while pending, result and interrupt edge,
                                  model, APPLY of the result (group ``sweep``)
 sweep_all          small   30    Every channel requesting while one resets, grant order and bound
@@ -415,7 +420,8 @@ Group           Enforced  Hit       Left out
 Without ``idle_reset`` the small list leaves six bins without a hit: an unmapped access while the
 channel is in reset, MIMO_REINIT and SWEEP_START issued, and a reset by pin, soft-reset bit and
 both on a channel with no traffic. ``idle_reset`` covers each of them at least once. Block phases 1 to 3
-and wait states were not run, because the large build is not in the CI set.
+and wait states occur only in the large build, which CI does not run, and are checked by
+``make tb-cover-large`` as given below.
 
 The groups ``counter_cg``, ``stats_cg``, ``irq_cg`` and ``sweep_cg`` were added after that run.
 The following table gives their result over the coverage files of ``stats`` and ``idle_reset``
@@ -429,6 +435,22 @@ Group           Enforced  Hit       Left out
 ``irq_cg``      8         8         1
 ``sweep_cg``    1         1         4
 ==============  ========  ========  ===========
+
+The following table gives the result of ``make tb-cover-large`` (``cover_points.py --build large
+--large-only``) over the coverage files of ``latency_large`` and ``random_large``. It enforces the
+ten bins that the small build rules out and leaves every other bin to the small-build data, so the
+other groups have no enforced bin.
+
+==============  ========  ========  ===========
+Group           Enforced  Hit       Left out
+==============  ========  ========  ===========
+``apb_cg``      1         1         27
+``command_cg``  9         9         11
+==============  ========  ========  ===========
+
+All hits come from ``random_large``: six transfers with wait states, commands in block phases 1, 2
+and 3 (19, 28 and 25 times), APPLY in those phases (8, 21 and 11 times) and COMMIT (9, 8 and 16
+times). Over the file of ``latency_large`` alone the check fails on all ten bins.
 
 Running
 =======
@@ -453,14 +475,17 @@ scenarios in that simulator and ``make test-large`` the large build, both outsid
 The sweep tests run outside CI, from ``dv/tb/tests.mk``. ``tb-test-sweep`` runs ``sweep`` and
 ``sweep_all`` in the small build and records their cover points, ``tb-cover-sweep`` checks every
 cover point with ``--sweeps`` over the CI data and the sweep data, and ``tb-test-sweep-large``
-runs the two large-build sweep tests. ``tb-cover-large`` builds the large top in Verilator, runs
-``latency_large`` and ``random_large`` and checks the block-phase and wait-state bins.
+runs ``sweep_large`` and ``sweep_all_large`` (or the tests named in ``TB_SWEEP_LARGE_TESTS``) and
+records their cover points with the large-build data. ``tb-cover-large`` builds the large top in
+Verilator, runs ``latency_large`` and ``random_large`` and checks the block-phase and wait-state
+bins. ``tb-test-large`` runs every test of the large group in Verilator.
 
 Results
 =======
 
 The following table gives the results of one CI run (``make ci`` in a fresh clone), small build
-in Verilator unless stated. The large-build rows come from ``make test-large``.
+in Verilator unless stated. The large-build rows come from runs outside CI, and each names the
+target that ran it.
 
 =====================  ==========  =======  ==============================================================
 Test                   Simulator   Result   Measured
@@ -501,12 +526,43 @@ sweep_all              Verilator   pass     Channel 1 reset while waiting, reque
 latency_large          simulator   pass     ``L`` = 123 on all four channels, target 200
 qam16_cd_large         simulator   pass     0 slips in words 4000 to 5988 on all four channels, penalty
                                             0.01 dB (17.25 dB against 17.26 dB)
+latency_large          Verilator   pass     ``L`` = 123 on all four channels over 166 to 185 tagged words
+                                            each, one lag fits; target 200 (``make tb-cover-large``, 15 s)
+random_large           Verilator   pass     Register mirror, committed sets on 583 to 601 words a channel,
+                                            latency on every word; 226 transfers, COMMIT held at most two
+                                            clocks (``make tb-cover-large``, 37 s)
+apb_regs_large         Verilator   pass     864 transfers against the register model (98 s)
+channel_reset_large    Verilator   pass     Commands at the edges around every reset (46 s)
+global_reset_large     Verilator   pass     Every register back at its reset value (50 s)
+random_xinit_large     Verilator   pass     From random initial state (76 s)
+unity_large            Verilator   pass     Round trip 56.6 dB on all four channels, ``|x|^2+|y|^2`` 57.4 dB
+                                            and 57.5 dB (limit 47 dB); transforms 57.2 dB minimum, 59.4 dB
+                                            mean over 768 blocks (limit 50 dB) (30 s)
+idle_reset_large       Verilator   pass     MIMO_REINIT, SWEEP_START, resets of an idle channel (51 s)
+stats_large            Verilator   pass     99 counter and interrupt checks, 32 ``irq`` reads, latency on all
+                                            four channels (117 s)
+random_large_long      Verilator   pass     ``random`` over 4,000 clocks, 1,336 transfers, COMMIT held at
+                                            most two clocks, latency on every word (129 s)
+qam16_cd_large         Verilator   pass     17.32 dB against 17.32 dB of the model on all four channels,
+                                            penalty 0.00 dB, 0 slips in words 4000 to 5988 (376 s)
+sweep_large            Verilator   stopped  Stopped by hand after 35 minutes on the loaded machine, with
+                                            1,046 CPU seconds or about 46,000 clocks run of the 243,000
+                                            that the sweep takes; no result
+sweep_all_large        Verilator   not run  About 1,000,000 clocks, about seven hours at 42 clocks a second
 =====================  ==========  =======  ==============================================================
+
+The other large-build rows in Verilator come from single runs outside CI, each with the
+plusargs of the test list, on a large build made with the options of ``run.sh``. ``stats_large``
+first failed five checks that hold only in the small build. A recurring event's bit was read back
+set two clocks after its clear, which needs an event in every clock, and latency was measured on
+channels 2 and 3, which carried no traffic. The test now waits one block before that read and
+drives random traffic on channels 2 and 3, and ``stats`` still passes in the small build.
 
 The rows of ``stats``, ``sweep`` and ``sweep_all`` come from single runs of those tests on a
 loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios, and the other six
-(``make test-long-extra``) were not run on this tree. ``qam16_cd_large`` comes from a run before the
-dispersion band edge and the MIMO input pad were changed, and was not run again. ``sweep_all`` ran on a build made before the result edge was
+(``make test-long-extra``) were not run on this tree. The simulator row of ``qam16_cd_large``
+comes from a run before the dispersion band edge and the MIMO input pad were changed, and its
+Verilator row from this tree. ``sweep_all`` ran on a build made before the result edge was
 taken two clocks before the rise of ``irq`` rather than one, so its edges and its window check
 were one clock lenient.
 
@@ -514,6 +570,17 @@ The Verilator build of the small top takes three to four minutes on a loaded mac
 options of ``run.sh`` (loops kept, modules not inlined, ``-O1``). A short test runs for 5 to 40 seconds and a
 scenario of 6,000 words for about a minute in Verilator, and several minutes in the event-driven
 simulator.
+
+The large top is verilated in about two minutes and 1.35 GB into 826 C++ files of 134 MB. By
+default Verilator joins them into one file per build job (fast and slow code apart, so six files
+of about 22 MB at three jobs), and a compile of such joined files at one job had not finished one
+of them after 25 minutes. ``run.sh`` therefore compiles the large build file by file
+(``--output-groups 0``). The C++ compile then took 22 minutes at three jobs on a loaded machine
+(1,490 CPU seconds, at most 0.63 GB a job), and ``make tb-cover-large`` took 3.5 minutes in all
+when every file came from the compiler cache. A change to the testbench changes a header that
+every file includes, so it compiles everything again. The large build runs at about 42 clocks a
+second on a free core (8,000 clocks of ``sweep_large`` in 191 seconds), and at about half that
+when the machine is loaded.
 
 Mutants
 =======
@@ -584,13 +651,9 @@ The following items are not covered by the tests above.
 
 * Back-to-back APPLY commands one clock apart cannot be made on one APB, because consecutive
   transfers complete two clocks apart. The storms use consecutive transfers.
-* The large build runs only ``latency_large`` and ``qam16_cd_large``, in the event-driven
-  simulator and outside CI. With the options of the small build, Verilator elaborates the large
-  top level (about 1.5 CPU minutes and 1.0 GB, into 772 C++ files), but the C++ compile at one
-  thread on a shared, loaded machine had built 5 of the 772 files after about 25 minutes and was
-  stopped. ``random_large``, which reaches the block-phase and wait-state bins, and the large
-  sweep tests have therefore not run in Verilator, and the ``sweep_large`` scenario has not been
-  generated.
+* The large build runs outside CI only. No large-build sweep has run to its result. One sweep
+  takes about 243,000 clocks, which is about 100 minutes at 42 clocks a second, and
+  ``sweep_all_large`` takes about 1,000,000 clocks, about seven hours.
 * A COMMIT pending while its channel enters reset is covered only where a channel reset meets a
   pending set by chance at the top level. The register unit test times it directly.
 * The sweeps to their result run outside CI, because one small-build sweep takes about 102,000
@@ -601,8 +664,7 @@ The following items are not covered by the tests above.
 * The snapshot is pinned by a dropped word after the start. A capture that starts at the
   specified word without a restart is not checked.
 * The cover bins of wait states and of block phases 1 to 3 can occur only in the large build,
-  which is not in the CI set, so they are not enforced. ``cover_points.py --build large
-  --large-only`` checks exactly those bins over large-build data, but no such data exists yet.
+  so CI does not enforce them. ``make tb-cover-large`` does, outside CI.
 * ``reset_cg`` records the kind of reset that a test issues, not a kind decoded at the pins.
 * ``CYCLE_SLIPS`` and ``FEC_SATS`` are not predicted to the count, and event 4 (cycle slip) is
   not forced at the top level. ``IFFT_OVF`` is not predicted where the inverse input has no bound.
