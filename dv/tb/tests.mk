@@ -3,8 +3,9 @@
 # Make targets of the top-level testbench
 # ============================================================================
 
-TB_BUILD_DIR ?= build/tb
-BUILD        ?= build
+TB_BUILD_DIR      ?= build/tb
+BUILD             ?= build
+TB_LARGE_COVERAGE ?= $(TB_BUILD_DIR)/coverage-large
 
 .PHONY: tb-test tb-test-large tb-test-long
 
@@ -12,9 +13,11 @@ BUILD        ?= build
 tb-test:
 	bash dv/tb/run.sh $(TB_BUILD_DIR) small
 
-# Large build latency run
+# Every large-build test but the sweeps. Every large-build target records
+# cover points, so each compiles the same C++ and the compiler cache serves
+# all but the first.
 tb-test-large:
-	bash dv/tb/run.sh $(TB_BUILD_DIR) large
+	BMJ_TB_COVERAGE=$(abspath $(TB_LARGE_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) large
 
 # Model scenarios scored for SNR, several minutes each
 tb-test-long:
@@ -23,7 +26,6 @@ tb-test-long:
 # Sweeps to their result under traffic, outside CI. Each small-build sweep
 # takes about 102,000 clocks, so a run takes tens of minutes
 TB_SWEEP_COVERAGE ?= $(TB_BUILD_DIR)/coverage-sweep
-TB_LARGE_COVERAGE ?= $(TB_BUILD_DIR)/coverage-large
 
 .PHONY: tb-test-sweep tb-test-sweep-large tb-cover-sweep
 
@@ -31,9 +33,7 @@ tb-test-sweep:
 	BMJ_TB_COVERAGE=$(abspath $(TB_SWEEP_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) sweep
 
 # Large build, one sweep and then one per channel with the grant order over
-# four channels. A large-build sweep takes about 243,000 clocks. The runs
-# record their cover points with the large-build data, so both targets share
-# one build.
+# four channels. A large-build sweep takes about 243,000 clocks.
 TB_SWEEP_LARGE_TESTS ?= sweep_large sweep_all_large
 
 tb-test-sweep-large:
