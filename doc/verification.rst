@@ -531,29 +531,29 @@ latency_large          Verilator   pass     ``L`` = 123 on all four channels ove
 random_large           Verilator   pass     Register mirror, committed sets on 583 to 601 words a channel,
                                             latency on every word; 226 transfers, COMMIT held at most two
                                             clocks (``make tb-cover-large``, 37 s)
-apb_regs_large         Verilator   pass     864 transfers against the register model (98 s)
-channel_reset_large    Verilator   pass     Commands at the edges around every reset (46 s)
-global_reset_large     Verilator   pass     Every register back at its reset value (50 s)
-random_xinit_large     Verilator   pass     From random initial state (76 s)
+apb_regs_large         Verilator   pass     864 transfers against the register model (44 s)
+channel_reset_large    Verilator   pass     Commands at the edges around every reset (51 s)
+global_reset_large     Verilator   pass     Every register back at its reset value (24 s)
+random_xinit_large     Verilator   pass     From random initial state (29 s)
 unity_large            Verilator   pass     Round trip 56.6 dB on all four channels, ``|x|^2+|y|^2`` 57.4 dB
                                             and 57.5 dB (limit 47 dB); transforms 57.2 dB minimum, 59.4 dB
-                                            mean over 768 blocks (limit 50 dB) (30 s)
-idle_reset_large       Verilator   pass     MIMO_REINIT, SWEEP_START, resets of an idle channel (51 s)
+                                            mean over 768 blocks (limit 50 dB) (14 s)
+idle_reset_large       Verilator   pass     MIMO_REINIT, SWEEP_START, resets of an idle channel (19 s)
 stats_large            Verilator   pass     99 counter and interrupt checks, 32 ``irq`` reads, latency on all
-                                            four channels (117 s)
+                                            four channels (102 s)
 random_large_long      Verilator   pass     ``random`` over 4,000 clocks, 1,336 transfers, COMMIT held at
-                                            most two clocks, latency on every word (129 s)
+                                            most two clocks, latency on every word (119 s)
 qam16_cd_large         Verilator   pass     17.32 dB against 17.32 dB of the model on all four channels,
-                                            penalty 0.00 dB, 0 slips in words 4000 to 5988 (376 s)
+                                            penalty 0.00 dB, 0 slips in words 4000 to 5988 (176 s)
 sweep_large            Verilator   stopped  Stopped by hand after 35 minutes on the loaded machine, with
                                             1,046 CPU seconds or about 46,000 clocks run of the 243,000
                                             that the sweep takes; no result
 sweep_all_large        Verilator   not run  About 1,000,000 clocks, about seven hours at 42 clocks a second
 =====================  ==========  =======  ==============================================================
 
-The other large-build rows in Verilator come from single runs outside CI, each with the
-plusargs of the test list, on a large build made with the options of ``run.sh``. ``stats_large``
-first failed five checks that hold only in the small build. A recurring event's bit was read back
+The other large-build rows in Verilator come from one run of ``make tb-test-large`` (all eleven
+tests of the large group in 12.6 minutes, the build included), apart from ``sweep_large``, which
+ran alone from ``run.sh``. ``stats_large`` first failed five checks that hold only in the small build. A recurring event's bit was read back
 set two clocks after its clear, which needs an event in every clock, and latency was measured on
 channels 2 and 3, which carried no traffic. The test now waits one block before that read and
 drives random traffic on channels 2 and 3, and ``stats`` still passes in the small build.
@@ -576,8 +576,8 @@ default Verilator joins them into one file per build job (fast and slow code apa
 of about 22 MB at three jobs), and a compile of such joined files at one job had not finished one
 of them after 25 minutes. ``run.sh`` therefore compiles the large build file by file
 (``--output-groups 0``). The C++ compile then took 22 minutes at three jobs on a loaded machine
-(1,490 CPU seconds, at most 0.63 GB a job), and ``make tb-cover-large`` took 3.5 minutes in all
-when every file came from the compiler cache. A change to the testbench changes a header that
+(1,490 CPU seconds, at most 0.63 GB a job), and 40 minutes at two jobs under a heavier load.
+``make tb-cover-large`` took 3.5 minutes in all when every file came from the compiler cache. A change to the testbench changes a header that
 every file includes, so it compiles everything again. The large build runs at about 42 clocks a
 second on a free core (8,000 clocks of ``sweep_large`` in 191 seconds), and at about half that
 when the machine is loaded.
