@@ -44,6 +44,14 @@ tests=(
   "stats            small stats          33 -        -"
   "latency_large    large latency        1  -        +CLOCKS=260"
   "random_large     large random         34 -        +CLOCKS=600"
+  "apb_regs_large   large apb_regs       2  -        -"
+  "channel_reset_large large channel_reset 5 -       -"
+  "global_reset_large large global_reset 7  -        -"
+  "random_xinit_large large random       8  -        +verilator+rand+reset+2,+verilator+seed+8"
+  "unity_large      large unity          9  -        -"
+  "idle_reset_large large idle_reset     28 -        -"
+  "stats_large      large stats          33 -        -"
+  "random_large_long large random        36 -        +CLOCKS=4000"
   "sweep            sweep sweep          29 sweep_qpsk   -"
   "sweep_all        sweep sweep_all      30 sweep_qpsk   +TIMEOUT_CLOCKS=700000"
   "sweep_large      large_sweep sweep    31 sweep_large  +TIMEOUT_CLOCKS=700000"
@@ -95,11 +103,20 @@ compile() {
   local out="$build_dir/$build"
   local coverage=()
   [ -n "${BMJ_TB_COVERAGE:-}" ] && coverage=(--coverage-user)
+
+  # The large build writes about 130 MB of C++ in over 800 files. Verilator
+  # joins them into one file per build job by default, and a joined file of
+  # over 20 MB did not compile in 25 minutes, so the files are compiled one by
+  # one.
+  local groups=()
+  [ "$build" = large ] && groups=(--output-groups 0)
   mkdir -p "$out"
   echo "build $build: verilator into $out"
+
   # Loops kept as loops and modules not inlined keep the C++ small enough to
   # compile in minutes rather than half an hour
-  verilator --binary --timing --assert -j "$jobs" -Wno-fatal --x-initial unique --x-assign unique \
+  verilator --binary --timing --assert -j "$jobs" "${groups[@]}" -Wno-fatal \
+    --x-initial unique --x-assign unique \
     -fno-inline --unroll-count 4 -CFLAGS -O1 "${coverage[@]}" \
     -f rtl/top.f -f rtl/chk.f -f dv/tb.f --top bmj_tb -GFFT_POINTS="$points" \
     -Mdir "$out/obj" -o vsim > "$out/build.log" 2>&1

@@ -3,8 +3,9 @@
 # Make targets of the top-level testbench
 # ============================================================================
 
-TB_BUILD_DIR ?= build/tb
-BUILD        ?= build
+TB_BUILD_DIR      ?= build/tb
+BUILD             ?= build
+TB_LARGE_COVERAGE ?= $(TB_BUILD_DIR)/coverage-large
 
 .PHONY: tb-test tb-test-large tb-test-long
 
@@ -12,9 +13,11 @@ BUILD        ?= build
 tb-test:
 	bash dv/tb/run.sh $(TB_BUILD_DIR) small
 
-# Large build latency run
+# Every large-build test but the sweeps. Every large-build target records
+# cover points, so each compiles the same C++ and the compiler cache serves
+# all but the first.
 tb-test-large:
-	bash dv/tb/run.sh $(TB_BUILD_DIR) large
+	BMJ_TB_COVERAGE=$(abspath $(TB_LARGE_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) large
 
 # Model scenarios scored for SNR, several minutes each
 tb-test-long:
@@ -36,21 +39,23 @@ TB_SWEEP_COVERAGE ?= $(TB_BUILD_DIR)/coverage-sweep
 tb-test-sweep:
 	BMJ_TB_COVERAGE=$(abspath $(TB_SWEEP_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) sweep
 
-# Large build, one sweep per channel and the grant order over four channels
+# Large build, one sweep and then one per channel with the grant order over
+# four channels. A large-build sweep takes about 243,000 clocks.
+TB_SWEEP_LARGE_TESTS ?= sweep_large sweep_all_large
+
 tb-test-sweep-large:
-	bash dv/tb/run.sh $(TB_BUILD_DIR) large_sweep
+	BMJ_TB_COVERAGE=$(abspath $(TB_LARGE_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) large_sweep \
+	  $(TB_SWEEP_LARGE_TESTS)
 
 # Every cover point, the sweep bins included, over the CI data and the sweeps
 tb-cover-sweep:
 	python3 dv/coverage/cover_points.py --build small --sweeps \
 	  $(BUILD)/coverage/top $(TB_SWEEP_COVERAGE)
 
-# Large build in Verilator, with the cover bins that only it reaches (block
-# phases 1 to 3 and held COMMITs)
-TB_LARGE_COVERAGE ?= $(TB_BUILD_DIR)/coverage-large
-
 .PHONY: tb-cover-large
 
+# Large build in Verilator, with the cover bins that only it reaches (block
+# phases 1 to 3 and held COMMITs)
 tb-cover-large:
 	BMJ_TB_COVERAGE=$(abspath $(TB_LARGE_COVERAGE)) bash dv/tb/run.sh $(TB_BUILD_DIR) large \
 	  latency_large random_large
