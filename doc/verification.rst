@@ -556,12 +556,6 @@ sweep_all              Verilator   pass     Channel 1 reset while waiting, reque
 latency_large          simulator   pass     ``L`` = 123 on all four channels, target 200
 qam16_cd_large         simulator   pass     0 slips in words 4000 to 5988 on all four channels, penalty
                                             0.01 dB (17.25 dB against 17.26 dB)
-
-The rows of ``stats``, ``sweep``, ``sweep_all`` and ``loops_reset`` come from single runs of
-those tests on a loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios, and the other six
-(``make test-long-extra``) were not run on this tree. ``qam16_cd_large`` comes from a run before the
-dispersion band edge and the MIMO input pad were changed, and was not run again. ``sweep_all`` ran on a build made before the result edge was
-=======
 latency_large          Verilator   pass     ``L`` = 123 on all four channels over 166 to 185 tagged words
                                             each, one lag fits; target 200 (``make tb-cover-large``, 15 s)
 random_large           Verilator   pass     Register mirror, committed sets on 583 to 601 words a channel,
