@@ -18,17 +18,22 @@ module bmj_adc_deskew
   localparam int FINE_SPAN = 1 << FINE_W;
   localparam int COARSE_W = DESKEW_W - FINE_W;
   localparam int COARSE_CNT = 1 << COARSE_W;
+  localparam int DELAY_MAX = (1 << DESKEW_W) - 1;
   localparam int WINDOW = SAMPLES + FINE_SPAN - 1;
-  localparam int BASE = SAMPLES - (FINE_SPAN - 1);
+
+  // Words held back, enough for the longest delay at any word width
+  localparam int HISTORY = (DELAY_MAX + SAMPLES - 1) / SAMPLES;
+  localparam int HISTORY_SAMPLES = HISTORY * SAMPLES;
+  localparam int BASE = HISTORY_SAMPLES - (FINE_SPAN - 1);
 
   // --------------------------------------------------------------------------
-  // Previous word and joined window
+  // Previous words and joined window
   // --------------------------------------------------------------------------
-  logic [  SAMPLES-1:0][ADC_W-1:0] prev_samples_q;
-  logic [2*SAMPLES-1:0][ADC_W-1:0] joined_samples;
+  logic [        HISTORY_SAMPLES-1:0][ADC_W-1:0] prev_samples_q;
+  logic [HISTORY_SAMPLES+SAMPLES-1:0][ADC_W-1:0] joined_samples;
 
   always_ff @(posedge clk) begin
-    prev_samples_q <= in_samples;
+    prev_samples_q <= joined_samples[HISTORY_SAMPLES+SAMPLES-1:SAMPLES];
   end
 
   assign joined_samples = {in_samples, prev_samples_q};

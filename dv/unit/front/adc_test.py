@@ -14,7 +14,11 @@ checks that the corrections hold across it.
 
 gen-reset DIR and check-reset DIR run a separate phase with the loops off in
 which the channel is reset twice while accepted words keep arriving: for six
-words, then for one."""
+words, then for one.
+
+gen-deskew DIR and check-deskew DIR repeat phase A with fixed deskews of 16
+samples and more, for a build narrower than 128 samples a clock. Every mode
+takes the samples per clock of the build as an optional last argument."""
 
 import sys
 
@@ -23,6 +27,7 @@ import numpy as np
 import front_common as fc
 
 SEED = 17
+SAMPLES = fc.LANES
 LATENCY = 10
 LEAD_WORDS = 12
 
@@ -53,6 +58,9 @@ SNR_MIN_DB = 32.0        # residual of the fit, 8-bit codes near 30 rms
 HOLD_TOL = 0.01          # scale and DC change across the rejected burst
 
 
+# Deskew phases, delays of a word and more at 16 samples a clock
+D_DESKEWS = ((16, 20, 127, 93), (31, 32, 47, 111), (112, 64, 17, 126))
+
 # Reset phase
 R_DESKEW = (37, 5, 127, 90)
 R_WORDS = 200
@@ -73,12 +81,14 @@ def data_line(rng, lanes_codes, valid, first):
     return "D %09x %s" % (side, text), side
 
 
-def phase_a(rng):
-    deskew = [int(v) for v in rng.integers(0, 128, 4)]
-    deskew[0] = 0
-    deskew[int(rng.integers(1, 4))] = 127
+def phase_a(rng, deskew=None):
+    if deskew is None:
+        deskew = [int(v) for v in rng.integers(0, 128, 4)]
+        deskew[0] = 0
+        deskew[int(rng.integers(1, 4))] = 127
+    deskew = list(deskew)
     lines = ["R", cfg_line(deskew, 0, 0, 0, {"dc": 3, "gain": 3, "iq": 3}, B_TARGET)]
-    codes = rng.integers(-128, 128, (A_WORDS + LEAD_WORDS, 4, fc.LANES))
+    codes = rng.integers(-128, 128, (A_WORDS + LEAD_WORDS, 4, SAMPLES))
     valid = (rng.random(A_WORDS + LEAD_WORDS) > A_INVALID).astype(int)
     valid[:LEAD_WORDS] = 0
     for w in range(A_WORDS + LEAD_WORDS):
@@ -89,7 +99,7 @@ def phase_a(rng):
 
 def phase_b_signal(rng):
     words = LEAD_WORDS + B_CONVERGE + B_BURST + B_AFTER
-    samples = words * fc.LANES + 256
+    samples = words * SAMPLES + 256
     truth = []
     lanes = np.zeros((4, samples))
     for pol in range(2):
@@ -111,13 +121,13 @@ def phase_b(rng):
     valid[:LEAD_WORDS] = 0
     valid[LEAD_WORDS + B_CONVERGE:LEAD_WORDS + B_CONVERGE + B_BURST] = 0
     for w in range(words):
-        codes = np.zeros((4, fc.LANES), int)
+        codes = np.zeros((4, SAMPLES), int)
         for lane in range(4):
             # Lane l arrives early by its deskew, so the delay lines it up
-            start = w * fc.LANES + B_DESKEW[lane]
-            codes[lane] = stream[lane, start:start + fc.LANES]
+            start = w * SAMPLES + B_DESKEW[lane]
+            codes[lane] = stream[lane, start:start + SAMPLES]
         if not valid[w]:
-            codes = rng.integers(-128, 128, (4, fc.LANES))
+            codes = rng.integers(-128, 128, (4, SAMPLES))
         line, _ = data_line(rng, codes, valid[w], int(w % 4 == 0))
         lines.append(line)
     return lines, {"valid": valid, "truth": truth}
@@ -127,7 +137,7 @@ def phase_reset(rng):
     """Valid words throughout, with the reset held over the words of R_HOLDS."""
     lines = ["R", cfg_line(R_DESKEW, 0, 0, 0, {"dc": 3, "gain": 3, "iq": 3}, B_TARGET)]
     words = LEAD_WORDS + R_WORDS
-    codes = rng.integers(-128, 128, (words, 4, fc.LANES))
+    codes = rng.integers(-128, 128, (words, 4, SAMPLES))
     valid = np.ones(words, int)
     valid[:LEAD_WORDS] = 0
     in_reset = np.zeros(words, bool)
@@ -185,7 +195,7 @@ def check_reset(phase_in, phase_out, info, errors):
     firsts = {w for w in range(1, words) if accepted[w] and in_reset[w - 1]}
     for lane in range(4):
         delayed = np.concatenate([np.zeros(R_DESKEW[lane], int), stream[lane]])[:stream.shape[1]]
-        expect = 16 * delayed.reshape(words, fc.LANES)
+        expect = 16 * delayed.reshape(words, SAMPLES)
         for t in range(LATENCY + 2, words):
             k = t - LATENCY
             if skip[k]:
@@ -232,6 +242,30 @@ def gen(out_dir):
         handle.write("\n".join(lines_a + lines_b) + "\n")
 
 
+def gen_deskew(out_dir):
+    rng = np.random.default_rng(SEED + 2)
+    lines = []
+    for deskew in D_DESKEWS:
+        lines += phase_a(rng, deskew)[0]
+    with open(out_dir + "/adc_in.txt", "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def check_deskew(out_dir):
+    rng = np.random.default_rng(SEED + 2)
+    infos = [phase_a(rng, deskew)[1] for deskew in D_DESKEWS]
+    ins = read_phases(out_dir + "/adc_in.txt")
+    outs = read_outputs(out_dir + "/adc_out.txt")
+    errors = []
+    if len(ins) != len(infos) or len(outs) != len(infos):
+        errors.append("expected %d phases in and out, got %d and %d" % (len(infos), len(ins), len(outs)))
+        report(errors)
+    print("samples per clock %d" % SAMPLES)
+    for phase_in, phase_out, info in zip(ins, outs, infos):
+        check_a(phase_in, phase_out, info["deskew"], errors)
+    report(errors)
+
+
 def read_phases(path):
     """Split a file of R, C and D lines into phases of D lines."""
     phases = []
@@ -265,12 +299,12 @@ def unpack_codes(text):
     raw = bytes.fromhex(text)
     values = np.frombuffer(raw, dtype=np.int8).astype(int)
     # Most significant byte first: lane 3 sample 127 down to lane 0 sample 0
-    return values[::-1].reshape(4, fc.LANES)
+    return values[::-1].reshape(4, SAMPLES)
 
 
 def outputs_of(phase_out):
-    x = np.array([fc.unpack_cpx_word(f[1], fc.LANES) for f in phase_out])
-    y = np.array([fc.unpack_cpx_word(f[2], fc.LANES) for f in phase_out])
+    x = np.array([fc.unpack_cpx_word(f[1], SAMPLES) for f in phase_out])
+    y = np.array([fc.unpack_cpx_word(f[2], SAMPLES) for f in phase_out])
     # lanes XI, XQ, YI, YQ, each words x samples
     return np.stack([x[:, 0, :], x[:, 1, :], y[:, 0, :], y[:, 1, :]])
 
@@ -298,10 +332,11 @@ def check_a(phase_in, phase_out, deskew, errors):
     mismatches = 0
     for lane in range(4):
         delayed = np.concatenate([np.zeros(deskew[lane], int), stream[lane]])[:stream.shape[1]]
-        expect = 16 * delayed.reshape(words, fc.LANES)
+        expect = 16 * delayed.reshape(words, SAMPLES)
         got = out[lane][LATENCY:]
         want = expect[:words - LATENCY]
-        first_word = 2
+        # The first words after the reset can hold samples of the phase before
+        first_word = 1 + -(-127 // SAMPLES)
         bad = np.argwhere(got[first_word:] != want[first_word:])
         if len(bad):
             w, j = bad[0]
@@ -351,7 +386,7 @@ def check_b(phase_in, phase_out, truth, errors):
             sl = slice(start + LATENCY, stop + LATENCY)
             i_out = out[2 * pol][sl].ravel()
             q_out = out[2 * pol + 1][sl].ravel()
-            ref = truth[pol][start * fc.LANES:stop * fc.LANES]
+            ref = truth[pol][start * SAMPLES:stop * SAMPLES]
             m = pol_metrics(i_out, q_out, ref)
             results[(name, pol)] = m
             print("%-18s  %s   %+.4f  %+.4f  %.4f  %+.4f  %+.4f  %.4f  %.1f"
@@ -406,8 +441,11 @@ def report(errors):
 
 
 if __name__ == "__main__":
-    MODES = {"gen": gen, "check": check, "gen-reset": gen_reset, "check-reset": check_reset_run}
-    if len(sys.argv) != 3 or sys.argv[1] not in MODES:
-        print("usage: adc_test.py gen|check|gen-reset|check-reset DIR")
+    MODES = {"gen": gen, "check": check, "gen-reset": gen_reset, "check-reset": check_reset_run,
+             "gen-deskew": gen_deskew, "check-deskew": check_deskew}
+    if len(sys.argv) not in (3, 4) or sys.argv[1] not in MODES:
+        print("usage: adc_test.py gen|check|gen-reset|check-reset|gen-deskew|check-deskew DIR [SAMPLES]")
         sys.exit(2)
+    if len(sys.argv) == 4:
+        SAMPLES = int(sys.argv[3])
     MODES[sys.argv[1]](sys.argv[2])

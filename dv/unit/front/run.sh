@@ -97,16 +97,27 @@ run_adc_reset() {
   check "$here/adc_test.py" check-reset "$dir"
 }
 
+# Phase A again at a narrower word, with deskews that reach back past the
+# word before
+run_adc_narrow() {
+  local samples=$1
+  local dir="$build/adc$samples"
+  build_tb "adc$samples" tb_adc_if bmj_adc_if_chk.sv -GSAMPLES="$samples" || return 1
+  python3 "$here/adc_test.py" gen-deskew "$dir" "$samples"
+  sim "$dir/sim.log" "$dir/obj/tb_adc_if" +dir="$dir" || return 1
+  check "$here/adc_test.py" check-deskew "$dir" "$samples"
+}
+
 # ----------------------------------------------------------------------------
 # Parts
 # ----------------------------------------------------------------------------
 # FRONT_PARTS selects parts by name, all of them by default
-parts=${FRONT_PARTS:-farrow adc adc_reset ted}
+parts=${FRONT_PARTS:-farrow adc adc_reset adc16 ted}
 for part in $parts; do
   case $part in
-    farrow | adc | adc_reset | ted) ;;
+    farrow | adc | adc_reset | adc16 | ted) ;;
     *)
-      echo "FAIL: unknown part $part (farrow, adc, adc_reset, ted)"
+      echo "FAIL: unknown part $part (farrow, adc, adc_reset, adc16, ted)"
       exit 1
       ;;
   esac
@@ -122,6 +133,7 @@ for part in $parts; do
     farrow) run_farrow || { echo "FAIL: farrow"; status=1; } ;;
     adc) run_adc || { echo "FAIL: adc_if"; status=1; } ;;
     adc_reset) run_adc_reset || { echo "FAIL: adc_if reset"; status=1; } ;;
+    adc16) run_adc_narrow 16 || { echo "FAIL: adc_if SAMPLES=16"; status=1; } ;;
     ted)
       run_ted 1024 || { echo "FAIL: ted N=1024"; status=1; }
       run_ted 256 || { echo "FAIL: ted N=256"; status=1; }

@@ -3,22 +3,26 @@
 // ADC lane interface unit testbench
 // ============================================================================
 
-module tb_adc_if;
-
+module tb_adc_if
   import bmj_pkg::*;
+#(
+    parameter int SAMPLES = LANES
+);
 
   localparam int SIDE_W = $bits(side_t);
 
-  logic                                              clk;
-  logic                                              rst_n;
-  ch_cfg_t                                           cfg;
-  logic    [NUM_ADC_LANES-1:0][LANES-1:0][ADC_W-1:0] in_adc;
-  side_t                                             in_side;
-  cpx_t    [        LANES-1:0]                       out_x;
-  cpx_t    [        LANES-1:0]                       out_y;
-  side_t                                             out_side;
+  logic                                                clk;
+  logic                                                rst_n;
+  ch_cfg_t                                             cfg;
+  logic    [NUM_ADC_LANES-1:0][SAMPLES-1:0][ADC_W-1:0] in_adc;
+  side_t                                               in_side;
+  cpx_t    [      SAMPLES-1:0]                         out_x;
+  cpx_t    [      SAMPLES-1:0]                         out_y;
+  side_t                                               out_side;
 
-  bmj_adc_if dut (
+  bmj_adc_if #(
+      .SAMPLES(SAMPLES)
+  ) dut (
       .clk     (clk),
       .rst_n   (rst_n),
       .cfg     (cfg),
@@ -37,23 +41,23 @@ module tb_adc_if;
   // H holds the reset over the next words while they keep arriving
   // --------------------------------------------------------------------------
   initial begin
-    string                                           dir;
-    string                                           kind;
-    int                                              in_file;
-    int                                              out_file;
-    int                                              code;
-    int                                              words;
-    int                                              hold_words;
-    logic  [       SIDE_W-1:0]                       side_bits;
-    logic  [NUM_ADC_LANES-1:0][LANES-1:0][ADC_W-1:0] word;
-    logic  [             27:0]                       deskew_bits;
-    int                                              dc_en;
-    int                                              gain_en;
-    int                                              iq_en;
-    logic  [              3:0]                       dc_shift;
-    logic  [              3:0]                       gain_shift;
-    logic  [              3:0]                       iq_shift;
-    logic  [             15:0]                       target;
+    string                                             dir;
+    string                                             kind;
+    int                                                in_file;
+    int                                                out_file;
+    int                                                code;
+    int                                                words;
+    int                                                hold_words;
+    logic  [       SIDE_W-1:0]                         side_bits;
+    logic  [NUM_ADC_LANES-1:0][SAMPLES-1:0][ADC_W-1:0] word;
+    logic  [             27:0]                         deskew_bits;
+    int                                                dc_en;
+    int                                                gain_en;
+    int                                                iq_en;
+    logic  [              3:0]                         dc_shift;
+    logic  [              3:0]                         gain_shift;
+    logic  [              3:0]                         iq_shift;
+    logic  [             15:0]                         target;
 
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "no +dir");
     in_file  = $fopen({dir, "/adc_in.txt"}, "r");
