@@ -25,16 +25,24 @@ module bmj_cordic_vec #(
   localparam int Z_W = ANGLE_W + ANGLE_GUARD_W;
   localparam int STAGES = (ITERATIONS + ROTATIONS_PER_STAGE - 1) / ROTATIONS_PER_STAGE;
   localparam int TABLE_SHIFT = bmj_pkg::ATAN_FRAC - Z_W;
+  localparam int TABLE_LIFT = (TABLE_SHIFT < 0) ? -TABLE_SHIFT : 0;
+  localparam int ENTRY_W = bmj_pkg::ATAN_FRAC + 1 + TABLE_LIFT;
+
+  if (ITERATIONS > bmj_pkg::ATAN_STEPS) begin : g_bad_iterations
+    $error("bmj_cordic_vec: ITERATIONS must not exceed the arctangent table length");
+  end
 
   localparam logic [Z_W-1:0] HALF_TURN = Z_W'(1) << (Z_W - 1);
   localparam logic [Z_W-1:0] ROUND_HALF = (ANGLE_GUARD_W > 0) ? Z_W'(1) << (ANGLE_GUARD_W - 1) : '0;
 
   // Table entries rounded to the angle's own fraction
   function automatic logic [Z_W-1:0] atan_step(input int iteration);
-    logic [bmj_pkg::ATAN_FRAC:0] entry;
-    entry = {1'b0, bmj_pkg::ATAN_TURNS[iteration]};
+    logic [ENTRY_W-1:0] entry;
+    entry = ENTRY_W'(bmj_pkg::ATAN_TURNS[iteration]);
     if (TABLE_SHIFT > 0) begin
-      entry = (entry + ((bmj_pkg::ATAN_FRAC + 1)'(1) << (TABLE_SHIFT - 1))) >> TABLE_SHIFT;
+      entry = (entry + (ENTRY_W'(1) << (TABLE_SHIFT - 1))) >> TABLE_SHIFT;
+    end else begin
+      entry = entry << TABLE_LIFT;
     end
     return Z_W'(entry);
   endfunction

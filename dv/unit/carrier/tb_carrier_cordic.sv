@@ -6,15 +6,15 @@
 module tb_carrier_cordic;
 
   // --------------------------------------------------------------------------
-  // Settings of the three users
+  // Settings of the three users and a wide angle
   // --------------------------------------------------------------------------
-  localparam int USERS = 3;
+  localparam int USERS = 4;
   localparam int MAX_W = 64;
-  localparam int IN_W[USERS] = '{27, 58, 36};
-  localparam int ANGLE_W[USERS] = '{24, 16, 16};
-  localparam int ITERATIONS[USERS] = '{22, 17, 18};
-  localparam int GUARD_W[USERS] = '{2, 0, 0};
-  localparam int ANGLE_GUARD_W[USERS] = '{0, 4, 4};
+  localparam int IN_W[USERS] = '{27, 58, 36, 27};
+  localparam int ANGLE_W[USERS] = '{24, 16, 16, 24};
+  localparam int ITERATIONS[USERS] = '{22, 17, 18, 22};
+  localparam int GUARD_W[USERS] = '{2, 0, 0, 0};
+  localparam int ANGLE_GUARD_W[USERS] = '{0, 4, 4, 4};
 
   logic                               clk;
   logic                               rst_n;
@@ -81,23 +81,26 @@ module tb_carrier_cordic;
     forever begin
       fields = $fscanf(
           in_fd,
-          "%h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h\n",
           valid_word,
           re_word[0],
           im_word[0],
           re_word[1],
           im_word[1],
           re_word[2],
-          im_word[2]
+          im_word[2],
+          re_word[3],
+          im_word[3]
       );
-      if (fields != 7) begin
+      if (fields != 9) begin
         if (fields > 0) begin
           $fatal(1, "bad vector line in %s", in_name);
         end
         break;
       end
       @(negedge clk);
-      $fwrite(out_fd, "%b %h %h %h\n", out_valid, out_angle[0], out_angle[1], out_angle[2]);
+      $fwrite(out_fd, "%b %h %h %h %h\n", out_valid, out_angle[0], out_angle[1], out_angle[2],
+              out_angle[3]);
       in_valid = valid_word;
       for (int u = 0; u < USERS; u++) begin
         in_re[u] = re_word[u];

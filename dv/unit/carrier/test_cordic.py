@@ -15,11 +15,13 @@ SEED = 31
 RANDOM = 4000
 PAD = 30
 
-# Users: frequency-offset unit, timing detector, dispersion estimator.
+# Users: frequency-offset unit, timing detector, dispersion estimator, then a
+# wide angle whose working width passes the table fraction.
 USERS = [
     dict(name="foe", in_w=27, angle_w=24, iterations=22, guard_w=2, angle_guard_w=0, latency=23),
     dict(name="ted", in_w=58, angle_w=16, iterations=17, guard_w=0, angle_guard_w=4, latency=18),
     dict(name="est", in_w=36, angle_w=16, iterations=18, guard_w=0, angle_guard_w=4, latency=19),
+    dict(name="wide", in_w=27, angle_w=24, iterations=22, guard_w=0, angle_guard_w=4, latency=23),
 ]
 
 
@@ -50,7 +52,8 @@ def inputs(rng, width):
     re = np.clip(np.rint(scale * np.cos(angle)), -top, top - 1).astype(object)
     im = np.clip(np.rint(scale * np.sin(angle)), -top, top - 1).astype(object)
     corners = [(top - 1, 0), (-top, 0), (0, top - 1), (0, -top), (-top, -top), (-top, top - 1),
-               (top - 1, top - 1), (top - 1, -top), (-1, 0), (1, 1), (-top, 1), (-top, -1)]
+               (top - 1, top - 1), (top - 1, -top), (-1, 0), (1, 1), (-top, 1), (-top, -1),
+               (0, 100000)]
     re = list(re) + [c[0] for c in corners]
     im = list(im) + [c[1] for c in corners]
     return [int(v) for v in re], [int(v) for v in im]
@@ -65,6 +68,7 @@ def main():
 
     # Gaps in the valid pattern check the valid pipeline
     valid = (rng.random(count) > 0.2).astype(int)
+    valid[-1] = 1
     total = count + PAD
     in_path = vectors.work_path(build, "cordic.in")
     out_path = vectors.work_path(build, "cordic.out")
@@ -104,6 +108,8 @@ def main():
                 worst_large = max(worst_large, abs(diff))
             if abs(diff) > bound and len(errors) < 5:
                 errors.append(f"input {k} ({re[k]}, {im[k]}): angle {angle}, exact {exact:.2f}, bound {bound:.2f}")
+        last = int(rows[count - 1 + user["latency"]][1 + u], 16)
+        print(f"{user['name']}: input ({re[-1]}, {im[-1]}) gives angle {last:#x} of turn {turn:#x}")
         print(f"{user['name']}: {int(valid.sum())} angles, worst error {worst:.2f} of the bound, "
               f"{worst_large:.2f} LSB of 2^-{user['angle_w']} turn at magnitudes from 2^{user['in_w'] - 8}, "
               f"latency {user['latency']}")
