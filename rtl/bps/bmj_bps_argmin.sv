@@ -21,6 +21,15 @@ module bmj_bps_argmin #(
   localparam int LEVEL1_SIZE = TREE_SIZE / 4;
   localparam int LEVEL2_SIZE = LEVEL1_SIZE / 4;
 
+  localparam bit PHASES_OK = (TEST_PHASES >= 2) && (TEST_PHASES <= TREE_SIZE) &&
+      ((TEST_PHASES & (TEST_PHASES - 1)) == 0);
+
+  // The tree covers 32 sums, and the phase step of the search and the
+  // unwrap both take the test phases as a power of two
+  if (!PHASES_OK) begin : g_bad_phases
+    $error("bmj_bps_argmin: TEST_PHASES must be a power of 2 from 2 to 32");
+  end
+
   typedef struct packed {
     logic [SUM_W-1:0]        sum;
     logic [TREE_INDEX_W-1:0] index;

@@ -28,6 +28,16 @@ module bmj_bps_unwrap
   localparam int GROUPS = SYMBOLS / GROUP;
   localparam int GROUP_W = $clog2(GROUP) + 1;
 
+  // The turn prefix reaches back 63 symbols and the slip count takes whole
+  // groups, and the phase scaling needs 2 to 6 index bits
+  if ((SYMBOLS < GROUP) || (SYMBOLS > 64) || ((SYMBOLS % GROUP) != 0)) begin : g_bad_symbols
+    $error("bmj_bps_unwrap: SYMBOLS must be a multiple of 8 from 8 to 64");
+  end
+
+  if ((INDEX_W < 2) || (INDEX_W > 6)) begin : g_bad_index
+    $error("bmj_bps_unwrap: INDEX_W must be 2 to 6");
+  end
+
   // --------------------------------------------------------------------------
   // Estimates and jumps, held through invalid words
   // --------------------------------------------------------------------------

@@ -26,6 +26,12 @@ module bmj_bps_window_phase
   localparam int SPAN = SYMBOLS + 2 * WMAX + 1;
   localparam int PART_W = SYMBOLS + 12;
 
+  // The prefix sums reach back 63 symbols, the tail takes WMAX + 1 symbols
+  // of the word before, and the two window shifts are built for WMAX = 15
+  if ((SYMBOLS < WMAX + 1) || (SYMBOLS > 64) || (WMAX != 15)) begin : g_bad_size
+    $error("bmj_bps_window_phase: SYMBOLS must be 16 to 64, with a largest half-window of 15");
+  end
+
   // --------------------------------------------------------------------------
   // Prefix sums within the word, two levels per stage
   // --------------------------------------------------------------------------
