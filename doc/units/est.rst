@@ -38,7 +38,10 @@ Ports
 =====
 
 The following table lists the ports of ``bmj_est``. Types are those of ``bmj_pkg``. Parameters are
-``NUM_CHANNELS``, ``FFT_POINTS`` and ``DISP_MAX``.
+``NUM_CHANNELS``, ``FFT_POINTS`` and ``DISP_MAX``. A fourth, ``ENGINE_LANES`` (default
+``EST_LANES``, 32), sets the points per clock of both transforms and of the coefficient, centroid
+and cost lanes. The shipped builds keep the default, and a smaller value (a power of 2 from 8, with
+at most 32 clocks a block) serves reduced layouts only, where a sweep takes proportionally longer.
 
 =====================  =====  =================================================  ================================================
 Port                   Dir    Type                                               Meaning

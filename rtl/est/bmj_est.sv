@@ -6,7 +6,8 @@
 module bmj_est #(
     parameter int NUM_CHANNELS = 4,
     parameter int FFT_POINTS   = 1024,
-    parameter int DISP_MAX     = 50000
+    parameter int DISP_MAX     = 50000,
+    parameter int ENGINE_LANES = bmj_est_pkg::EST_LANES
 ) (
     input  logic                                                           clk,
     input  logic                                                           rst_n,
@@ -32,7 +33,7 @@ module bmj_est #(
   // Longest path an aborted sweep can still have in flight: snapshot read,
   // forward transform, centroid and CORDIC, or trial multiply, inverse
   // transform and cost.
-  localparam int FFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, EST_LANES, 1'b0);
+  localparam int FFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, ENGINE_LANES, 1'b0);
   localparam int DRAIN_CLOCKS = FFT_LATENCY + 40;
 
   if ((NUM_CHANNELS < 1) || (NUM_CHANNELS > (1 << CHANNEL_W))) begin : g_bad_channels
@@ -111,8 +112,9 @@ module bmj_est #(
   assign engine_channel = CHANNEL_W'(grant_channel);
 
   bmj_est_engine #(
-      .FFT_POINTS(FFT_POINTS),
-      .DISP_MAX  (DISP_MAX)
+      .FFT_POINTS  (FFT_POINTS),
+      .DISP_MAX    (DISP_MAX),
+      .ENGINE_LANES(ENGINE_LANES)
   ) u_engine (
       .clk             (clk),
       .rst_n           (rst_n),

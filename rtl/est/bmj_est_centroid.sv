@@ -6,51 +6,55 @@
 module bmj_est_centroid
   import bmj_pkg::*;
   import bmj_est_pkg::*;
-(
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 in_valid,
-    input  logic                 in_first,
-    input  logic                 in_last,
-    input  cpx_t [EST_LANES-1:0] in_data,
-    input  cpx_t [EST_LANES-1:0] in_coef,
-    output logic                 out_valid,
-    output logic [   FREQ_W-1:0] out_khat
+#(
+    parameter int ENGINE_LANES = EST_LANES
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    in_valid,
+    input  logic                    in_first,
+    input  logic                    in_last,
+    input  cpx_t [ENGINE_LANES-1:0] in_data,
+    input  cpx_t [ENGINE_LANES-1:0] in_coef,
+    output logic                    out_valid,
+    output logic [      FREQ_W-1:0] out_khat
 );
 
   localparam int SQUARE_W = 2 * SAMPLE_W;
   localparam int PRODUCT_W = BIN_POWER_W + SAMPLE_W + 1;
+  localparam int GROUPS = ENGINE_LANES / 4;  // first sums of four lanes each
+  localparam int HALF_GROUPS = GROUPS / 2;
   localparam int TREE1_W = PRODUCT_W + 2;
-  localparam int TREE2_W = PRODUCT_W + 4;
-  localparam int TREE3_W = PRODUCT_W + 5;
+  localparam int TREE2_W = TREE1_W + $clog2(HALF_GROUPS);
+  localparam int TREE3_W = TREE2_W + 1;
   localparam int ALIGN = COEF_LATENCY - 2;
   localparam int CORDIC_STEPS = 18;
 
   // --------------------------------------------------------------------------
   // Bin power
   // --------------------------------------------------------------------------
-  logic [EST_LANES-1:0][SQUARE_W-1:0] square_re_s1;
-  logic [EST_LANES-1:0][SQUARE_W-1:0] square_im_s1;
-  logic [EST_LANES-1:0][BIN_POWER_W-1:0] power_s2;
+  logic [ENGINE_LANES-1:0][SQUARE_W-1:0] square_re_s1;
+  logic [ENGINE_LANES-1:0][SQUARE_W-1:0] square_im_s1;
+  logic [ENGINE_LANES-1:0][BIN_POWER_W-1:0] power_s2;
   // Low bits of the bin power are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [EST_LANES-1:0][SQUARE_W:0] power_sum_s1;
+  logic [ENGINE_LANES-1:0][SQUARE_W:0] power_sum_s1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       power_sum_s1[l] = (SQUARE_W + 1)'(square_re_s1[l]) + (SQUARE_W + 1)'(square_im_s1[l]);
     end
   end
 
-  logic [ALIGN-1:0][EST_LANES-1:0][BIN_POWER_W-1:0] power_line_q;
+  logic [ALIGN-1:0][ENGINE_LANES-1:0][BIN_POWER_W-1:0] power_line_q;
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       square_re_s1[l] <= SQUARE_W'(in_data[l].re * in_data[l].re);
       square_im_s1[l] <= SQUARE_W'(in_data[l].im * in_data[l].im);
     end
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       power_s2[l] <= power_sum_s1[l][SQUARE_W-:BIN_POWER_W];
     end
     power_line_q[0] <= power_s2;
@@ -62,60 +66,48 @@ module bmj_est_centroid
   // --------------------------------------------------------------------------
   // Weighting by exp(-j 2 pi k / N) and lane sum
   // --------------------------------------------------------------------------
-  logic [EST_LANES-1:0][PRODUCT_W-1:0] weighted_re_s7;
-  logic [EST_LANES-1:0][PRODUCT_W-1:0] weighted_im_s7;
-  logic [EST_LANES/4-1:0][TREE1_W-1:0] tree_re_s8;
-  logic [EST_LANES/4-1:0][TREE1_W-1:0] tree_im_s8;
+  logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] weighted_re_s7;
+  logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] weighted_im_s7;
+  logic [GROUPS-1:0][TREE1_W-1:0] tree_re_s8;
+  logic [GROUPS-1:0][TREE1_W-1:0] tree_im_s8;
   logic [1:0][TREE2_W-1:0] tree_re_s9;
   logic [1:0][TREE2_W-1:0] tree_im_s9;
+  logic [GROUPS-1:0][TREE1_W-1:0] group_re_s7;
+  logic [GROUPS-1:0][TREE1_W-1:0] group_im_s7;
+  logic [1:0][TREE2_W-1:0] half_re_s8;
+  logic [1:0][TREE2_W-1:0] half_im_s8;
   logic signed [CENTROID_W-1:0] sum_re_q;
   logic signed [CENTROID_W-1:0] sum_im_q;
 
+  // Sums of four lanes, then of half the groups each
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_re_s7[g] = '0;
+      group_im_s7[g] = '0;
+      for (int l = 4 * g; l < 4 * g + 4; l++) begin
+        group_re_s7[g] = group_re_s7[g] + TREE1_W'($signed(weighted_re_s7[l]));
+        group_im_s7[g] = group_im_s7[g] + TREE1_W'($signed(weighted_im_s7[l]));
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      half_re_s8[h] = '0;
+      half_im_s8[h] = '0;
+      for (int g = h * HALF_GROUPS; g < (h + 1) * HALF_GROUPS; g++) begin
+        half_re_s8[h] = half_re_s8[h] + TREE2_W'($signed(tree_re_s8[g]));
+        half_im_s8[h] = half_im_s8[h] + TREE2_W'($signed(tree_im_s8[g]));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       weighted_re_s7[l] <= PRODUCT_W'($signed({1'b0, power_line_q[ALIGN-1][l]}) * in_coef[l].re);
       weighted_im_s7[l] <= PRODUCT_W'($signed({1'b0, power_line_q[ALIGN-1][l]}) * in_coef[l].im);
     end
-    for (int g = 0; g < EST_LANES / 4; g++) begin
-      tree_re_s8[g] <= TREE1_W'($signed(
-          weighted_re_s7[4*g]
-      )) + TREE1_W'($signed(
-          weighted_re_s7[4*g+1]
-      )) + TREE1_W'($signed(
-          weighted_re_s7[4*g+2]
-      )) + TREE1_W'($signed(
-          weighted_re_s7[4*g+3]
-      ));
-      tree_im_s8[g] <= TREE1_W'($signed(
-          weighted_im_s7[4*g]
-      )) + TREE1_W'($signed(
-          weighted_im_s7[4*g+1]
-      )) + TREE1_W'($signed(
-          weighted_im_s7[4*g+2]
-      )) + TREE1_W'($signed(
-          weighted_im_s7[4*g+3]
-      ));
-    end
-    for (int g = 0; g < 2; g++) begin
-      tree_re_s9[g] <= TREE2_W'($signed(
-          tree_re_s8[4*g]
-      )) + TREE2_W'($signed(
-          tree_re_s8[4*g+1]
-      )) + TREE2_W'($signed(
-          tree_re_s8[4*g+2]
-      )) + TREE2_W'($signed(
-          tree_re_s8[4*g+3]
-      ));
-      tree_im_s9[g] <= TREE2_W'($signed(
-          tree_im_s8[4*g]
-      )) + TREE2_W'($signed(
-          tree_im_s8[4*g+1]
-      )) + TREE2_W'($signed(
-          tree_im_s8[4*g+2]
-      )) + TREE2_W'($signed(
-          tree_im_s8[4*g+3]
-      ));
-    end
+    tree_re_s8 <= group_re_s7;
+    tree_im_s8 <= group_im_s7;
+    tree_re_s9 <= half_re_s8;
+    tree_im_s9 <= half_im_s8;
   end
 
   // --------------------------------------------------------------------------

@@ -1,31 +1,32 @@
 // ============================================================================
 // bmj_est_coef.sv
-// Trial and centroid coefficients for 32 lanes
+// Trial and centroid coefficients of every engine lane
 // ============================================================================
 
 module bmj_est_coef
   import bmj_pkg::*;
   import bmj_est_pkg::*;
 #(
-    parameter int POINTS = 1024
+    parameter int POINTS       = 1024,
+    parameter int ENGINE_LANES = EST_LANES
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        in_valid,
-    input  logic                        in_centroid,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           in_valid,
+    input  logic                           in_centroid,
     // Sized for the large build
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [  CLOCK_W-1:0] in_clock,
+    input  logic        [     CLOCK_W-1:0] in_clock,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [   DISP_W-1:0] in_disp,
-    input  logic        [   FREQ_W-1:0] in_khat,
-    output logic                        out_valid,
-    output logic                        out_centroid,
-    output cpx_t        [EST_LANES-1:0] out_coef
+    input  logic signed [      DISP_W-1:0] in_disp,
+    input  logic        [      FREQ_W-1:0] in_khat,
+    output logic                           out_valid,
+    output logic                           out_centroid,
+    output cpx_t        [ENGINE_LANES-1:0] out_coef
 );
 
   localparam int LOG2N = log2_of(POINTS);
-  localparam int CLOCKS = engine_clocks(POINTS);
+  localparam int CLOCKS = engine_clocks(POINTS, ENGINE_LANES);
   localparam int BIN_TO_OFFSET = FREQ_W - LOG2N;
   localparam int BIN_TO_TABLE = TABLE_PHASE_W - LOG2N;
   localparam int QUARTER_W = TABLE_PHASE_W - 2;
@@ -40,15 +41,15 @@ module bmj_est_coef
   // --------------------------------------------------------------------------
   // Bin index table
   // --------------------------------------------------------------------------
-  // Lane l at clock c holds bin bitrev(32c + l), so each lane keeps its own
+  // Lane l at clock c holds bin bitrev(lanes * c + l), so each lane keeps its own
   // short list of bins.
-  typedef logic [EST_LANES-1:0][CLOCKS-1:0][LOG2N-1:0] bin_table_t;
+  typedef logic [ENGINE_LANES-1:0][CLOCKS-1:0][LOG2N-1:0] bin_table_t;
 
   function automatic bin_table_t make_bin_table();
     bin_table_t table_value;
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       for (int c = 0; c < CLOCKS; c++) begin
-        table_value[l][c] = LOG2N'(lane_bin(POINTS, c, l));
+        table_value[l][c] = LOG2N'(lane_bin(POINTS, ENGINE_LANES, c, l));
       end
     end
     return table_value;
@@ -63,12 +64,12 @@ module bmj_est_coef
   logic                                                valid_s1;
   logic                                                centroid_s1;
   logic signed [BETA_PRODUCT_W-1:0]                    beta_product_s1;
-  logic        [     EST_LANES-1:0][       FREQ_W-1:0] offset_s1;
-  logic        [     EST_LANES-1:0][TABLE_PHASE_W-1:0] bin_phase_s1;
+  logic        [  ENGINE_LANES-1:0][       FREQ_W-1:0] offset_s1;
+  logic        [  ENGINE_LANES-1:0][TABLE_PHASE_W-1:0] bin_phase_s1;
 
   always_ff @(posedge clk) begin
     beta_product_s1 <= in_disp * bmj_cd_pkg::BETA_SCALE;
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       offset_s1[l]    <= {BIN_TABLE[l][in_clock[CLOCK_INDEX_W-1:0]], BIN_TO_OFFSET'(0)} - in_khat;
       bin_phase_s1[l] <= {BIN_TABLE[l][in_clock[CLOCK_INDEX_W-1:0]], BIN_TO_TABLE'(0)};
     end
@@ -78,8 +79,8 @@ module bmj_est_coef
   // Stage 2: beta, squared offsets
   // --------------------------------------------------------------------------
   logic signed [        BETA_W-1:0]                    beta_s2;
-  logic        [     EST_LANES-1:0][  OFFSET_SQ_W-1:0] offset_sq_s2;
-  logic        [     EST_LANES-1:0][TABLE_PHASE_W-1:0] bin_phase_s2;
+  logic        [  ENGINE_LANES-1:0][  OFFSET_SQ_W-1:0] offset_sq_s2;
+  logic        [  ENGINE_LANES-1:0][TABLE_PHASE_W-1:0] bin_phase_s2;
   logic                                                valid_s2;
   logic                                                centroid_s2;
 
@@ -92,7 +93,7 @@ module bmj_est_coef
 
   always_ff @(posedge clk) begin
     beta_s2 <= beta_rounded_s1[BETA_W-1:0];
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       offset_sq_s2[l] <= OFFSET_SQ_W'($signed(offset_s1[l]) * $signed(offset_s1[l]));
       bin_phase_s2[l] <= bin_phase_s1[l];
     end
@@ -101,14 +102,14 @@ module bmj_est_coef
   // --------------------------------------------------------------------------
   // Stage 3: partial phase products
   // --------------------------------------------------------------------------
-  logic [EST_LANES-1:0][   PART_LOW_W-1:0] part_low_s3;
-  logic [EST_LANES-1:0][  PART_HIGH_W-1:0] part_high_s3;
-  logic [EST_LANES-1:0][TABLE_PHASE_W-1:0] bin_phase_s3;
-  logic                                    valid_s3;
-  logic                                    centroid_s3;
+  logic [ENGINE_LANES-1:0][   PART_LOW_W-1:0] part_low_s3;
+  logic [ENGINE_LANES-1:0][  PART_HIGH_W-1:0] part_high_s3;
+  logic [ENGINE_LANES-1:0][TABLE_PHASE_W-1:0] bin_phase_s3;
+  logic                                       valid_s3;
+  logic                                       centroid_s3;
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       part_low_s3[l] <= PART_LOW_W'(beta_s2 * $signed({1'b0, offset_sq_s2[l][LOW_W-1:0]}));
       part_high_s3[l] <= PART_HIGH_W'(beta_s2 * $signed(
           {1'b0, offset_sq_s2[l][OFFSET_SQ_W-1:LOW_W]}
@@ -121,24 +122,24 @@ module bmj_est_coef
   // Stage 4: phase in turns, rounded to the table
   // --------------------------------------------------------------------------
   // Only the phase modulo one turn is kept, so the upper product bits drop.
-  logic [EST_LANES-1:0][  TABLE_PHASE_W-1:0] phase_s4;
-  logic                                      valid_s4;
-  logic                                      centroid_s4;
+  logic [ENGINE_LANES-1:0][  TABLE_PHASE_W-1:0] phase_s4;
+  logic                                         valid_s4;
+  logic                                         centroid_s4;
 
   // Bits below the table resolution are rounded away
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [EST_LANES-1:0][PHASE_PRODUCT_W-1:0] phase_full_s3;
+  logic [ENGINE_LANES-1:0][PHASE_PRODUCT_W-1:0] phase_full_s3;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       phase_full_s3[l] = {part_high_s3[l][PHASE_PRODUCT_W-LOW_W-1:0], LOW_W'(0)}
           + PHASE_PRODUCT_W'($signed(part_low_s3[l])) + (PHASE_PRODUCT_W'(1) << ROUND_BIT);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       phase_s4[l] <= centroid_s3 ? bin_phase_s3[l] :
           phase_full_s3[l][PHASE_PRODUCT_W-1-:TABLE_PHASE_W];
     end
@@ -147,13 +148,13 @@ module bmj_est_coef
   // --------------------------------------------------------------------------
   // Stage 5: table lookup
   // --------------------------------------------------------------------------
-  logic [EST_LANES-1:0][        1:0] quadrant_s5;
-  logic [EST_LANES-1:0][TABLE_W-1:0] cos_s5;
-  logic [EST_LANES-1:0][TABLE_W-1:0] sin_s5;
-  logic                              valid_s5;
-  logic                              centroid_s5;
+  logic [ENGINE_LANES-1:0][        1:0] quadrant_s5;
+  logic [ENGINE_LANES-1:0][TABLE_W-1:0] cos_s5;
+  logic [ENGINE_LANES-1:0][TABLE_W-1:0] sin_s5;
+  logic                                 valid_s5;
+  logic                                 centroid_s5;
 
-  for (genvar l = 0; l < EST_LANES; l++) begin : g_lookup
+  for (genvar l = 0; l < ENGINE_LANES; l++) begin : g_lookup
     logic [TABLE_W-1:0] rom_cos;
     logic [TABLE_W-1:0] rom_sin;
 
@@ -173,22 +174,22 @@ module bmj_est_coef
   // --------------------------------------------------------------------------
   // Stage 6: quadrant, exp(-j 2 pi phase)
   // --------------------------------------------------------------------------
-  cpx_t        [EST_LANES-1:0]               coef_s6;
-  logic                                      valid_s6;
-  logic                                      centroid_s6;
+  cpx_t        [ENGINE_LANES-1:0]               coef_s6;
+  logic                                         valid_s6;
+  logic                                         centroid_s6;
 
-  logic signed [EST_LANES-1:0][SAMPLE_W-1:0] cos_signed_s5;
-  logic signed [EST_LANES-1:0][SAMPLE_W-1:0] sin_signed_s5;
+  logic signed [ENGINE_LANES-1:0][SAMPLE_W-1:0] cos_signed_s5;
+  logic signed [ENGINE_LANES-1:0][SAMPLE_W-1:0] sin_signed_s5;
 
   always_comb begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       cos_signed_s5[l] = SAMPLE_W'(cos_s5[l]);
       sin_signed_s5[l] = SAMPLE_W'(sin_s5[l]);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       case (quadrant_s5[l])
         2'd0:    coef_s6[l] <= '{re: cos_signed_s5[l], im: -sin_signed_s5[l]};
         2'd1:    coef_s6[l] <= '{re: -sin_signed_s5[l], im: -cos_signed_s5[l]};

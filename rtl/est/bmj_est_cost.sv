@@ -7,37 +7,39 @@ module bmj_est_cost
   import bmj_pkg::*;
   import bmj_est_pkg::*;
 #(
-    parameter int POINTS = 1024
+    parameter int POINTS       = 1024,
+    parameter int ENGINE_LANES = EST_LANES
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        in_clear,
-    input  row_tag_t                    in_tag,
-    input  cpx_t        [EST_LANES-1:0] in_data,
-    output logic                        out_trial_valid,
-    output logic signed [   DISP_W-1:0] out_trial_disp,
-    output logic        [   COST_W-1:0] out_trial_cost,
-    output logic                        out_pass_done,
-    output logic                        out_pass_fine,
-    output logic signed [   DISP_W-1:0] out_min_disp,
-    output logic        [   COST_W-1:0] out_min_cost
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           in_clear,
+    input  row_tag_t                       in_tag,
+    input  cpx_t        [ENGINE_LANES-1:0] in_data,
+    output logic                           out_trial_valid,
+    output logic signed [      DISP_W-1:0] out_trial_disp,
+    output logic        [      COST_W-1:0] out_trial_cost,
+    output logic                           out_pass_done,
+    output logic                           out_pass_fine,
+    output logic signed [      DISP_W-1:0] out_min_disp,
+    output logic        [      COST_W-1:0] out_min_cost
 );
 
   localparam int LOG2N = log2_of(POINTS);
-  localparam int CLOCKS = engine_clocks(POINTS);
+  localparam int CLOCKS = engine_clocks(POINTS, ENGINE_LANES);
   localparam int MID_FIRST = CLOCKS / 4;
   localparam int MID_CLOCKS = CLOCKS / 2;
   localparam int HOLD_ADDR_W = (MID_CLOCKS > 1) ? $clog2(MID_CLOCKS) : 1;
   localparam int SQUARE_W = 2 * OUT_W - 1;
-  localparam int TREE_P_W = P_W + 2;
-  localparam int TREE_P_SQ_W = P_SQ_W + 2;
-  localparam int WORD_P_W = P_W + 4;
-  localparam int WORD_P_SQ_W = P_SQ_W + 4;
+  localparam int GROUP_SAMPLES = ENGINE_LANES / 8;  // samples of one parity per tree group
+  localparam int TREE_P_W = P_W + $clog2(GROUP_SAMPLES);
+  localparam int TREE_P_SQ_W = P_SQ_W + $clog2(GROUP_SAMPLES);
+  localparam int WORD_P_W = TREE_P_W + 2;
+  localparam int WORD_P_SQ_W = TREE_P_SQ_W + 2;
   localparam int SPLIT = (SUM_P_W + 1) / 2;
   localparam int COUNT_SHIFT = LOG2N - 2;
   localparam logic signed [SAMPLE_W:0] OUT_LIMIT = (SAMPLE_W + 1)'((1 << (OUT_W - 1)) - 1);
 
-  typedef logic [EST_LANES-1:0][POWER_W-1:0] power_word_t;
+  typedef logic [ENGINE_LANES-1:0][POWER_W-1:0] power_word_t;
 
   // Inverse FFT output to OUT_W bits, rounded half up and saturated
   function automatic logic signed [OUT_W-1:0] shorten(logic signed [SAMPLE_W-1:0] value);
@@ -79,14 +81,14 @@ module bmj_est_cost
   // --------------------------------------------------------------------------
   // Sample power per polarization
   // --------------------------------------------------------------------------
-  logic        [EST_LANES-1:0][   OUT_W-1:0] short_re_s1;
-  logic        [EST_LANES-1:0][   OUT_W-1:0] short_im_s1;
-  logic        [EST_LANES-1:0][SQUARE_W-1:0] square_re_s2;
-  logic        [EST_LANES-1:0][SQUARE_W-1:0] square_im_s2;
-  power_word_t                               power_s3;
+  logic        [ENGINE_LANES-1:0][   OUT_W-1:0] short_re_s1;
+  logic        [ENGINE_LANES-1:0][   OUT_W-1:0] short_im_s1;
+  logic        [ENGINE_LANES-1:0][SQUARE_W-1:0] square_re_s2;
+  logic        [ENGINE_LANES-1:0][SQUARE_W-1:0] square_im_s2;
+  power_word_t                                  power_s3;
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       short_re_s1[l]  <= shorten(in_data[l].re);
       short_im_s1[l]  <= shorten(in_data[l].im);
       square_re_s2[l] <= SQUARE_W'($signed(short_re_s1[l]) * $signed(short_re_s1[l]));
@@ -127,30 +129,41 @@ module bmj_est_cost
   // --------------------------------------------------------------------------
   // p = |x|^2 + |y|^2, its square, parity sums
   // --------------------------------------------------------------------------
-  logic [EST_LANES-1:0][P_W-1:0] p_s4;
-  logic [EST_LANES-1:0][P_W-1:0] p_s5;
-  logic [EST_LANES-1:0][P_SQ_W-1:0] p_sq_s5;
+  logic [ENGINE_LANES-1:0][P_W-1:0] p_s4;
+  logic [ENGINE_LANES-1:0][P_W-1:0] p_s5;
+  logic [ENGINE_LANES-1:0][P_SQ_W-1:0] p_sq_s5;
   logic [1:0][3:0][TREE_P_W-1:0] tree_p_s6;
   logic [1:0][3:0][TREE_P_SQ_W-1:0] tree_p_sq_s6;
   logic [1:0][WORD_P_W-1:0] word_p_s7;
   logic [1:0][WORD_P_SQ_W-1:0] word_p_sq_s7;
+  logic [1:0][3:0][TREE_P_W-1:0] group_p_s5;
+  logic [1:0][3:0][TREE_P_SQ_W-1:0] group_p_sq_s5;
+
+  // Lane 2i holds an even sample, because blocks start on even samples.
+  // Each parity sums in four groups of consecutive samples.
+  always_comb begin
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int g = 0; g < 4; g++) begin
+        group_p_s5[parity][g]    = '0;
+        group_p_sq_s5[parity][g] = '0;
+        for (int i = g * GROUP_SAMPLES; i < (g + 1) * GROUP_SAMPLES; i++) begin
+          group_p_s5[parity][g] = group_p_s5[parity][g] + TREE_P_W'(p_s5[2*i+parity]);
+          group_p_sq_s5[parity][g] = group_p_sq_s5[parity][g] + TREE_P_SQ_W'(p_sq_s5[2*i+parity]);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       p_s4[l]    <= P_W'(hold_read_data[l]) + P_W'(power_s3[l]);
       p_s5[l]    <= p_s4[l];
       p_sq_s5[l] <= p_s4[l] * p_s4[l];
     end
 
-    // Lane 2i holds an even sample, because blocks start on even samples
+    tree_p_s6    <= group_p_s5;
+    tree_p_sq_s6 <= group_p_sq_s5;
     for (int parity = 0; parity < 2; parity++) begin
-      for (int g = 0; g < 4; g++) begin
-        tree_p_s6[parity][g] <= TREE_P_W'(p_s5[8*g+parity]) + TREE_P_W'(p_s5[8*g+2+parity])
-            + TREE_P_W'(p_s5[8*g+4+parity]) + TREE_P_W'(p_s5[8*g+6+parity]);
-        tree_p_sq_s6[parity][g] <= TREE_P_SQ_W'(p_sq_s5[8*g+parity])
-            + TREE_P_SQ_W'(p_sq_s5[8*g+2+parity]) + TREE_P_SQ_W'(p_sq_s5[8*g+4+parity])
-            + TREE_P_SQ_W'(p_sq_s5[8*g+6+parity]);
-      end
       word_p_s7[parity] <= WORD_P_W'(tree_p_s6[parity][0]) + WORD_P_W'(tree_p_s6[parity][1])
           + WORD_P_W'(tree_p_s6[parity][2]) + WORD_P_W'(tree_p_s6[parity][3]);
       word_p_sq_s7[parity] <= WORD_P_SQ_W'(tree_p_sq_s6[parity][0])

@@ -7,8 +7,9 @@ module bmj_est_engine
   import bmj_pkg::*;
   import bmj_est_pkg::*;
 #(
-    parameter int FFT_POINTS = 1024,
-    parameter int DISP_MAX   = 50000
+    parameter int FFT_POINTS   = 1024,
+    parameter int DISP_MAX     = 50000,
+    parameter int ENGINE_LANES = EST_LANES
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -29,11 +30,14 @@ module bmj_est_engine
 );
 
   localparam int LOG2N = log2_of(FFT_POINTS);
-  localparam int CLOCKS = engine_clocks(FFT_POINTS);
-  localparam int ROWS = spectrum_rows(FFT_POINTS);
+  localparam int CLOCKS = engine_clocks(FFT_POINTS, ENGINE_LANES);
+  localparam int ROWS = spectrum_rows(FFT_POINTS, ENGINE_LANES);
+  localparam int ROW_W = $clog2(ROWS);  // spectrum RAM address
   localparam int HOP = hop_words(FFT_POINTS);
-  localparam int FFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, EST_LANES, 1'b0);
-  localparam int IFFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, EST_LANES, 1'b1);
+  localparam int SLICES = LANES / ENGINE_LANES;  // engine clocks per capture word
+  localparam int SLICE_W = $clog2(SLICES);
+  localparam int FFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, ENGINE_LANES, 1'b0);
+  localparam int IFFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, ENGINE_LANES, 1'b1);
   localparam int READ_LATENCY = 3;  // capture RAM, channel select, slice
   localparam int MULT_LATENCY = 2;
   localparam int TRIAL_LATENCY = COEF_LATENCY + MULT_LATENCY;
@@ -44,6 +48,16 @@ module bmj_est_engine
   localparam int COEF_FRAC = bmj_cd_pkg::COEF_FRAC;
   localparam int TRIAL_BLOCKS = 2 * snapshot_blocks(FFT_POINTS);
   localparam int TRIALS_MAX = 2 * DISP_MAX / COARSE_STEP + 2 * FINE_SPAN / FINE_STEP + 2;
+
+  // The row tag holds the clock within a block in CLOCK_W bits, and a
+  // capture word must give at least two engine clocks.
+  localparam int LANES_W = $clog2(ENGINE_LANES);
+  localparam bit LANES_OK = (ENGINE_LANES == (1 << LANES_W)) && (ENGINE_LANES >= 8) &&
+      (SLICES >= 2) && (CLOCKS <= (1 << CLOCK_W));
+
+  if (!LANES_OK) begin : g_bad_lanes
+    $error("bmj_est_engine: ENGINE_LANES must be a power of 2 from 8 to 64, with N/lanes <= 32");
+  end
 
   if (TRIAL_BLOCKS * (TRIALS_MAX + 1) >= (1 << OVF_COUNT_W)) begin : g_bad_ovf_count
     $error("bmj_est_engine: a sweep has more blocks than the saturation counts hold");
@@ -251,20 +265,20 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   // Snapshot read
   // --------------------------------------------------------------------------
-  logic                           snapshot_issue;
-  logic          [   SLICE_W-1:0] slice_s1;
-  logic          [   SLICE_W-1:0] slice_s2;
-  logic                           snapshot_pol_s1;
-  logic                           snapshot_pol_s2;
-  capture_word_t                  capture_word_s2;
-  cpx_t          [ EST_LANES-1:0] fft_in_s3;
-  row_tag_t      [READ_LATENCY:1] read_tag_q;
+  logic                             snapshot_issue;
+  logic          [     SLICE_W-1:0] slice_s1;
+  logic          [     SLICE_W-1:0] slice_s2;
+  logic                             snapshot_pol_s1;
+  logic                             snapshot_pol_s2;
+  capture_word_t                    capture_word_s2;
+  cpx_t          [ENGINE_LANES-1:0] fft_in_s3;
+  row_tag_t      [  READ_LATENCY:1] read_tag_q;
 
-  narrow_t       [ EST_LANES-1:0] slice_samples_s2;
+  narrow_t       [ENGINE_LANES-1:0] slice_samples_s2;
 
   always_comb begin
-    for (int l = 0; l < EST_LANES; l++) begin
-      slice_samples_s2[l] = capture_word_s2[snapshot_pol_s2][int'(slice_s2)*EST_LANES+l];
+    for (int l = 0; l < ENGINE_LANES; l++) begin
+      slice_samples_s2[l] = capture_word_s2[snapshot_pol_s2][int'(slice_s2)*ENGINE_LANES+l];
     end
   end
 
@@ -278,7 +292,7 @@ module bmj_est_engine
     snapshot_pol_s1 <= pol_q;
     snapshot_pol_s2 <= snapshot_pol_s1;
     capture_word_s2 <= in_read_data;
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       fft_in_s3[l].re <= SAMPLE_W'(slice_samples_s2[l].re) <<< CAPTURE_SHIFT;
       fft_in_s3[l].im <= SAMPLE_W'(slice_samples_s2[l].im) <<< CAPTURE_SHIFT;
     end
@@ -298,17 +312,17 @@ module bmj_est_engine
   // Block marks come from the row tag, so the transform's own first mark is
   // left open
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                     fft_out_first;
-  row_tag_t                 fft_tag;
+  logic                        fft_out_first;
+  row_tag_t                    fft_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     fft_out_valid;
-  logic                     fft_out_ovf;
-  cpx_t     [EST_LANES-1:0] fft_out_data;
-  logic                     fft_live;
+  logic                        fft_out_valid;
+  logic                        fft_out_ovf;
+  cpx_t     [ENGINE_LANES-1:0] fft_out_data;
+  logic                        fft_live;
 
   bmj_fft #(
       .POINTS (FFT_POINTS),
-      .LANES  (EST_LANES),
+      .LANES  (ENGINE_LANES),
       .INVERSE(1'b0)
   ) u_fft (
       .clk      (clk),
@@ -344,7 +358,7 @@ module bmj_est_engine
   logic [COEF_LATENCY-2:0][ROW_W-1:0] spectrum_row_line_q;
   logic spectrum_read;
   logic [ROW_W-1:0] spectrum_read_row;
-  cpx_t [EST_LANES-1:0] spectrum_read_data;
+  cpx_t [ENGINE_LANES-1:0] spectrum_read_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +384,7 @@ module bmj_est_engine
 
   bmj_ram_sp #(
       .DEPTH(1 << ROW_W),
-      .WIDTH(EST_LANES * $bits(cpx_t))
+      .WIDTH(ENGINE_LANES * $bits(cpx_t))
   ) u_spectrum (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -386,13 +400,14 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   // Coefficient marks and per-trial costs are observed by the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                 coef_valid;
-  logic                 coef_centroid;
+  logic                    coef_valid;
+  logic                    coef_centroid;
   /* verilator lint_on UNUSEDSIGNAL */
-  cpx_t [EST_LANES-1:0] coef;
+  cpx_t [ENGINE_LANES-1:0] coef;
 
   bmj_est_coef #(
-      .POINTS(FFT_POINTS)
+      .POINTS      (FFT_POINTS),
+      .ENGINE_LANES(ENGINE_LANES)
   ) u_coef (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -409,7 +424,9 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   // Centroid and offset estimate
   // --------------------------------------------------------------------------
-  bmj_est_centroid u_centroid (
+  bmj_est_centroid #(
+      .ENGINE_LANES(ENGINE_LANES)
+  ) u_centroid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (fft_live),
@@ -427,11 +444,11 @@ module bmj_est_engine
   localparam int PRODUCT_W = 2 * SAMPLE_W;
 
   row_tag_t [TRIAL_LATENCY:1] trial_tag_q;
-  logic [EST_LANES-1:0][PRODUCT_W-1:0] product_rr_s7;
-  logic [EST_LANES-1:0][PRODUCT_W-1:0] product_ii_s7;
-  logic [EST_LANES-1:0][PRODUCT_W-1:0] product_ri_s7;
-  logic [EST_LANES-1:0][PRODUCT_W-1:0] product_ir_s7;
-  cpx_t [EST_LANES-1:0] ifft_in_s8;
+  logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_rr_s7;
+  logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_ii_s7;
+  logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_ri_s7;
+  logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_ir_s7;
+  cpx_t [ENGINE_LANES-1:0] ifft_in_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,13 +475,13 @@ module bmj_est_engine
   endfunction
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       product_rr_s7[l] <= spectrum_read_data[l].re * coef[l].re;
       product_ii_s7[l] <= spectrum_read_data[l].im * coef[l].im;
       product_ri_s7[l] <= spectrum_read_data[l].re * coef[l].im;
       product_ir_s7[l] <= spectrum_read_data[l].im * coef[l].re;
     end
-    for (int l = 0; l < EST_LANES; l++) begin
+    for (int l = 0; l < ENGINE_LANES; l++) begin
       ifft_in_s8[l].re <= round_product(
           (PRODUCT_W + 1)'($signed(product_rr_s7[l])) - (PRODUCT_W + 1)'($signed(product_ii_s7[l]))
       );
@@ -479,17 +496,17 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   // Block marks come from the row tag
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                     ifft_out_valid;
-  logic                     ifft_out_first;
+  logic                        ifft_out_valid;
+  logic                        ifft_out_first;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     ifft_out_ovf;
-  cpx_t     [EST_LANES-1:0] ifft_out_data;
-  row_tag_t                 ifft_tag;
-  row_tag_t                 cost_tag;
+  logic                        ifft_out_ovf;
+  cpx_t     [ENGINE_LANES-1:0] ifft_out_data;
+  row_tag_t                    ifft_tag;
+  row_tag_t                    cost_tag;
 
   bmj_fft #(
       .POINTS (FFT_POINTS),
-      .LANES  (EST_LANES),
+      .LANES  (ENGINE_LANES),
       .INVERSE(1'b1)
   ) u_ifft (
       .clk      (clk),
@@ -557,7 +574,8 @@ module bmj_est_engine
   /* verilator lint_on UNUSEDSIGNAL */
 
   bmj_est_cost #(
-      .POINTS(FFT_POINTS)
+      .POINTS      (FFT_POINTS),
+      .ENGINE_LANES(ENGINE_LANES)
   ) u_cost (
       .clk            (clk),
       .rst_n          (rst_n),

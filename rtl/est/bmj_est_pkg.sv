@@ -30,13 +30,10 @@ package bmj_est_pkg;
   // --------------------------------------------------------------------------
   // Engine
   // --------------------------------------------------------------------------
-  localparam int EST_LANES = 32;  // points per clock
-  localparam int SLICES = LANES / EST_LANES;  // engine clocks per capture word
-  localparam int SLICE_W = 2;
+  localparam int EST_LANES = 32;  // points per clock of the shipped builds
   localparam int FREQ_W = 16;  // k-hat, turns of the sample rate scaled by 2**16
-  localparam int ROW_W = 10;  // spectrum RAM address
   localparam int BLOCK_W = 6;
-  localparam int CLOCK_W = 5;  // clock within a block, enough for 1024/32
+  localparam int CLOCK_W = 5;  // clock within a block, up to 32 clocks
   localparam int CHANNEL_W = 2;
 
   // Trial phase. beta is D * BETA_SCALE / 2**16 with 46 fraction bits of a
@@ -93,13 +90,13 @@ package bmj_est_pkg;
     return 2 * CAPTURE_SAMPLES / points - 1;
   endfunction
 
-  function automatic int engine_clocks(int points);
-    return points / EST_LANES;
+  function automatic int engine_clocks(int points, int lanes);
+    return points / lanes;
   endfunction
 
   // Spectrum rows: blocks times two polarizations times clocks per block
-  function automatic int spectrum_rows(int points);
-    return 2 * snapshot_blocks(points) * engine_clocks(points);
+  function automatic int spectrum_rows(int points, int lanes);
+    return 2 * snapshot_blocks(points) * engine_clocks(points, lanes);
   endfunction
 
   // Samples of one parity that reach the cost in a trial
@@ -113,8 +110,8 @@ package bmj_est_pkg;
   endfunction
 
   // Bin of lane l at clock c of a digit-order block
-  function automatic int lane_bin(int points, int clock, int lane);
-    return perm_bin(clock * EST_LANES + lane, log2_of(points));
+  function automatic int lane_bin(int points, int lanes, int clock, int lane);
+    return perm_bin(clock * lanes + lane, log2_of(points));
   endfunction
 
   // --------------------------------------------------------------------------
