@@ -8,6 +8,9 @@
 # from floorplan to GDS with syn/config.mk, and eqcheck proves the routed
 # netlist against the RTL. Exits 1 on any failed step or check.
 # PNR_CORES sets the layout's threads (default 4, for a shared host).
+# A unit named *_glue is a parent with its units as boxes: its layout takes
+# the parent's own cells with the box pins as ports (glue_ports.py), and
+# eqcheck proves the routed glue, joined again to the boxes, against the RTL.
 set -euo pipefail
 unit=$1
 build=$2
@@ -20,9 +23,34 @@ read -r _ top list params < <(awk -v u="$unit" '$1 == u' syn/units.txt)
 # ----------------------------------------------------------------------------
 # Synthesis with stages for the equivalence check
 # ----------------------------------------------------------------------------
+# A netlist that misses hold before layout is still laid out, because the
+# layout's hold repair decides. A synthesis without a netlist fails.
 start=$(date +%s)
-SYNTH_STAGES=1 tools/synth_unit.sh "$unit" "$build"
+synth_status=0
+SYNTH_STAGES=1 tools/synth_unit.sh "$unit" "$build" || synth_status=$?
 synth_secs=$(( $(date +%s) - start ))
+if [ ! -s "$out/netlist.v" ] || [ ! -s "$out/results.txt" ]; then
+  echo "pnr_unit.sh: synthesis of $unit wrote no netlist" >&2
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Reference for the equivalence check
+# ----------------------------------------------------------------------------
+# eqcheck wants its inputs one folder below the folder it runs in.
+eq=$root/$out/eq
+rm -rf "$eq"
+mkdir -p "$eq/in"
+ref_words=(--top "$top" --ignore-assertions -o "$eq/in/ref.v" --findings "$eq/in/ref.findings")
+for param in ${params:-}; do
+  case $param in
+    box=*) ref_words+=(--blackbox "${param#box=}") ;;
+    *) ref_words+=(-G "$param") ;;
+  esac
+done
+[[ " ${params:-} " == *" box="* ]] && ref_words+=(--boxes-by-parameters)
+for lib in $WC_LIBS; do ref_words+=(--lib "$lib"); done
+gatesyn ref "${ref_words[@]}" $(grep -v '^\s*$' "$list") 2>"$eq/ref.log"
 
 # ----------------------------------------------------------------------------
 # Layout
@@ -35,13 +63,19 @@ results=$work/results/asap7/$top/base
 reports=$work/reports/asap7/$top/base
 rm -rf "$work"
 mkdir -p "$results"
-cp "$out/netlist.v" "$results/1_2_yosys.v"
+layout_netlist=$out/netlist.v
+if [[ $unit == *_glue ]]; then
+  python3 tools/glue_ports.py "$out/netlist.v" "$eq/in/ref.v.boxes" "$out/glue.v" \
+    | tee "$out/glue_ports.txt"
+  layout_netlist=$out/glue.v
+fi
+cp "$layout_netlist" "$results/1_2_yosys.v"
 cp syn/constraints.sdc "$results/1_2_yosys.sdc"
 
 start=$(date +%s)
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  DESIGN_NAME="$top" VERILOG_FILES="$root/$out/netlist.v" \
+  DESIGN_NAME="$top" VERILOG_FILES="$root/$layout_netlist" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${PNR_CORES:-4}" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   finish >"$out/flow.log" 2>&1
@@ -53,15 +87,12 @@ RESULTS=$results OUT=$root/$out laypnr -exit tools/signoff.tcl >"$out/signoff.lo
 # ----------------------------------------------------------------------------
 # Equivalence of the routed netlist
 # ----------------------------------------------------------------------------
-# eqcheck wants its inputs one folder below the folder it runs in.
-eq=$root/$out/eq
-rm -rf "$eq"
-mkdir -p "$eq/in"
-ref_words=(--top "$top" --ignore-assertions -o "$eq/in/ref.v" --findings "$eq/in/ref.findings")
-for param in ${params:-}; do ref_words+=(-G "$param"); done
-for lib in $WC_LIBS; do ref_words+=(--lib "$lib"); done
-gatesyn ref "${ref_words[@]}" $(grep -v '^\s*$' "$list") 2>"$eq/ref.log"
-cp "$results/6_final.v" "$eq/in/net.v"
+if [[ $unit == *_glue ]]; then
+  python3 tools/glue_ports.py "$out/netlist.v" "$eq/in/ref.v.boxes" "$out/glue.v" \
+    "$results/6_final.v" "$eq/in/net.v" >/dev/null
+else
+  cp "$results/6_final.v" "$eq/in/net.v"
+fi
 liberty=$(printf "'%s', " $WC_LIBS)
 cat >"$eq/job.yaml" <<JOB
 input_paths:
@@ -98,6 +129,7 @@ metric() {
   echo "top $top"
   echo "parameters ${params:-none}"
   echo "cells_synthesized $cells"
+  echo "synth_timing_exit $synth_status"
   echo "cells_routed $(metric 'finish__design__instance__count__stdcell' "$logs/6_report.json")"
   echo "repair_buffers $(metric 'finish__design__instance__count__class:timing_repair_buffer' \
     "$logs/6_report.json")"
