@@ -39,10 +39,11 @@ ifeq ($(DESIGN_NAME),bmj_ram_1r1w)
 export CORE_UTILIZATION = 25
 endif
 
-# The overlap-save framer and discard have 24,648 ports, more than the
-# default pin layers hold around a die of their size. Their pins take two
-# layers each way, one track apart.
-ifneq ($(filter bmj_os_framer bmj_os_discard,$(DESIGN_NAME)),)
+# The overlap-save framer and discard have 24,648 ports, a capture
+# controller of the estimator 12,305 and the rest of the estimator some
+# 10,000 box pins, more than the default pin layers hold around a die of
+# their size. Their pins take two layers each way, one track apart.
+ifneq ($(filter bmj_os_framer bmj_os_discard bmj_est_capture bmj_est,$(DESIGN_NAME)),)
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
