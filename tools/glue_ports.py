@@ -134,7 +134,12 @@ def main():
     for cell, name, pins, _ in instances:
         if not LIB_CELL.fullmatch(cell):
             continue
-        conns = ",\n".join("    .%s(%s)" % (pin, rename.get(bits[0], bits[0])) for pin, bits in pins)
+        conns = []
+        for pin, bits in pins:
+            named = [rename.get(bit, bit) for bit in bits]
+            conns.append("    .%s(%s)" % (pin, named[0] if len(named) == 1 else
+                                           "{ %s }" % ", ".join(named)))
+        conns = ",\n".join(conns)
         lines.append("  %s %s(\n%s\n  );" % (cell, name, conns))
     lines.append("endmodule")
     with open(glue_path, "w") as handle:

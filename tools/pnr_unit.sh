@@ -107,7 +107,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
-budget_wall_s: 1800
+budget_wall_s: 3600
 report_json: 'report.json'
 JOB
 cp -r "$out/stages" "$eq/in/stages"
