@@ -151,7 +151,11 @@ def parse_params(words):
 def write_shell(args):
     header = rtl_header(args.rtl, args.module)
     known = set(header_parameters(header))
+    rtl_ports = set(header_ports(header))
+    inside = Path(args.inside).read_text().rstrip("\n") if args.inside else ""
     lines = [GENERATED, "", header, ""]
+    if inside:
+        lines += [inside, ""]
     first_ports = None
     for number, variant in enumerate(args.variant):
         gates, netlist, *words = variant.split(",")
@@ -160,6 +164,10 @@ def write_shell(args):
         if unknown:
             fail(f"{args.module} has no parameter {' '.join(sorted(unknown))}")
         ports = netlist_ports(netlist, gates)
+        extra = [name for _, _, name in ports
+                 if name not in rtl_ports and not re.search(rf"\b{name}\b", inside)]
+        if extra:
+            fail(f"netlist ports of {gates} without a net in the shell: {' '.join(extra)}")
         if first_ports is None:
             first_ports = ports
         condition = " && ".join(f"({name} == {value})" for name, value in params.items()) or "1"
@@ -290,6 +298,8 @@ def main():
     shell.add_argument("--rtl", required=True)
     shell.add_argument("--variant", action="append", required=True,
                        help="GATES_MODULE,NETLIST[,NAME=VALUE..]")
+    shell.add_argument("--inside", help="text placed ahead of the netlist, declaring the nets "
+                       "of netlist ports that the RTL module lacks")
     shell.add_argument("--out", required=True)
 
     probe = sub.add_parser(

@@ -212,17 +212,53 @@ run_bps() {
   carrier bps bmj_bps "passed"
 }
 
+# The estimator testbench and its checker read scheduler, capture and engine
+# names inside the unit, which a flat netlist does not keep. The netlist is
+# therefore built from bmj_est_observe, which takes those signals to ports,
+# and a shell of the RTL name puts them back at the RTL's names
+# (dv/unit/est/netlist). The testbench and checker run unchanged. A sweep
+# takes some 14 minutes on the netlist, so GLS_EST_MODE=trials runs
+# GLS_EST_CASES sweeps on one channel in place of the whole unit sequence
+# (eight sweeps, then the scheduler sequence with three more).
 run_est() {
-  local dir=$out/small
-  local words=(-GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000)
-  mkdir -p "$dir"
+  local dir=$out/small build=$out/build
+  local params=(NUM_CHANNELS=2 FFT_POINTS=256 DISP_MAX=12000)
+  local words=("${params[@]/#/-G}")
+  local here=dv/unit/est/netlist
+  mkdir -p "$dir" "$build"
   python3 dv/unit/est/est_test.py gen --dir "$dir" --points 256 --disp-max 12000 --seed 11 \
     --with-model --saturation >"$dir/gen.log" 2>&1 || fail "estimator vectors"
-  prepare "$out/build" tb_est bmj_est rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv -- \
-    "${words[@]}" +dir="$dir" +mode=unit +cases=8
-  gls_run "$dir/sim.log" "^tb_est: PASS" -f "$out/build/gates.f" --top tb_est "${words[@]}" \
-    +dir="$dir" +mode=unit +cases=8
-  check "est compare" python3 dv/unit/est/est_test.py check --dir "$dir" --expect 11 \
+
+  gls_synthesize "$build/netlist" bmj_est_observe "$here/observe.f" bmj_est_observe_gates \
+    "${params[@]}"
+  local variant="bmj_est_observe_gates,$build/netlist/gates.v"
+  for param in "${params[@]}"; do variant+=",$param"; done
+  python3 tools/gls_shell.py shell --module bmj_est --rtl rtl/est/bmj_est.sv \
+    --inside "$here/bmj_est_names.svh" --variant "$variant" --out "$build/shell_bmj_est.sv" ||
+    fail "shell of bmj_est"
+  echo "1 $(cat "$build/netlist/cells.txt")" >"$build/instance_cells.txt"
+  {
+    gls_expand rtl/est.f | grep -v -x -F rtl/est/bmj_est.sv
+    printf '%s\n' "${gls_cell_args[@]}" | paste -d' ' - -
+    echo "$build/netlist/gates.v"
+    echo "$build/shell_bmj_est.sv"
+    echo rtl/chk/bmj_est_chk.sv
+    echo dv/unit/est/tb_est.sv
+  } | awk '!seen[$0]++' >"$build/gates.f"
+  echo "netlists: $(cat "$build/netlist/cells.txt") cells in 1 build (bmj_est_observe)"
+  echo "checker rtl/chk/bmj_est_chk.sv bound to the shell, on the netlist's ports"
+  gls_memory_check "$build"
+
+  local mode=${GLS_EST_MODE:-unit} cases expect
+  case $mode in
+    unit) cases=${GLS_EST_CASES:-8} expect=$(( ${GLS_EST_CASES:-8} + 3 )) ;;
+    trials) cases=${GLS_EST_CASES:-1} expect=${GLS_EST_CASES:-1} ;;
+    *) fail "GLS_EST_MODE is unit or trials" ;;
+  esac
+  echo "estimator run: mode $mode, $cases cases, $expect results"
+  gls_run "$dir/sim.log" "^tb_est: PASS" -f "$build/gates.f" --top tb_est "${words[@]}" \
+    +dir="$dir" +mode="$mode" +cases="$cases"
+  check "est compare" python3 dv/unit/est/est_test.py check --dir "$dir" --expect "$expect" \
     --with-model --coefficients
 }
 

@@ -23,6 +23,12 @@ gls_replace "$out/build" bmj_tb "$modules" "$out/sources.f" -- -GFFT_POINTS="$po
 cells=$(cat "$out"/build/*/*/cells.txt | awk '{sum += $1} END {print sum}')
 echo "netlists in place: $modules"
 echo "netlists: $cells cells in $(grep -c . "$out/build/params.txt") builds"
+# Synthesis needs far less memory than the run, so GLS_TOP_BUILD_ONLY=1 stops
+# here, and a later call takes the netlists from GLS_CACHE
+if [ -n "${GLS_TOP_BUILD_ONLY:-}" ]; then
+  echo "netlists built, no test run"
+  exit 0
+fi
 gls_memory_check "$out/build"
 
 # Each run appends its peak memory in kB to rss.txt
