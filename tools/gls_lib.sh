@@ -220,11 +220,24 @@ gls_replace() {
   local plain=()
   for file in "${sources[@]}"; do [[ $file == [-+]* ]] || plain+=("$file"); done
 
-  declare -A drop=()
+  # A module named in GLS_OBSERVE is built from its observing wrapper in
+  # dv/unit/*/netlist, which takes the internal signals that a testbench
+  # reads to ports, and its names file puts them back at the RTL's names in
+  # the probe and the shell
+  declare -A drop=() observed=()
   for module in $modules; do
     defining=$(gls_defining_file "$module" "${plain[@]}")
     drop[$defining]=1
-    python3 tools/gls_shell.py probe --module "$module" --rtl "$defining" \
+    local probe_inside=()
+    if [[ " ${GLS_OBSERVE:-} " == *" $module "* ]]; then
+      local observe
+      observe=$(ls dv/unit/*/netlist/"${module}"_observe.sv 2>/dev/null | head -1)
+      [ -n "$observe" ] && [ -f "${observe%_observe.sv}_names.svh" ] ||
+        fail "no observing wrapper and names file of $module in dv/unit/*/netlist"
+      observed[$module]=$observe
+      probe_inside=(--inside "${observe%_observe.sv}_names.svh")
+    fi
+    python3 tools/gls_shell.py probe --module "$module" --rtl "$defining" "${probe_inside[@]}" \
       --out "$dir/probe_$module.sv" || fail "probe of $module"
     probes+=("$dir/probe_$module.sv")
     # A checker bound to the module that connects names other than its
@@ -261,22 +274,30 @@ gls_replace() {
   printf '%s\n' "${gls_cell_args[@]}" | paste -d' ' - - >>"$dir/gates.f"
   for module in $modules; do
     defining=$(gls_defining_file "$module" "${plain[@]}")
-    local list number=0
+    local list number=0 synth_top=$module inside=()
     list=$(gls_unit_list "$module")
+    if [ -n "${observed[$module]:-}" ]; then
+      mkdir -p "$dir/$module"
+      printf '%s\n' "-f $list" "${observed[$module]}" >"$dir/$module/observe.f"
+      synth_top=${module}_observe
+      list=$dir/$module/observe.f
+      inside=(--inside "${observed[$module]%_observe.sv}_names.svh")
+      echo "$module built from ${observed[$module]}"
+    fi
     variants=()
     while read -r _ _ params; do
       local name=${module}_gates_$number
       local build="$dir/$module/$number"
       # shellcheck disable=SC2086
-      gls_synthesize "$build" "$module" "$list" "$name" $params
+      gls_synthesize "$build" "$synth_top" "$list" "$name" $params
       echo "$build/gates.v" >>"$dir/gates.f"
       echo "$(grep -c -x -F "GLS_PARAMS $module${params:+ $params}" "$dir/instances.txt") $(cat "$build/cells.txt")" \
         >>"$dir/instance_cells.txt"
       variants+=(--variant "$name,$build/gates.v,${params// /,}")
       number=$((number + 1))
     done < <(grep -E "^GLS_PARAMS $module( |$)" "$dir/params.txt")
-    python3 tools/gls_shell.py shell --module "$module" --rtl "$defining" "${variants[@]}" \
-      --out "$dir/shell_$module.sv" || fail "shell of $module"
+    python3 tools/gls_shell.py shell --module "$module" --rtl "$defining" "${inside[@]}" \
+      "${variants[@]}" --out "$dir/shell_$module.sv" || fail "shell of $module"
     echo "$dir/shell_$module.sv" >>"$dir/gates.f"
   done
   awk '!seen[$0]++' "$dir/gates.f" >"$dir/gates.f.tmp" && mv "$dir/gates.f.tmp" "$dir/gates.f"

@@ -193,10 +193,11 @@ def write_probe(args):
     names = sorted(header_parameters(header))
     formats = " ".join(f"{name}=%0d" for name in names)
     values = "".join(f", {name}" for name in names)
+    inside = Path(args.inside).read_text().rstrip("\n") + "\n" if args.inside else ""
     text = f"""{GENERATED}
 
 {header}
-
+{inside}
   initial #1 $finish;
 
   final $display("GLS_PARAMS {args.module} {formats}"{values});
@@ -306,6 +307,8 @@ def main():
         "probe", help="module of the RTL name that prints its parameters at the end of the run")
     probe.add_argument("--module", required=True)
     probe.add_argument("--rtl", required=True)
+    probe.add_argument("--inside", help="text placed in the probe, declaring internal names "
+                       "that the testbench reads")
     probe.add_argument("--out", required=True)
 
     reset = sub.add_parser(
