@@ -9,12 +9,14 @@
 GLS_BUILD       ?= $(BUILD)/gls
 export GLS_CACHE ?= $(abspath $(GLS_BUILD))/netlists
 GLS_UNITS       ?= $(shell awk '!/^\#/ && NF && $$0 !~ /: *skip /{print $$1}' tools/gls_units.txt)
+# The estimator's whole sequence takes some three hours on its netlist, and
+# GLS_EST_MODE=trials cuts it to GLS_EST_CASES sweeps (tools/gls_tb.sh).
 GLS_TESTBENCHES ?= regs fec cd ram est adc ted foe farrow
 GLS_TOP_TESTS   ?= latency
 # The largest set that one shared host has run. The other units stay RTL
 # (tools/README.rst, netlist simulation).
 GLS_TOP_MODULES ?= bmj_apb_regs bmj_cd_coef bmj_fec_framer bmj_os_framer bmj_os_discard bmj_est \
-                   bmj_ted
+                   bmj_ted bmj_foe
 
 # Routed netlists of make pnr, each in place of the synthesized netlist of
 # the same parameters. The register testbench runs at its own latency, which

@@ -216,6 +216,8 @@ gls_replace() {
   shift 5
   local sources=() keep=() module file defining probes=() variants
   mkdir -p "$dir"
+  # Builds of an earlier call with other modules would count in the sums
+  rm -rf "$dir"/*/
   mapfile -t sources < <(gls_expand "$file_list")
   local plain=()
   for file in "${sources[@]}"; do [[ $file == [-+]* ]] || plain+=("$file"); done

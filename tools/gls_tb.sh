@@ -264,7 +264,8 @@ run_est() {
 
 # The testbench reads the read-valid flag of each wrapper's output hold
 run_ram() {
-  GLS_OBSERVE="bmj_ram_sp bmj_ram_1r1w" prepare "$out/build" tb_ram "bmj_ram_sp bmj_ram_1r1w" dv/unit/ram/tb.f -- +seed=1
+  GLS_OBSERVE="bmj_ram_sp bmj_ram_1r1w" prepare "$out/build" tb_ram "bmj_ram_sp bmj_ram_1r1w" \
+    dv/unit/ram/tb.f -- +seed=1
   for seed in 1 2; do
     gls_run "$out/seed$seed.log" "^tb_ram: PASS" -f "$out/build/gates.f" --top tb_ram \
       +seed=$seed
