@@ -16,7 +16,7 @@ GLS_TOP_TESTS   ?= latency
 # The largest set that one shared host has run. The other units stay RTL
 # (tools/README.rst, netlist simulation).
 GLS_TOP_MODULES ?= bmj_apb_regs bmj_cd_coef bmj_fec_framer bmj_os_framer bmj_os_discard bmj_est \
-                   bmj_ted bmj_foe
+                   bmj_ted bmj_foe bmj_adc_if
 
 # Routed netlists of make pnr, each in place of the synthesized netlist of
 # the same parameters. The register testbench runs at its own latency, which
