@@ -171,12 +171,13 @@ gls_synthesize() {
 }
 
 # gls_memory_check DIR: fails when the netlists of DIR, counted once an
-# instance, would need more memory than the host has free. About 2 kB a
-# cell was seen in Poppy for netlists of 0.1 to 1.3 million cells.
+# instance, would need more memory than the host has free. The small top
+# with 4.1 and 5.6 million netlist cells peaked at 7.1 and 8.9 GB in Poppy,
+# which is 2.3 GB and 1.2 kB a cell; 1.3 kB is taken here.
 gls_memory_check() {
   local dir=$1 cells need free
   cells=$(awk '{sum += $1 * $2} END {print sum + 0}' "$dir/instance_cells.txt")
-  need=$(( cells * 2 / 1024 / 1024 + 1 ))
+  need=$(( (2300 + cells * 13 / 10000) / 1024 + 1 ))
   free=$(awk '/MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
   echo "netlist instances: $cells cells, about $need GB in the simulator, $free GB free"
   [ "$need" -le "$free" ] || fail "netlists of $cells cells need about $need GB, $free GB free"
