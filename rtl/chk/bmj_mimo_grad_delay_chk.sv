@@ -140,8 +140,8 @@ bind bmj_mimo_grad_delay bmj_mimo_grad_delay_chk #(
     .out_out_y           (out_out_y),
     .out_window_x        (out_window_x),
     .out_window_y        (out_window_y),
-    .window_write_address(window_write_address_q),
-    .window_read_address (window_read_address_q),
+    .window_write_address(window_write_address_q[0]),
+    .window_read_address (window_read_address_q[0]),
     .out_write_address   (out_write_address_q),
     .out_read_address    (out_read_address_q)
 );

@@ -40,6 +40,15 @@ module bmj_mimo_grad_delay
   localparam int OUT_DEPTH = 2 ** $clog2(OUT_LEAD + 1);
   localparam int OUT_ADDR_W = $clog2(OUT_DEPTH);
 
+  // The window RAM is split into groups of register files, each with its own
+  // copy of the pointers and read enable, because one register cannot drive
+  // the address pins of all 60 macros within the clock. The copies are kept,
+  // or synthesis merges them.
+  localparam int MACRO_W = 64;
+  localparam int GROUP_MACROS = 10;
+  localparam int GROUP_W = GROUP_MACROS * MACRO_W;
+  localparam int WINDOW_GROUPS = (WINDOW_W + GROUP_W - 1) / GROUP_W;
+
   // Read pointers start one lead behind the write pointers
   localparam logic [WINDOW_ADDR_W-1:0] WINDOW_READ_START =
       WINDOW_ADDR_W'(WINDOW_DEPTH - WINDOW_LEAD);
@@ -77,25 +86,30 @@ module bmj_mimo_grad_delay
   // first clock out of reset because pointers that have not yet seen a reset
   // edge could collide. The RAMs read on every later clock, so their wrappers
   // keep no output hold.
-  logic                     ram_read_enable_q;
-  logic [WINDOW_ADDR_W-1:0] window_write_address_q;
-  logic [WINDOW_ADDR_W-1:0] window_read_address_q;
-  logic [   OUT_ADDR_W-1:0] out_write_address_q;
-  logic [   OUT_ADDR_W-1:0] out_read_address_q;
+  (* keep *)logic [WINDOW_GROUPS-1:0]                    window_read_enable_q;
+  (* keep *)logic [WINDOW_GROUPS-1:0][WINDOW_ADDR_W-1:0] window_write_address_q;
+  (* keep *)logic [WINDOW_GROUPS-1:0][WINDOW_ADDR_W-1:0] window_read_address_q;
+  logic                                        out_read_enable_q;
+  logic [   OUT_ADDR_W-1:0]                    out_write_address_q;
+  logic [   OUT_ADDR_W-1:0]                    out_read_address_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_read_enable_q      <= 1'b0;
+      window_read_enable_q   <= '0;
       window_write_address_q <= '0;
-      window_read_address_q  <= WINDOW_READ_START;
+      window_read_address_q  <= {WINDOW_GROUPS{WINDOW_READ_START}};
+      out_read_enable_q      <= 1'b0;
       out_write_address_q    <= '0;
       out_read_address_q     <= OUT_READ_START;
     end else begin
-      ram_read_enable_q      <= 1'b1;
-      window_write_address_q <= window_write_address_q + 1'b1;
-      window_read_address_q  <= window_read_address_q + 1'b1;
-      out_write_address_q    <= out_write_address_q + 1'b1;
-      out_read_address_q     <= out_read_address_q + 1'b1;
+      for (int group = 0; group < WINDOW_GROUPS; group++) begin
+        window_read_enable_q[group]   <= 1'b1;
+        window_write_address_q[group] <= window_write_address_q[group] + 1'b1;
+        window_read_address_q[group]  <= window_read_address_q[group] + 1'b1;
+      end
+      out_read_enable_q   <= 1'b1;
+      out_write_address_q <= out_write_address_q + 1'b1;
+      out_read_address_q  <= out_read_address_q + 1'b1;
     end
   end
 
@@ -116,20 +130,25 @@ module bmj_mimo_grad_delay
   logic [WINDOW_W-1:0] window_read_data;
   logic [WINDOW_W-1:0] window_read_data_q;
 
-  bmj_ram_1r1w #(
-      .DEPTH(WINDOW_DEPTH),
-      .WIDTH(WINDOW_W),
-      .HOLD (1'b0)
-  ) u_window_ram (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_write_enable (1'b1),
-      .in_write_address(window_write_address_q),
-      .in_write_data   (window_write_data_q),
-      .in_read_enable  (ram_read_enable_q),
-      .in_read_address (window_read_address_q),
-      .out_read_data   (window_read_data)
-  );
+  for (genvar group = 0; group < WINDOW_GROUPS; group++) begin : g_window_group
+    localparam int LOW = group * GROUP_W;
+    localparam int WIDTH = (WINDOW_W - LOW < GROUP_W) ? WINDOW_W - LOW : GROUP_W;
+
+    bmj_ram_1r1w #(
+        .DEPTH(WINDOW_DEPTH),
+        .WIDTH(WIDTH),
+        .HOLD (1'b0)
+    ) u_window_ram (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .in_write_enable (1'b1),
+        .in_write_address(window_write_address_q[group]),
+        .in_write_data   (window_write_data_q[LOW+:WIDTH]),
+        .in_read_enable  (window_read_enable_q[group]),
+        .in_read_address (window_read_address_q[group]),
+        .out_read_data   (window_read_data[LOW+:WIDTH])
+    );
+  end
 
   always_ff @(posedge clk) begin
     window_read_data_q <= window_read_data;
@@ -153,7 +172,7 @@ module bmj_mimo_grad_delay
       .in_write_enable (1'b1),
       .in_write_address(out_write_address_q),
       .in_write_data   (out_write_data_q),
-      .in_read_enable  (ram_read_enable_q),
+      .in_read_enable  (out_read_enable_q),
       .in_read_address (out_read_address_q),
       .out_read_data   (out_read_data)
   );

@@ -44,9 +44,10 @@ module bmj_mimo_gradient
     end
   end
 
-  // Accumulate and clear selects, one copy per path and tap
-  logic [PATHS-1:0][TAPS-1:0] period_accumulate_q;
-  logic [PATHS-1:0][TAPS-1:0] period_fresh_q;
+  // Accumulate and clear selects, one copy per path and tap. The copies are
+  // kept, or synthesis merges them into one select of 4,800 loads.
+  (* keep *)logic [PATHS-1:0][TAPS-1:0] period_accumulate_q;
+  (* keep *)logic [PATHS-1:0][TAPS-1:0] period_fresh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,14 +144,16 @@ module bmj_mimo_gradient
   // --------------------------------------------------------------------------
   // Period accumulator
   // --------------------------------------------------------------------------
+  // The first word of a period is chosen after the adder, so the clear select
+  // does not sit in front of the carry chain
   always_ff @(posedge clk) begin
     for (int path = 0; path < PATHS; path++) begin
       for (int k = 0; k < TAPS; k++) begin
         if (period_accumulate_q[path][k]) begin
-          out_sum[path][k].re <= (period_fresh_q[path][k] ? '0 : out_sum[path][k].re)
-              + word_re_s3[path][k];
-          out_sum[path][k].im <= (period_fresh_q[path][k] ? '0 : out_sum[path][k].im)
-              + word_im_s3[path][k];
+          out_sum[path][k].re <= period_fresh_q[path][k] ? word_re_s3[path][k]
+              : out_sum[path][k].re + word_re_s3[path][k];
+          out_sum[path][k].im <= period_fresh_q[path][k] ? word_im_s3[path][k]
+              : out_sum[path][k].im + word_im_s3[path][k];
         end
       end
     end
