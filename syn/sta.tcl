@@ -5,6 +5,13 @@
 # Environment: STA_NETLIST, STA_TOP, STA_SDC, STA_OUT, STA_CORNER (slow or
 # fast) and STA_LIBS. Clocks are ideal and wires carry no load, as before
 # placement. The slow corner is timed for setup, the fast one for hold.
+#
+# A RAM macro's hold time (50 ps in its one view) is longer than a flip-flop's
+# clock-to-output time at the fast corner, so a register that drives a macro
+# pin misses hold until layout pads the path. With STA_REPAIR set and the
+# LEF views in STA_LEFS, the fast corner runs the hold repair of layout on the
+# netlist before it reports, and writes the padded netlist for the slow
+# corner.
 
 set corner $::env(STA_CORNER)
 set out    $::env(STA_OUT)
@@ -18,9 +25,28 @@ set_thread_count [expr {[info exists ::env(STA_THREADS)] ? $::env(STA_THREADS) :
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
+set repair [expr {[info exists ::env(STA_REPAIR)] && $corner eq "fast"}]
+if {$repair} {
+  foreach lef $::env(STA_LEFS) {
+    read_lef $lef
+  }
+}
 read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
+
+# ----------------------------------------------------------------------------
+# Hold repair
+# ----------------------------------------------------------------------------
+# Same barred cells as synthesis and the platform's layout
+if {$repair} {
+  set hold_before [worst_slack -min]
+  set cells_before [llength [get_cells *]]
+  set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+  repair_timing -hold
+  set hold_buffers [expr {[llength [get_cells *]] - $cells_before}]
+  write_verilog $out/netlist_hold.v
+}
 
 # ----------------------------------------------------------------------------
 # Worst slack
@@ -28,6 +54,10 @@ read_sdc $::env(STA_SDC)
 set summary [open $out/sta_${corner}.txt w]
 puts $summary [format "worst_%s_ps %.1f" $check [worst_slack -$check]]
 puts $summary [format "total_negative_%s_ps %.1f" $check [total_negative_slack -$check]]
+if {$repair} {
+  puts $summary [format "worst_min_before_repair_ps %.1f" $hold_before]
+  puts $summary "hold_buffers $hold_buffers"
+}
 
 # Port paths, so that a path between two units can be checked from the rows
 # of both. A group without paths is written as none.
