@@ -49,12 +49,41 @@ synth_secs=$(( $(date +%s) - start ))
 cells=$(awk '$1 == "cells" {print $2}' "$out/results.txt")
 sta_corner() {
   ( ulimit -v $(( ${STA_MAX_GB:-12} * 1024 * 1024 ))
-    STA_NETLIST=$out/netlist.v STA_TOP=$top STA_SDC=syn/constraints.sdc STA_OUT=$out \
+    STA_NETLIST=$3 STA_TOP=$top STA_SDC=syn/constraints.sdc STA_OUT=$out \
       STA_CORNER=$1 STA_LIBS=$2 STA_THREADS=${SYNTH_THREADS:-4} laypnr -no_init -exit syn/sta.tcl >"$out/sta_$1.log" 2>&1 )
 }
 start=$(date +%s)
-sta_corner fast "$BC_LIBS" || echo "timing of the fast corner failed" >>"$out/sta_fast.log"
-sta_corner slow "$WC_LIBS" || echo "timing of the slow corner failed" >>"$out/sta_slow.log"
+sta_corner fast "$BC_LIBS" "$out/netlist.v" || echo "timing of the fast corner failed" >>"$out/sta_fast.log"
+
+# A hold miss is repaired as layout would, and the slow corner then times the
+# padded netlist. The repair needs LEF views, which boxes lack, so it runs on
+# a copy without the box instances. Timing reads a box as an empty cell, so
+# the copy must give the same slack before the repair.
+hold_before=$(awk '$1 == "worst_min_ps" {print $2}' "$out/sta_fast.txt" 2>/dev/null || true)
+hold_buffers=0
+slow_netlist=$out/netlist.v
+if awk -v h="${hold_before:-0}" 'BEGIN {exit !(h < 0)}'; then
+  boxes=$(tr ' ' '\n' <<<"${params:-}" | sed -n 's/^box=//p' | paste -sd '|')
+  awk -v boxes="${boxes:-^$}" '
+    skip { if ($0 ~ /^  \);/) skip = 0; next }
+    $1 ~ ("^(" boxes ")(__[0-9a-f]+)?$") && $2 ~ /^[^ (]+$/ && $3 == "(" { skip = 1; next }
+    { print }
+  ' "$out/netlist.v" >"$out/netlist_repair.v"
+  mv "$out/sta_fast.txt" "$out/sta_fast_before.txt"
+  mv "$out/sta_fast.log" "$out/sta_fast_before.log"
+  STA_REPAIR=1 STA_LEFS="$LEFS" sta_corner fast "$BC_LIBS" "$out/netlist_repair.v" ||
+    echo "hold repair at the fast corner failed" >>"$out/sta_fast.log"
+  rm -f "$out/netlist_repair.v"
+  copy_before=$(awk '$1 == "worst_min_before_repair_ps" {print $2}' "$out/sta_fast.txt" 2>/dev/null || true)
+  hold_buffers=$(awk '$1 == "hold_buffers" {print $2}' "$out/sta_fast.txt" 2>/dev/null || true)
+  if [ "${copy_before:-x}" != "$hold_before" ]; then
+    echo "the copy without boxes gave hold ${copy_before:-?} ps before the repair, not $hold_before" \
+      >>"$out/sta_fast.log"
+    rm -f "$out/sta_fast.txt"
+  fi
+  slow_netlist=$out/netlist_hold.v
+fi
+sta_corner slow "$WC_LIBS" "$slow_netlist" || echo "timing of the slow corner failed" >>"$out/sta_slow.log"
 sta_secs=$(( $(date +%s) - start ))
 
 # ----------------------------------------------------------------------------
@@ -82,10 +111,11 @@ thru_setup=$(port_slack input_output_max_ps "$out/sta_slow.txt")
 in_hold=$(port_slack input_register_min_ps "$out/sta_fast.txt")
 out_hold=$(port_slack register_output_min_ps "$out/sta_fast.txt")
 
-printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s\n' \
+printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s %8s %7s\n' \
   "$unit" "$top" "$cells" "$registers" "$area" "${est_slack:-?}" "${gs_setup:-?}" \
   "${setup:-?}" "${hold:-?}" "$synth_secs" "$sta_secs" "$rss_mb" "${in_setup:-?}" \
-  "${out_setup:-?}" "${thru_setup:-?}" "${in_hold:-?}" "${out_hold:-?}" | tee "$out/summary.txt"
+  "${out_setup:-?}" "${thru_setup:-?}" "${in_hold:-?}" "${out_hold:-?}" "${hold_before:-?}" \
+  "${hold_buffers:-?}" | tee "$out/summary.txt"
 echo "$estimate" >>"$out/summary.txt"
 
 # A slack that could not be read fails, as does a negative one
