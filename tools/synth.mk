@@ -8,7 +8,8 @@
 SYN_BUILD ?= $(BUILD)/syn
 SYN_UNITS ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/units.txt)
 PNR_UNITS ?= regs cd_coef fec_framer bps_dist os_framer os_discard ram_hold ram_capture \
-             ram_spectrum ram_window farrow_s4 adc_if_s16 cd_mult_b8 fft_fwd16
+             ram_spectrum ram_window farrow_s4 adc_if_s16 cd_mult_b8 fft_fwd16 ted_b32 foe_s8 \
+             bps_s16
 
 # ----------------------------------------------------------------------------
 # Libraries
