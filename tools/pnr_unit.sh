@@ -7,7 +7,8 @@
 # gatesyn builds the netlist, laypnr runs the stock OpenROAD-flow-scripts
 # from floorplan to GDS with syn/config.mk, and eqcheck proves the routed
 # netlist against the RTL. Exits 1 on any failed step or check.
-# PNR_CORES sets the layout's threads (default 4, for a shared host).
+# PNR_CORES sets the threads of the layout and the equivalence check
+# (default 4, for a shared host).
 set -euo pipefail
 unit=$1
 build=$2
@@ -77,6 +78,7 @@ clock: ['clk']
 hints: ['in/stages']
 ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
 budget_wall_s: 1800
+threads: ${PNR_CORES:-4}
 report_json: 'report.json'
 JOB
 cp -r "$out/stages" "$eq/in/stages"
