@@ -7,7 +7,8 @@
 # gatesyn builds the netlist, laypnr runs the stock OpenROAD-flow-scripts
 # from floorplan to GDS with syn/config.mk, and eqcheck proves the routed
 # netlist against the RTL. Exits 1 on any failed step or check.
-# PNR_CORES sets the layout's threads (default 4, for a shared host).
+# PNR_CORES sets the threads of the layout and the equivalence check
+# (default 4, for a shared host).
 # A unit named *_glue is a parent with its units as boxes: its layout takes
 # the parent's own cells with the box pins as ports (glue_ports.py), and
 # eqcheck proves the routed glue, joined again to the boxes, against the RTL.
@@ -108,6 +109,7 @@ clock: ['clk']
 hints: ['in/stages']
 ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
 budget_wall_s: 3600
+threads: ${PNR_CORES:-4}
 report_json: 'report.json'
 JOB
 cp -r "$out/stages" "$eq/in/stages"
