@@ -82,12 +82,26 @@ C2     Eight words of MIMO input delay only filled a latency budget,   Low      
        about 65,000 flip-flops per channel.                                       to 107 (small) and 123 (large).
 C3     The RAM wrappers' read-valid flop had no reset, and every       Medium    Control flops take the reset, and the output hold     ``unit-ram`` reset from a random state and hold-off cases
        wrapper kept a hold register that the MIMO delay never needs.              is a parameter, off for the MIMO gradient delay.
-C4     Three CORDIC vectoring units implemented one algorithm in       Low       One pipelined module serves the timing detector,     ``unit-carrier`` CORDIC part; ``unit-front``; ``unit-est``
+C4     Three CORDIC vectoring units implemented one algorithm in       Low       One pipelined module serves the timing detector,      ``unit-carrier`` CORDIC part; ``unit-front``; ``unit-est``
        three styles.                                                              the frequency estimator and the estimator.
 C5     The slip counter led the soft-symbol port by three clocks, so   Medium    A word's slips are counted at the edge that samples   ``unit-carrier`` slips per output line; ``top-phase_step``, ``top-phase_noise`` windows
        a scenario window counted the wrong words.                                 it at the ports.
-C6     Mutant M16 survived, and the mutant runner counted any failing  Medium    Each test runs clean first, and a kill needs a        ``mutants``; M16 stays a listed survivor
-       test as a kill.                                                            passing clean run and a failed testbench check.
-C7     The loop gains' reset values were never exercised, because      Low       None yet. A scenario at the reset gains with a        none (listed known issue)
-       every scenario programs faster gains.                                      stated lock time has not been written.
+C6     Mutant M16 survived, and the mutant runner counted any failing  Medium    Each test runs clean first, and a kill needs a        ``mutants``; M16 proved equivalent at 4 samples
+       test as a kill.                                                            passing clean run and a failed testbench check. M16   per clock
+                                                                                  changes only words marked invalid, and a sequential
+                                                                                  proof shows it equal on valid words.
+C7     The loop gains' reset values were never exercised, because      Low       The interface specification states the lock time of   ``loops_reset`` (``make tb-test-loops``, outside
+       every scenario programs faster gains.                                      every loop at its reset gains for a stated           CI)
+                                                                                  stimulus. A scenario leaves every gain and step at
+                                                                                  its reset value and checks each loop against its
+                                                                                  time.
+C8     At fewer than 128 samples per clock, a deskew of 16 samples or  Low       The deskew keeps as many previous words as a delay    ``unit-front`` part ``adc16``
+       more read below the start of its two-word window (16 samples,              of 127 samples needs. The shipped builds keep one
+       deskew 20: word 2 began at sample 44, not 12).                             word, as before.
+C9     The vectoring CORDIC scaled its angle table down only, so an    Low       The table is scaled up for a wider angle, and         ``unit-carrier`` CORDIC part, 28-bit angle user
+       angle wider than the table's 24 bits came out 2^4 too small,               elaboration stops past the table's length.
+       and more iterations than the table holds read past it.
+C10    The phase search's minimum search covered 32 test phases, its   Low       Elaboration stops outside the supported sizes (test   Verilator lint runs at unsupported sizes, once,
+       unwrap 64 and its window 16 to 64 symbols, with no check at                phases a power of two to 32, window 16 to 64          outside CI
+       other sizes.                                                               symbols).
 =====  ==============================================================  ========  ====================================================  ==============================================

@@ -29,13 +29,6 @@ Check                                  Issue and reason
                                        samples against a 64-sample discard, so the impulse response spreads past it. The large
                                        build meets the bound at ±50,000 ps/nm (48.5 dB). The floating-point model has the same
                                        coefficient, so the penalty check is unaffected.
-``mutants``                            Mutant M16, the reset value of the ADC output gain, survives with neither a test nor a
-                                       proof. It changes only words that leave marked invalid, whose content the interface
-                                       specification leaves free. A sequential miter at 8 lanes passes its cut check, its base
-                                       case and its control, but its induction step was not decided (about 40 minutes, then
-                                       stopped by the host at 14 GB). M24 and M32 (the frequency estimator's load enable) stay
-                                       waived because their netlist queries did not finish. A kill needs a passing clean run of
-                                       the same test and a failed testbench check.
 ``synth-est``                          Before layout, hold at the fast corner misses by 1.4 ps at the capture memories' write-
                                        data pins, which a register drives through one inverter. The macro's hold time exceeds a
                                        flip-flop's clock-to-output time, so no pipeline change removes it. Layout's hold repair
