@@ -29,24 +29,35 @@ Check                                  Issue and reason
                                        samples against a 64-sample discard, so the impulse response spreads past it. The large
                                        build meets the bound at ±50,000 ps/nm (48.5 dB). The floating-point model has the same
                                        coefficient, so the penalty check is unaffected.
-``synth-est``                          Before layout, hold at the fast corner misses by 1.4 ps at the capture memories' write-
-                                       data pins, which a register drives through one inverter. The macro's hold time exceeds a
-                                       flip-flop's clock-to-output time, so no pipeline change removes it. Layout's hold repair
-                                       is expected to pad it, but the estimator has not been laid out (``make synth``).
-``synth-mimo_rest``                    The MIMO outside its filter misses setup by 7.4 ps (the gradient delay's read address
-                                       register drives 60 macro address pins through one gate), the synthesis estimate by 12 ps
-                                       (gradient ``period_fresh_q`` to ``out_sum``) and hold by 2.2 ps at the register-file
-                                       write-data pins (``make synth``). The fixes (a copy of the address register per group of
-                                       macros and one more stage in the gradient sum) were not made.
 ``pnr-adc_if_s16``                     The routed ADC interface at 16 samples per clock has no equivalence proof. The equivalence
                                        checker gave no answer in 1,800 s, nor in 1,200 s with the reset named. Its layout is
-                                       clean at both corners.
-``gls-tb-est``                         The estimator testbench reads signals inside the estimator (grant, request, capture and
-                                       engine names), which the netlist does not keep, so it stops at elaboration on the netlist.
-                                       The estimator netlist passes the reset check and runs in the small top.
-none                                   No scenario leaves the loop gains at their reset values, so the reset gains are never
-                                       exercised and the specification states no lock time for them. Every top-level scenario
-                                       programs faster gains.
+                                       clean at both corners, but it was built before the deskew kept enough previous words at
+                                       reduced widths (eight words per lane at 16 samples, one before), so its figures no longer
+                                       match its RTL.
+``pnr-bps_s16``                        The routed phase search at 16 symbols and 4 test phases is clean at both corners, but in
+                                       ``make pnr`` the equivalence checker gave no answer in 1,800 s. The same job run again by
+                                       hand, on three threads with 2,100 s, proved the routed netlist equal in 1,002 s. ``make
+                                       pnr`` was not run again on it.
+``pnr-top_glue``                       The routed top glue is clean at both corners, but the equivalence checker ends with no
+                                       answer under the standard job, at a control hazard on the second flip-flop of the top's
+                                       reset synchronizer, which the synthesized netlist shows as well. With the control rule
+                                       off, which leaves glitches on clocks and resets unchecked, it proves the routed glue
+                                       equal.
+``gls-tb-foe``                         The frequency-estimator testbench requires known bits on every output line, but the word
+                                       after reset carries unknown data in any four-state run, because the datapath registers
+                                       have no reset (the RTL in the event-driven simulator shows the same line). On the netlist
+                                       0 of 11 cases pass. It was last run on an earlier tree.
+none                                   Registers that drive RAM macro pins miss hold before layout, because the macro's hold time
+                                       (50 ps) exceeds a flip-flop's clock-to-output time at the fast corner: the estimator by
+                                       1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest`` and
+                                       ``mimo_s4``). ``make synth`` reports hold after layout's own hold repair on a copy of the
+                                       netlist, with the slack before the repair beside it. The routed capture controller meets
+                                       hold by 6.3 ps and the routed window RAM by 59.7 ps. ``mimo_s4`` was timed only before the
+                                       repair step existed.
+none                                   The reset-gain scenario (``make tb-test-loops``, outside CI, 10 to 15 minutes) runs QPSK
+                                       in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
+                                       acquisition and the large build's timing loop are therefore not checked at reset gains,
+                                       and the specification states no lock times for the large build.
 none                                   A CI run on two cores takes over the 60-minute aim. Checks run side by side under a job
                                        limit from cores and memory, with cached builds and 10 of the 16 scenarios (the other six
                                        run under ``make test-long-extra``). The last full run in a fresh clone took 24.6 minutes
@@ -54,43 +65,65 @@ none                                   A CI run on two cores takes over the 60-m
                                        the two-hour limit. The mutant step, with the clean run of every test and the equivalence
                                        proofs, takes 104 of those CPU minutes. A two-core run on a loaded host was stopped
                                        unfinished after 87 minutes.
+none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
+                                       reset in the first clock only, and later resets rest on the argument that a reset returns
+                                       both copies to the state that the proof starts from. The proof takes about 7 minutes of
+                                       the mutant step.
 none                                   The MIMO and the phase search do not fit whole in the machine's 24 GB. They are timed in
                                        parts registered at their boundaries (filter slice, filter with slices as boxes, the rest
                                        of the MIMO, one window phase, the rest of the phase search), and paths between parts and
                                        units are checked from the port slacks of each row. In a row with boxes, paths to and from
                                        box pins are timed by the synthesis estimate only.
-none                                   Layout (``make pnr``) covers fourteen units: the register block, the coefficient
-                                       generator, the FEC framer, the phase search's distance unit, the overlap-save framer and
-                                       discard, the four RAM wrapper sizes, and the Farrow, ADC interface, dispersion multiplier
-                                       and forward FFT at reduced widths. The estimator (whose transforms have no lane
-                                       parameter), the MIMO, the phase search, the timing detector, the frequency estimator, the
-                                       inverse FFT and the channel glue are not laid out. The phase-search distance, framer and
-                                       RAM wrapper rows come from runs before the port hold delay and the RAM wrapper reset, and
-                                       no longer match their RTL.
+none                                   Layout (``make pnr``) covers every unit but the MIMO, some at reduced widths or in parts:
+                                       the register block, coefficient generator, FEC framer, phase-search distance, overlap-save
+                                       framer and discard, four RAM wrapper sizes, the Farrow (4 samples), ADC interface (16
+                                       samples), multiplier (8 bin lanes), both FFTs (256 points, 16 lanes), timing detector (32
+                                       bin lanes), frequency estimator (8 symbols), phase search (16 symbols, 4 test phases), the
+                                       estimator in two parts and the channel and top glue. The MIMO is 1,084,127 cells even at
+                                       one filter slice, because its update path does not scale with ``SYMBOLS``, and has no
+                                       layout. The whole estimator at its smallest (345,011 cells) was not laid out. The window
+                                       RAM row is the 3,840-bit wrapper that the MIMO placed before its gradient delay was split
+                                       into six 640-bit wrappers, and the 640-bit size has no layout.
+none                                   The glue layouts time only the parent's own cells, with the box pins as ports. Wires from
+                                       box to box and from a parent port to a box, and paths inside the boxes, are not timed
+                                       there, and the boundary to each unit is timed only through the port delays of the
+                                       constraints. ``est_rest_glue`` places the estimator's transforms at 8 lanes, which are
+                                       laid out only at 16 lanes, and its sine tables are timed in ``cd_coef``.
+none                                   The estimator testbench has no lane parameter. Runs from a modified copy passed at 16
+                                       lanes. At 8 lanes every sweep took 407,447 clocks, over the 333,000 limit, because the
+                                       sweep time grows as the lane count falls. The estimator's scheduler does not elaborate at
+                                       ``NUM_CHANNELS=1``, which no build uses.
 none                                   The discard still carries about 104,000 hold-repair buffers after the port hold delay,
                                        from skew across its own clock tree, and its 25% utilization was set for the older hold
                                        load.
 none                                   No netlist of the whole top exists. ``make gls`` runs the small-build latency test with
-                                       the netlists of the register block, coefficient generator, FEC framer, overlap-save framer
-                                       and discard, estimator and timing detector in place of their RTL (2.43 million cells, 5.0
-                                       GB). The ADC interface, frequency estimator, Farrow interpolator, dispersion multiplier
-                                       and the FFTs stay RTL, because a run that added the ADC interface (3.9 million cells) was
-                                       stopped by the host at 14.3 GB. The MIMO and phase search have no whole netlist, and the
-                                       FFT unit testbench (20 transforms, six of 1.68 million cells) was not run on netlists.
-                                       Netlists run without delays. The routed netlists of the register block, coefficient
-                                       generator and FEC framer were simulated once (``make gls-routed``) and passed. ``make
-                                       gls`` was not rerun on the final tree.
-none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, estimator, FFT and
-                                       MIMO are left out, because they connect names inside their units. The reset-from-X check
-                                       of the FEC framer, the overlap-save framer and discard and the Farrow interpolator passes
-                                       even without a reset, because zero inputs flush their control pipelines, so for these four
-                                       it does not show that reset clears their control state.
+                                       the netlists of every channel unit but the FFTs, MIMO and phase search, and of the
+                                       register block and estimator, in place of their RTL (11.3 million cells, 16.1 GB). The
+                                       FFTs stay RTL and were not tried, because that run already took 16 GB of the 23 GB host.
+                                       The MIMO and phase search have no whole netlist, and their reset checks run at reduced
+                                       widths. The FFT unit testbench (20 transforms, six of 1.68 million cells) was not run on
+                                       netlists. Netlists run without delays. The estimator testbench runs on a netlist that
+                                       takes its scheduler, capture and engine signals to ports, but one sweep takes 13 to 14
+                                       minutes there, so only one sweep (``GLS_EST_MODE=trials``) has passed, and the scheduler,
+                                       reset and abort checks have run on the RTL alone. The testbenches of the coefficient
+                                       generator, timing detector and Farrow interpolator on netlists, and ``make gls-routed``,
+                                       were last run on an earlier tree. ``make gls`` was not run again after the last RTL
+                                       changes (the deskew history, the estimator lane parameter and the MIMO pointer copies).
+none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, FFT and MIMO are
+                                       left out, and the estimator's in the top-level runs, because they connect names inside
+                                       their units. The estimator's checker runs on its netlist in the unit test. The
+                                       reset-from-X check of the FEC framer, the overlap-save framer and discard and the Farrow
+                                       interpolator (both sizes) passes even without a reset, because zero inputs flush their
+                                       control pipelines, so for these it does not show that reset clears their control state.
 none                                   Dispersion sweeps run to their result only outside CI (``make tb-test-sweep``, 46 and 78
                                        minutes on a loaded machine), because a small-build sweep takes about 102,000 clocks. CI
-                                       checks a sweep's start, its refusal while pending and its drop by a channel reset. The
-                                       large-build top level elaborates in Verilator, but its C++ compile was not completed, so
-                                       the large-build sweeps and ``random_large`` have not run, and the cover bins of block
-                                       phases 1 to 3 and held COMMITs are not enforced.
+                                       checks a sweep's start, its refusal while pending and its drop by a channel reset. No
+                                       large-build sweep has run to its result. One takes about 243,000 clocks, about 100 minutes
+                                       at the 42 clocks a second of the large build in Verilator, and a run on a loaded machine
+                                       was stopped after about 46,000 clocks. ``sweep_all_large`` takes about 1,000,000 clocks.
+                                       The large-build cover bins (wait states, block phases 1 to 3, held COMMITs) are enforced
+                                       only outside CI (``make tb-cover-large``), because the large build takes about 25 minutes
+                                       to compile without the compiler cache.
 none                                   The sweep tests check ``EST_DISP``, ``BUSY`` and event 7 on every poll read, but a read
                                        lands on the exact edge where they change only by chance. ``CYCLE_SLIPS`` and ``FEC_SATS``
                                        are not predicted to the count, and interrupt event 4 is not forced at the top level.
@@ -104,4 +137,9 @@ none                                   The first delay commutators of the 1024-p
                                        flops, not RAM behind the wrapper. Each delays two words of 256 lanes, and the register-
                                        file macro is 64 rows deep, so a macro version would take 256 macros of which two rows are
                                        used. Every other array over 4,096 bits maps onto macros.
+none                                   Below 128 samples per clock, the ADC interface loops take a word as clean when it and the
+                                       word before it were accepted, but a deskew past one word reaches further back, so their
+                                       statistics can include zeros of an earlier rejected word. This was found by reading the
+                                       code and is not tested. At 16 samples per clock only the deskew phase with the loops off
+                                       is tested (``make unit-front``, part ``adc16``). The shipped builds are not affected.
 =====================================  ==========================================================================================
