@@ -39,6 +39,9 @@ The gradient delay keeps its windows (52 words of 3,840 bits) and its gradient s
 256 bits) in two circular buffers behind the 1R1W RAM wrapper, each 64 words deep, with registered
 write and read data. Their tags stay in flops. Both buffers are read on every clock from the second
 clock after reset, so their wrappers are built without the output hold register.
+The window buffer is split into six wrappers of 640 bits, ten register-file macros each, and every
+wrapper has its own copy of the write and read pointers and the read enable. One pointer register
+would otherwise drive the address pins of 60 macros, which misses the clock.
 
 2. Ports
 --------

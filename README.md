@@ -63,12 +63,14 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator (outside CI) |
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
 | `make tb-test-sweep`, `make tb-cover-sweep` | Small-build dispersion sweeps to their result under traffic, and the cover points with the sweep bins (outside CI, about an hour) |
-| `make tb-test-sweep-large`, `make tb-cover-large` | The same and the large-build cover bins on the large build in Verilator (outside CI, not yet completed) |
+| `make tb-test-large`, `make tb-cover-large` | The large-build top-level tests in Verilator, and the cover bins that only the large build reaches (outside CI, about 13 minutes with a warm compiler cache) |
+| `make tb-test-sweep-large` | A large-build dispersion sweep to its result (outside CI, about 100 minutes, not yet completed) |
+| `make tb-test-loops` | The scenario with every loop gain at its reset value, checked against the lock times of the specification (outside CI, about 10 minutes) |
 | `make trials` | The estimator's 200 seeded accuracy trials in each build (outside CI) |
 | `make test-est-large` | The estimator's accuracy corners and sweep time in the large build (outside CI) |
 | `make synth` | Full-size synthesis and timing of every unit, part and glue row (outside CI) |
 | `make pnr` | Layout of the units of `tools/README.rst`, some at reduced widths (outside CI) |
-| `make gls`, `make gls-routed` | Synthesized netlists of every unit from unknown state against a reset check and their unit testbenches, a small-build top-level test with seven units as netlists, and the routed netlists of three units (outside CI) |
+| `make gls`, `make gls-routed` | Synthesized netlists of every unit from unknown state against a reset check and their unit testbenches, a small-build top-level test with the units that fit in memory as netlists, and routed netlists (outside CI) |
 
 The tool commands live in `tools/`, whose README gives the tool and version that runs each step
 and the synthesis and layout results. The interface is specified in `doc/interface.rst`, the
@@ -83,8 +85,10 @@ it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, small build | 150 clocks or fewer | 107 clocks, on every word of every test | `make test` |
-| Latency, large build | 200 clocks or fewer | 123 clocks | `make test-large` |
+| Latency, large build | 200 clocks or fewer | 123 clocks, on every word of the eleven large-build tests | `make tb-test-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
+| SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels | `make tb-test-large` |
+| Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,944 (24,576), MIMO mode 4,096 (4,352), equalizer 10,240 (12,288), frequency 8,192 (12,416) | `make tb-test-loops` |
 | SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 10 CI scenarios, on both channels | `make test` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | 200 of 200 in each build (largest error 63 ps/nm small, 80 ps/nm large) | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks | `make test` |
@@ -96,21 +100,23 @@ it.
 | Line and branch coverage of the RTL, unit tests | 90% | 94.7% of lines, 93.4% of branches | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 91 of 91 enforced bins (small build); 15 bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 6 proved equivalent, 2 waived, 1 survivor (listed) | `make mutants` |
+| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 24.6 minutes on 8 cores and 167 CPU minutes, so about 84 minutes on 2 (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
 boundaries, the estimator, the channel glue and the top-level glue are synthesized and timed at
-333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). All rows but two meet setup at
-the slow corner and hold at the fast corner. The estimator misses hold by 1.4 ps before layout,
-and the MIMO outside its filter misses setup by 7.4 ps and hold by 2.2 ps (known issues).
+333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). Every row meets setup at the
+slow corner, hold at the fast corner and the synthesis estimate. The registers that drive RAM
+macro pins in the estimator and the MIMO miss hold by up to 2.2 ps before layout, and their rows
+are timed after the hold repair that layout runs (known issues).
 
-Fourteen units are laid out with `make pnr`, four of them RAM wrappers with their macros, and the
-Farrow, ADC interface, dispersion multiplier and forward FFT at reduced widths (sizes in
-`tools/README.rst`). Each has no routing or rule fault and positive setup and hold slack at both
-corners, and all but the ADC interface have a routed netlist proved equivalent. The estimator,
-MIMO, timing detector, frequency estimator, phase search, inverse FFT and channel glue are not
-laid out.
+`make pnr` lays out every unit but the MIMO, some at reduced widths and the estimator in two
+parts, and the channel and top glue with their units' pins as ports (sizes and results in
+`tools/README.rst`). Every layout has no routing or rule fault and positive setup and hold slack
+at both corners. The routed netlists are proved equivalent to their RTL, except the ADC
+interface, the phase search and the top glue, where the equivalence check gave no answer within
+its budget in `make pnr` (known issues). The MIMO holds over a million cells even at one filter
+slice and is not laid out.
 
 ## Known issues
 
