@@ -60,11 +60,12 @@ none                                   The reset-gain scenario (``make tb-test-l
                                        and the specification states no lock times for the large build.
 none                                   A CI run on two cores takes over the 60-minute aim. Checks run side by side under a job
                                        limit from cores and memory, with cached builds and 10 of the 16 scenarios (the other six
-                                       run under ``make test-long-extra``). The last full run in a fresh clone took 24.6 minutes
-                                       on an idle 8-core machine and 167 CPU minutes, so about 84 minutes on two cores, inside
-                                       the two-hour limit. The mutant step, with the clean run of every test and the equivalence
-                                       proofs, takes 104 of those CPU minutes. A two-core run on a loaded host was stopped
-                                       unfinished after 87 minutes.
+                                       run under ``make test-long-extra``). The last full run in a fresh clone took 29.2 minutes
+                                       on an otherwise idle 8-core machine and 216 CPU minutes, so about 108 minutes on two
+                                       cores, inside the two-hour limit but not well inside it. The mutant step, with the clean
+                                       run of every test and the equivalence proofs and their controls (about 55 CPU minutes of
+                                       proofs), takes 136 of those CPU minutes. No two-core run has finished. The build folder
+                                       peaked at 3.0 GB in that run.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes about 7 minutes of
