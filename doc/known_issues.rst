@@ -52,8 +52,7 @@ none                                   Registers that drive RAM macro pins miss 
                                        1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest`` and
                                        ``mimo_s4``). ``make synth`` reports hold after layout's own hold repair on a copy of the
                                        netlist, with the slack before the repair beside it. The routed capture controller meets
-                                       hold by 6.3 ps and the routed window RAM by 59.7 ps. ``mimo_s4`` was timed only before the
-                                       repair step existed.
+                                       hold by 6.3 ps and the routed window RAM by 59.7 ps.
 none                                   The reset-gain scenario (``make tb-test-loops``, outside CI, 10 to 15 minutes) runs QPSK
                                        in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
