@@ -222,19 +222,36 @@ def param_args(params, harness):
                     if harness or name not in HARNESS_ONLY)
 
 
+def read_lines(top, params, files, harness=False):
+    """Yosys lines that read the copies and flatten TOP."""
+    return [
+        "plugin -i slang",
+        f"read_slang --top {top} {param_args(params, harness)} "
+        + " ".join(str(path) for path in files),
+        f"prep -top {top}",
+        "flatten",
+    ]
+
+
+def run_yosys(work, name, lines):
+    """Runs a Yosys script in WORK. Returns (exit code, log text, seconds)."""
+    script = work / f"{name}.ys"
+    script.write_text("\n".join(lines) + "\n")
+    start = time.monotonic()
+    result = subprocess.run(["yosys", "-l", str(work / f"{name}.log"), "-q", "-s", str(script)],
+                            cwd=work, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    seconds = time.monotonic() - start
+    log = (work / f"{name}.log").read_text() if (work / f"{name}.log").exists() else ""
+    return result.returncode, log, seconds
+
+
 def cone_check(proof, params, gold, gate, work):
     """Checks the fan-out of the source registers on the mutated netlist."""
     top = proof["level"] + SUFFIX
     source = " ".join(f"w:{name}" for name in proof["source"])
     checked = " ".join(f"o:{name}" for name in proof["checked"])
-    lines = [
-        "plugin -i slang",
-        f"read_slang --top {top} {param_args(params, False)} "
-        + " ".join(str(path) for path in gold + gate),
-        f"prep -top {top}",
-        "flatten",
-        "opt_clean",
-    ]
+    lines = read_lines(top, params, gold + gate) + ["opt_clean"]
     for name in proof["source"] + proof["boundary"] + proof["free"]:
         lines.append(f"select -assert-count 1 w:{name}")
     lines.append(f"select -set reach {source} %co*")
@@ -251,15 +268,8 @@ def cone_check(proof, params, gold, gate, work):
         "tee -q -o outputs.txt select -list @cone o:* %i",
         "tee -q -o registers.txt select -list @cone t:*dff* %i %x:+[Q] w:* %i",
     ]
-    script = work / "cone.ys"
-    script.write_text("\n".join(lines) + "\n")
-    start = time.monotonic()
-    result = subprocess.run(["yosys", "-l", str(work / "cone.log"), "-q", "-s", str(script)],
-                            cwd=work, capture_output=True, text=True,
-                            env=dict(os.environ, TMPDIR="/tmp"))
-    seconds = time.monotonic() - start
-    log = (work / "cone.log").read_text() if (work / "cone.log").exists() else ""
-    if result.returncode != 0 or "End of script" not in log:
+    code, log, seconds = run_yosys(work, "cone", lines)
+    if code != 0 or "End of script" not in log:
         return "FAIL", seconds, ""
     outputs = re.findall(rf"^{top}/(\S+)$", (work / "outputs.txt").read_text(), re.M)
     # Registers behind the cut boundary keep only an internal name
@@ -273,14 +283,7 @@ def free_check(proof, params, gold, gate, work):
     of the source registers."""
     top = proof["level"] + SUFFIX
     source = " ".join(f"w:{name}" for name in proof["source"])
-    lines = [
-        "plugin -i slang",
-        f"read_slang --top {top} {param_args(params, False)} "
-        + " ".join(str(path) for path in gold + gate),
-        f"prep -top {top}",
-        "flatten",
-        "opt_clean",
-    ]
+    lines = read_lines(top, params, gold + gate) + ["opt_clean"]
     for name in proof["source"]:
         lines.append(f"select -assert-min 1 w:{name}")
     for name in proof["free"]:
@@ -288,15 +291,8 @@ def free_check(proof, params, gold, gate, work):
     lines.append(f"select -set reach {source} %co*")
     for name in proof["free"]:
         lines.append(f"select -assert-none @reach w:{name} %i")
-    script = work / "free.ys"
-    script.write_text("\n".join(lines) + "\n")
-    start = time.monotonic()
-    result = subprocess.run(["yosys", "-l", str(work / "free.log"), "-q", "-s", str(script)],
-                            cwd=work, capture_output=True, text=True,
-                            env=dict(os.environ, TMPDIR="/tmp"))
-    seconds = time.monotonic() - start
-    log = (work / "free.log").read_text() if (work / "free.log").exists() else ""
-    if result.returncode != 0 or "End of script" not in log:
+    code, log, seconds = run_yosys(work, "free", lines)
+    if code != 0 or "End of script" not in log:
         return "FAIL", seconds
     return "PASS", seconds
 
@@ -466,12 +462,7 @@ def query_load(net):
 def load_query(proof, params, gold, gate, work):
     """Runs the query of the row on the mutated netlist."""
     top = proof["level"] + SUFFIX
-    lines = [
-        "plugin -i slang",
-        f"read_slang --top {top} {param_args(params, False)} "
-        + " ".join(str(path) for path in gold + gate),
-        f"prep -top {top}",
-        "flatten",
+    lines = read_lines(top, params, gold + gate) + [
         "memory_map",
         "opt_dff",
         "opt_clean",
@@ -479,14 +470,9 @@ def load_query(proof, params, gold, gate, work):
     ]
     if proof["query"] == "load":
         lines += ["async2sync", "dffunmap", "opt_clean", ZERO_CHECK]
-    script = work / "query.ys"
-    script.write_text("\n".join(lines) + "\n")
     start = time.monotonic()
-    result = subprocess.run(["yosys", "-l", str(work / "query.log"), "-q", "-s", str(script)],
-                            cwd=work, capture_output=True, text=True,
-                            env=dict(os.environ, TMPDIR="/tmp"))
-    log = (work / "query.log").read_text() if (work / "query.log").exists() else ""
-    if result.returncode != 0 or "End of script" not in log:
+    code, log, _ = run_yosys(work, "query", lines)
+    if code != 0 or "End of script" not in log:
         return "ERROR", time.monotonic() - start, "yosys failed"
     module = json.loads((work / "netlist.json").read_text())["modules"][top]
     check = query_load if proof["query"] == "load" else query_step
@@ -563,21 +549,12 @@ FLOP_PREFIX = ("$dff", "$adff", "$sdff", "$aldff")
 def settle_list(proof, params, gold, gate, work):
     """Writes the register comparisons at clock D. Returns (verdict, detail)."""
     harness = HERE / proof["harness"]
-    lines = [
-        "plugin -i slang",
-        f"read_slang --top {harness.stem} {param_args(params, True)} "
-        + " ".join(str(path) for path in gold + gate + [harness]),
-        f"prep -top {harness.stem}",
-        "flatten",
+    lines = read_lines(harness.stem, params, gold + gate + [harness], harness=True) + [
         "opt_clean",
         "write_json settle.json",
     ]
-    script = work / "settle.ys"
-    script.write_text("\n".join(lines) + "\n")
-    result = subprocess.run(["yosys", "-l", str(work / "settle.log"), "-q", "-s", str(script)],
-                            cwd=work, capture_output=True, text=True,
-                            env=dict(os.environ, TMPDIR="/tmp"))
-    if result.returncode != 0:
+    code, _, _ = run_yosys(work, "settle", lines)
+    if code != 0:
         return "ERROR", "the harness netlist was not written"
     module = json.loads((work / "settle.json").read_text())["modules"][harness.stem]
     public = {}
@@ -668,16 +645,9 @@ def settle_induction(proof, params, gold, gate, work, name):
         "equiv_induct -seq 1",
         "equiv_status",
     ]
-    script = work / f"{name}.ys"
-    script.write_text("\n".join(lines) + "\n")
-    start = time.monotonic()
-    result = subprocess.run(["yosys", "-l", str(work / f"{name}.log"), "-q", "-s", str(script)],
-                            cwd=work, capture_output=True, text=True,
-                            env=dict(os.environ, TMPDIR="/tmp"))
-    seconds = time.monotonic() - start
-    log = (work / f"{name}.log").read_text() if (work / f"{name}.log").exists() else ""
+    code, log, seconds = run_yosys(work, name, lines)
     counts = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven", log)
-    if result.returncode != 0 or "End of script" not in log or not counts:
+    if code != 0 or "End of script" not in log or not counts:
         return "ERROR", seconds, "yosys failed"
     proven, unproven = int(counts.group(1)), int(counts.group(2))
     detail = f"{proven} signals proved, {unproven} unproved"
