@@ -32,15 +32,13 @@ module bmj_adc_if
   // Input register, rejected words enter as zeros
   // --------------------------------------------------------------------------
   logic [NUM_ADC_LANES-1:0][SAMPLES-1:0][ADC_W-1:0] adc_samples_s0;
+  logic [NUM_ADC_LANES-1:0][SAMPLES-1:0][ADC_W-1:0] adc_deskew_samples_s0;
   logic                                             valid_s0;
   logic                                             valid_prev_s0;
   logic                                             clean_s0;
 
-  // Words presented during reset enter as zeros, so the deskew of the first
-  // word after release pulls in no stale samples. The channel reset comes
-  // from one flop, so it is timed here as data.
   always_ff @(posedge clk) begin
-    adc_samples_s0 <= (in_side.valid && rst_n) ? in_adc : '0;
+    adc_samples_s0 <= in_adc;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -52,6 +50,10 @@ module bmj_adc_if
       valid_prev_s0 <= valid_s0;
     end
   end
+
+  // Words that are not valid, and all words in reset, enter the deskew as
+  // zeros, so the first word after release pulls in no stale samples
+  assign adc_deskew_samples_s0 = valid_s0 ? adc_samples_s0 : '0;
 
   // A deskewed word also holds samples of the word before it
   assign clean_s0 = valid_s0 && valid_prev_s0;
@@ -70,7 +72,7 @@ module bmj_adc_if
     ) u_deskew (
         .clk        (clk),
         .cfg_deskew (cfg.deskew[lane]),
-        .in_samples (adc_samples_s0[lane]),
+        .in_samples (adc_deskew_samples_s0[lane]),
         .out_samples(deskew_dc_samples_s2[lane])
     );
 
