@@ -95,17 +95,6 @@ else
   cp "$results/6_final.v" "$eq/in/net.v"
 fi
 liberty=$(printf "'%s', " $WC_LIBS)
-
-# Registers that drive clears
-# The top makes its own resets in flip-flops. ASAP7's only flip-flop with an
-# asynchronous reset (DFFASRHQNx1) holds the complement of its D pin, so under
-# free registers the control rule finds no partner of the same polarity for
-# such a flop and gives no answer. The top is proved register by register with
-# the complement allowed and plain controls, which keeps the control rule on.
-eq_mode="mode: replace"
-if [ "$top" = bmj_cde_top ]; then
-  eq_mode=$'mode: strict\npolarity: either\ncontrols: plain'
-fi
 cat >"$eq/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -113,7 +102,7 @@ input_paths:
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${liberty%, }]
-$eq_mode
+mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
