@@ -12,6 +12,9 @@
 # A unit named *_glue is a parent with its units as boxes: its layout takes
 # the parent's own cells with the box pins as ports (glue_ports.py), and
 # eqcheck proves the routed glue, joined again to the boxes, against the RTL.
+# pnr_result.txt gives the digest of the inputs (unit_digest.sh) and the
+# status: pass, fail, or stale where an input changed during the run. Only
+# the routed netlist, the reports and the logs are kept, unless PNR_KEEP=1.
 set -euo pipefail
 unit=$1
 build=$2
@@ -20,6 +23,26 @@ root=$PWD
 export TMPDIR=/tmp
 
 read -r _ top list params < <(awk -v u="$unit" '$1 == u' syn/units.txt)
+digest=$(tools/unit_digest.sh pnr "$unit")
+
+finish() {
+  local status=$1 state=pass
+  [ "$status" = 0 ] || state=fail
+  if [ "$(tools/unit_digest.sh pnr "$unit" || true)" != "$digest" ]; then
+    echo "pnr_unit.sh: an input of $unit changed during the run" >&2
+    state=stale
+  fi
+  mkdir -p "$out"
+  printf 'digest %s\nstatus %s\n' "$digest" "$state" >"$out/pnr_result.txt"
+
+  # Stage databases, netlists and equivalence inputs
+  if [ "${PNR_KEEP:-0}" != 1 ]; then
+    rm -rf "$out/flow/objects" "$out/eq/in" "$out/stages" "$out"/netlist*.v "$out/glue.v"
+    find "$out/flow/results" -type f ! -name '6_final.v' ! -name '6_final.sdc' -delete 2>/dev/null || true
+  fi
+  [ "$state" = pass ] || exit 1
+}
+trap 'finish $?' EXIT
 
 # ----------------------------------------------------------------------------
 # Synthesis with stages for the equivalence check

@@ -6,10 +6,13 @@
 # environment.
 
 SYN_BUILD ?= $(BUILD)/syn
-SYN_UNITS ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/units.txt)
+SYN_UNITS ?= $(shell awk '/^\# Reduced sizes/ {exit} !/^\#/ && NF {print $$1}' syn/units.txt)
 PNR_UNITS ?= regs cd_coef fec_framer bps_dist os_framer os_discard ram_hold ram_capture \
              ram_spectrum ram_window farrow_s4 adc_if_s16 cd_mult_b8 fft_fwd16 fft_inv16 \
              est_capture est_rest_glue channel_glue top_glue ted_b32 foe_s8 bps_s16
+
+# Units run side by side, each on SYNTH_THREADS or PNR_CORES threads
+FLOW_JOBS ?= 1
 
 # ----------------------------------------------------------------------------
 # Libraries
@@ -37,21 +40,21 @@ export LEFS    := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
 # ----------------------------------------------------------------------------
 # Synthesis and timing, unit by unit at large-build size
 # ----------------------------------------------------------------------------
+# A passed result of the current tree's digest is reused (unit_run.sh). The
+# table decides: a row that failed, is stale or is missing fails the target.
 synth:
 	@mkdir -p $(SYN_BUILD)
-	@status=0; \
-	for unit in $(SYN_UNITS); do \
-	  $(CHECK) synth-$$unit tools/synth_unit.sh $$unit $(SYN_BUILD) || status=1; \
-	done; \
-	tools/synth_table.sh $(SYN_BUILD) $(SYN_UNITS) | tee $(SYN_BUILD)/synth_table.txt; \
-	exit $$status
+	@printf '%s\n' $(SYN_UNITS) | xargs -P $(FLOW_JOBS) -I{} \
+	  $(CHECK) synth-{} tools/unit_run.sh synth {} $(SYN_BUILD) || true
+	@tools/synth_table.sh $(SYN_BUILD) $(SYN_UNITS) | tee $(SYN_BUILD)/synth_table.txt; \
+	  exit $${PIPESTATUS[0]}
 
 # ----------------------------------------------------------------------------
 # Layout of the small units, then equivalence of the routed netlist
 # ----------------------------------------------------------------------------
 pnr:
-	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(CHECK) pnr-$$unit tools/pnr_unit.sh $$unit $(SYN_BUILD)/pnr || status=1; \
-	done; \
-	exit $$status
+	@mkdir -p $(SYN_BUILD)/pnr
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(FLOW_JOBS) -I{} \
+	  $(CHECK) pnr-{} tools/unit_run.sh pnr {} $(SYN_BUILD)/pnr || true
+	@tools/pnr_table.sh $(SYN_BUILD)/pnr $(PNR_UNITS) | tee $(SYN_BUILD)/pnr/pnr_table.txt; \
+	  exit $${PIPESTATUS[0]}

@@ -6,7 +6,9 @@
 # Usage: tools/synth_unit.sh UNIT BUILD_DIR
 # A word box=MODULE among the parameters keeps that module a black box.
 # Needs WC_LIBS, BC_LIBS and LEFS in the environment (tools/synth.mk).
-# Exits 1 if a tool fails or any slack is negative.
+# Exits 1 if a tool fails or any slack is negative. synth_result.txt gives
+# the digest of the inputs (unit_digest.sh) and the status: pass, fail, or
+# stale where an input changed during the run.
 set -euo pipefail
 unit=$1
 out=$2/$unit
@@ -17,8 +19,21 @@ if [ -z "${top:-}" ]; then
   echo "synth_unit.sh: no unit $unit in syn/units.txt" >&2
   exit 1
 fi
+digest=$(tools/unit_digest.sh synth "$unit")
 rm -rf "$out"
 mkdir -p "$out"
+
+finish() {
+  local status=$1 state=pass
+  [ "$status" = 0 ] || state=fail
+  if [ "$(tools/unit_digest.sh synth "$unit" || true)" != "$digest" ]; then
+    echo "synth_unit.sh: an input of $unit changed during the run" >&2
+    state=stale
+  fi
+  printf 'digest %s\nstatus %s\n' "$digest" "$state" >"$out/synth_result.txt"
+  [ "$state" = pass ] || exit 1
+}
+trap 'finish $?' EXIT
 
 # ----------------------------------------------------------------------------
 # Synthesis at the slow corner

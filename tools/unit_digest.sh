@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# ============================================================================
+# unit_digest.sh
+# Digest of the inputs of a unit's synthesis or layout
+# ============================================================================
+# Usage: tools/unit_digest.sh synth|pnr UNIT
+# Only contents and library file names go in, never a path of the host, so
+# that the same tree in another worktree gives the same digest. A missing
+# input fails. Needs WC_LIBS, BC_LIBS and LEFS (tools/synth.mk).
+set -euo pipefail
+step=$1
+unit=$2
+
+row=$(awk -v u="$unit" '!/^#/ && $1 == u {$1 = $1; print}' syn/units.txt)
+if [ -z "$row" ]; then
+  echo "unit_digest.sh: no unit $unit in syn/units.txt" >&2
+  exit 1
+fi
+read -r _ _ list _ <<<"$row"
+
+# A file list, then its sources in order, nested lists in place
+list_files() {
+  local line
+  [ -f "$1" ] || { echo "unit_digest.sh: missing $1" >&2; exit 1; }
+  echo "$1"
+  while read -r line; do
+    line=${line%%//*}
+    [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
+    if [[ $line =~ ^-f[[:space:]]+([^[:space:]]+) ]]; then
+      list_files "${BASH_REMATCH[1]}"
+    else
+      echo "$line"
+    fi
+  done <"$1"
+}
+
+scripts=(tools/unit_digest.sh tools/synth_unit.sh tools/synth.tcl syn/sta.tcl syn/constraints.sdc)
+case $step in
+  synth) ;;
+  pnr) scripts+=(tools/pnr_unit.sh tools/signoff.tcl tools/glue_ports.py syn/config.mk syn/cts_hold.tcl) ;;
+  *)
+    echo "unit_digest.sh: step $step is neither synth nor pnr" >&2
+    exit 1
+    ;;
+esac
+source_text=$(list_files "$list")
+mapfile -t sources <<<"$source_text"
+
+# ----------------------------------------------------------------------------
+# Digest
+# ----------------------------------------------------------------------------
+digest=$(
+  {
+    echo "$step $row"
+    for file in $WC_LIBS $BC_LIBS $LEFS; do basename "$file"; done
+    for file in "${scripts[@]}" "${sources[@]}"; do
+      [ -f "$file" ] || { echo "unit_digest.sh: missing $file" >&2; exit 1; }
+      sha256sum <"$file" | cut -c1-64
+    done
+  } | sha256sum | cut -c1-16
+)
+echo "$digest"
