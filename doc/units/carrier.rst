@@ -29,7 +29,8 @@ Unit                Constant       Clocks
 Phases are unsigned turns scaled by 2^16 (``theta_t``) unless stated. A phase ``theta`` is always
 the phase removed, so a recovered symbol is ``z = y * exp(-j * theta)``. Control state (valid
 pipelines, accumulators, phase and quadrant registers) is reset by ``rst_n``. Data registers are
-not reset and are flushed by a reset of at least ten clocks.
+not reset, so the data of a unit's first output words after reset are not defined while
+``out_side.valid`` is low, for up to its latency in clocks.
 
 Layout at reduced size uses the parameters in the following table. Their defaults are the package
 values, which every shipped build uses. A reduced value keeps all control logic and takes the first
