@@ -15,6 +15,7 @@ from carrier_vectors import check
 
 TURN = 65536.0
 PAD = model.FOE_LATENCY + 2
+SIDE_VALID_BIT = 34
 
 # Tolerances
 STEP_MODEL_DEG = 0.02        # RTL step against the model estimate
@@ -73,24 +74,24 @@ def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks,
     out_y = np.zeros((total, model.SYMS), dtype=complex)
     out_phase = np.zeros((total, model.SYMS))
     out_step = np.zeros(total)
-    # Data registers are not reset, so lines before the first word has
-    # crossed the unit may carry unknown data in a four-state simulator
+    # Data registers are not reset, so a word that entered before the end of
+    # reset has undefined data. Unknown data is accepted on such a word alone,
+    # and only while its valid mark is low.
     for m, row in enumerate(rows):
         fields = [vectors.parse_hex(f) for f in row]
         check(fields[0] is not None and fields[4] is not None,
               f"{name}: unknown sideband or step bits on output line {m}")
-        if m < model.FOE_LATENCY and any(f is None for f in fields[1:4]):
-            out_side[m] = fields[0]
-            out_step[m] = vectors.signed(fields[4], 16)
-            continue
-        check(all(f is not None for f in fields), f"{name}: unknown bits on output line {m}")
         out_side[m] = fields[0]
+        out_step[m] = vectors.signed(fields[4], 16)
+        if any(f is None for f in fields[1:4]):
+            check(m < model.FOE_LATENCY and not fields[0] >> SIDE_VALID_BIT & 1,
+                  f"{name}: unknown data on output line {m}, sideband {fields[0]:09x}")
+            continue
         re, im = vectors.split_cpx(fields[1], model.SYMS)
         out_x[m] = re + 1j * im
         re, im = vectors.split_cpx(fields[2], model.SYMS)
         out_y[m] = re + 1j * im
         out_phase[m] = vectors.split_unsigned(fields[3], model.SYMS, 16)
-        out_step[m] = vectors.signed(fields[4], 16)
 
     # Latency and sideband
     lat = model.FOE_LATENCY
