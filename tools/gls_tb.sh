@@ -190,7 +190,10 @@ carrier() {
   local start=$(date +%s) result=0
   (cd "$here" && python3 "test_$part.py" "$out") >"$out/unit.log" 2>&1 || result=$?
   if [ $result = 0 ] && grep -q "$text" "$out/unit.log"; then
-    echo "PASS $part unit test, $(( $(date +%s) - start )) s: $(grep -c ': passed' "$out/unit.log") cases"
+    local cases
+    cases=$(grep -c ': passed' "$out/unit.log" || true)
+    echo "PASS $part unit test, $(( $(date +%s) - start )) s: $(grep "$text" "$out/unit.log" | tail -1)" \
+      "$([ "$cases" -gt 0 ] && echo "($cases cases)")"
   else
     tail -n 30 "$out/unit.log"
     echo "FAIL $part unit test, exit $result, $(( $(date +%s) - start )) s"
@@ -205,11 +208,11 @@ run_fec() {
 }
 
 run_foe() {
-  carrier foe bmj_foe "passed"
+  carrier foe bmj_foe "^foe: \([0-9][0-9]*\) of \1 cases passed$"
 }
 
 run_bps() {
-  carrier bps bmj_bps "passed"
+  carrier bps bmj_bps "^bps: \([0-9][0-9]*\) of \1 cases passed$"
 }
 
 # The estimator testbench and its checker read scheduler, capture and engine
