@@ -16,7 +16,7 @@ if [ -z "$row" ]; then
   echo "unit_digest.sh: no unit $unit in syn/units.txt" >&2
   exit 1
 fi
-read -r _ _ list _ <<<"$row"
+read -r _ top list _ <<<"$row"
 
 # A file list, then its sources in order, nested lists in place
 list_files() {
@@ -37,7 +37,7 @@ list_files() {
 scripts=(tools/unit_digest.sh tools/synth_unit.sh tools/synth.tcl syn/sta.tcl syn/constraints.sdc)
 case $step in
   synth) ;;
-  pnr) scripts+=(tools/pnr_unit.sh tools/signoff.tcl tools/glue_ports.py syn/config.mk syn/cts_hold.tcl) ;;
+  pnr) scripts+=(tools/pnr_unit.sh tools/signoff.tcl tools/glue_ports.py syn/cts_hold.tcl) ;;
   *)
     echo "unit_digest.sh: step $step is neither synth nor pnr" >&2
     exit 1
@@ -46,12 +46,23 @@ esac
 source_text=$(list_files "$list")
 mapfile -t sources <<<"$source_text"
 
+# The layout settings enter as make's definitions for this top, so that a
+# block of settings for another top leaves the digest alone
+settings=
+if [ "$step" = pnr ]; then
+  # make finds no target in the file and exits 2 after printing
+  settings=$({ make -pn -f syn/config.mk DESIGN_NAME="$top" DESIGN_CONFIG=syn/config.mk 2>/dev/null || true; } |
+    awk '/^# makefile \(from .syn\/config\.mk/ {getline; print}' | sort)
+  [ -n "$settings" ] || { echo "unit_digest.sh: syn/config.mk gave no settings" >&2; exit 1; }
+fi
+
 # ----------------------------------------------------------------------------
 # Digest
 # ----------------------------------------------------------------------------
 digest=$(
   {
     echo "$step $row"
+    echo "$settings"
     for file in $WC_LIBS $BC_LIBS $LEFS; do basename "$file"; done
     for file in "${scripts[@]}" "${sources[@]}"; do
       [ -f "$file" ] || { echo "unit_digest.sh: missing $file" >&2; exit 1; }
