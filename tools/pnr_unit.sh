@@ -118,7 +118,8 @@ else
   cp "$results/6_final.v" "$eq/in/net.v"
 fi
 liberty=$(printf "'%s', " $WC_LIBS)
-cat >"$eq/job.yaml" <<JOB
+unit_lines=$(awk -v u="$unit" '!/^#/ && $1 == u {sub(/^[^ ]+ +/, ""); print}' tools/eq_units.txt)
+cat >"$eq/job_standard.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -135,6 +136,13 @@ budget_wall_s: 3600
 threads: ${PNR_CORES:-4}
 report_json: 'report.json'
 JOB
+
+# A line of eq_units.txt takes the place of the standard line of its key
+awk -v keys="$(sed 's/:.*//' <<<"$unit_lines" | xargs)" '
+  BEGIN { count = split(keys, key, " "); for (i = 1; i <= count; i++) own[key[i]] = 1 }
+  { name = $0; sub(/:.*/, "", name); if (!(name in own)) print }
+' "$eq/job_standard.yaml" >"$eq/job.yaml"
+[ -z "$unit_lines" ] || echo "$unit_lines" >>"$eq/job.yaml"
 cp -r "$out/stages" "$eq/in/stages"
 start=$(date +%s)
 eq_status=0

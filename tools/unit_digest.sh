@@ -34,7 +34,7 @@ list_files() {
   done <"$1"
 }
 
-scripts=(tools/unit_digest.sh tools/synth_unit.sh tools/synth.tcl syn/sta.tcl syn/constraints.sdc)
+scripts=(tools/synth_unit.sh tools/synth.tcl syn/sta.tcl syn/constraints.sdc)
 case $step in
   synth) ;;
   pnr) scripts+=(tools/pnr_unit.sh tools/signoff.tcl tools/glue_ports.py syn/cts_hold.tcl) ;;
@@ -46,10 +46,13 @@ esac
 source_text=$(list_files "$list")
 mapfile -t sources <<<"$source_text"
 
-# The layout settings enter as make's definitions for this top, so that a
-# block of settings for another top leaves the digest alone
+# The layout settings enter as make's definitions for this top, and the
+# equivalence job as the unit's own lines, so that settings for another unit
+# leave the digest alone
 settings=
+eq_lines=
 if [ "$step" = pnr ]; then
+  eq_lines=$(awk -v u="$unit" '!/^#/ && $1 == u {$1 = $1; print}' tools/eq_units.txt)
   # make finds no target in the file and exits 2 after printing
   settings=$({ make -pn -f syn/config.mk DESIGN_NAME="$top" DESIGN_CONFIG=syn/config.mk 2>/dev/null || true; } |
     awk '/^# makefile \(from .syn\/config\.mk/ {getline; print}' | sort)
@@ -63,6 +66,7 @@ digest=$(
   {
     echo "$step $row"
     echo "$settings"
+    echo "$eq_lines"
     for file in $WC_LIBS $BC_LIBS $LEFS; do basename "$file"; done
     for file in "${scripts[@]}" "${sources[@]}"; do
       [ -f "$file" ] || { echo "unit_digest.sh: missing $file" >&2; exit 1; }
