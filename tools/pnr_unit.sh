@@ -12,6 +12,9 @@
 # A unit named *_glue is a parent with its units as boxes: its layout takes
 # the parent's own cells with the box pins as ports (glue_ports.py), and
 # eqcheck proves the routed glue, joined again to the boxes, against the RTL.
+# pnr_result.txt gives the digest of the inputs (unit_digest.sh) and the
+# status: pass, fail, or stale where an input changed during the run. Only
+# the routed netlist, the reports and the logs are kept, unless PNR_KEEP=1.
 set -euo pipefail
 unit=$1
 build=$2
@@ -20,6 +23,26 @@ root=$PWD
 export TMPDIR=/tmp
 
 read -r _ top list params < <(awk -v u="$unit" '$1 == u' syn/units.txt)
+digest=$(tools/unit_digest.sh pnr "$unit")
+
+finish() {
+  local status=$1 state=pass
+  [ "$status" = 0 ] || state=fail
+  if [ "$(tools/unit_digest.sh pnr "$unit" || true)" != "$digest" ]; then
+    echo "pnr_unit.sh: an input of $unit changed during the run" >&2
+    state=stale
+  fi
+  mkdir -p "$out"
+  printf 'digest %s\nstatus %s\n' "$digest" "$state" >"$out/pnr_result.txt"
+
+  # Stage databases, netlists and equivalence inputs
+  if [ "${PNR_KEEP:-0}" != 1 ]; then
+    rm -rf "$out/flow/objects" "$out/eq/in" "$out/stages" "$out"/netlist*.v "$out/glue.v"
+    find "$out/flow/results" -type f ! -name '6_final.v' ! -name '6_final.sdc' -delete 2>/dev/null || true
+  fi
+  [ "$state" = pass ] || exit 1
+}
+trap 'finish $?' EXIT
 
 # ----------------------------------------------------------------------------
 # Synthesis with stages for the equivalence check
@@ -95,7 +118,8 @@ else
   cp "$results/6_final.v" "$eq/in/net.v"
 fi
 liberty=$(printf "'%s', " $WC_LIBS)
-cat >"$eq/job.yaml" <<JOB
+unit_lines=$(awk -v u="$unit" '!/^#/ && $1 == u {sub(/^[^ ]+ +/, ""); print}' tools/eq_units.txt)
+cat >"$eq/job_standard.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -112,6 +136,13 @@ budget_wall_s: 3600
 threads: ${PNR_CORES:-4}
 report_json: 'report.json'
 JOB
+
+# A line of eq_units.txt takes the place of the standard line of its key
+awk -v keys="$(sed 's/:.*//' <<<"$unit_lines" | xargs)" '
+  BEGIN { count = split(keys, key, " "); for (i = 1; i <= count; i++) own[key[i]] = 1 }
+  { name = $0; sub(/:.*/, "", name); if (!(name in own)) print }
+' "$eq/job_standard.yaml" >"$eq/job.yaml"
+[ -z "$unit_lines" ] || echo "$unit_lines" >>"$eq/job.yaml"
 cp -r "$out/stages" "$eq/in/stages"
 start=$(date +%s)
 eq_status=0
