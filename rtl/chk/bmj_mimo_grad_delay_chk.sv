@@ -11,28 +11,29 @@ module bmj_mimo_grad_delay_chk
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
 #(
-    parameter int WINDOW_ADDR_W = 6,
-    parameter int WINDOW_LEAD   = 49,
-    parameter int OUT_ADDR_W    = 6,
-    parameter int OUT_LEAD      = 39
+    parameter int UPDATE_SYMBOLS = GRAD_SYMS,
+    parameter int WINDOW_ADDR_W  = 6,
+    parameter int WINDOW_LEAD    = 49,
+    parameter int OUT_ADDR_W     = 6,
+    parameter int OUT_LEAD       = 39
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             in_clear,
-    input grad_tag_t                        in_tag,
-    input cpx_t         [    GRAD_SYMS-1:0] in_out_x,
-    input cpx_t         [    GRAD_SYMS-1:0] in_out_y,
-    input grad_window_t                     in_window_x,
-    input grad_window_t                     in_window_y,
-    input grad_tag_t                        out_tag,
-    input cpx_t         [    GRAD_SYMS-1:0] out_out_x,
-    input cpx_t         [    GRAD_SYMS-1:0] out_out_y,
-    input grad_window_t                     out_window_x,
-    input grad_window_t                     out_window_y,
-    input logic         [WINDOW_ADDR_W-1:0] window_write_address,
-    input logic         [WINDOW_ADDR_W-1:0] window_read_address,
-    input logic         [   OUT_ADDR_W-1:0] out_write_address,
-    input logic         [   OUT_ADDR_W-1:0] out_read_address
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     in_clear,
+    input grad_tag_t                                in_tag,
+    input cpx_t      [UPDATE_SYMBOLS-1:0]           in_out_x,
+    input cpx_t      [UPDATE_SYMBOLS-1:0]           in_out_y,
+    input cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] in_window_x,
+    input cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] in_window_y,
+    input grad_tag_t                                out_tag,
+    input cpx_t      [UPDATE_SYMBOLS-1:0]           out_out_x,
+    input cpx_t      [UPDATE_SYMBOLS-1:0]           out_out_y,
+    input cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_x,
+    input cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_y,
+    input logic      [ WINDOW_ADDR_W-1:0]           window_write_address,
+    input logic      [ WINDOW_ADDR_W-1:0]           window_read_address,
+    input logic      [    OUT_ADDR_W-1:0]           out_write_address,
+    input logic      [    OUT_ADDR_W-1:0]           out_read_address
 );
 
   // Clocks since reset, saturating
@@ -122,10 +123,11 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind bmj_mimo_grad_delay bmj_mimo_grad_delay_chk #(
-    .WINDOW_ADDR_W(WINDOW_ADDR_W),
-    .WINDOW_LEAD  (WINDOW_LEAD),
-    .OUT_ADDR_W   (OUT_ADDR_W),
-    .OUT_LEAD     (OUT_LEAD)
+    .UPDATE_SYMBOLS(UPDATE_SYMBOLS),
+    .WINDOW_ADDR_W (WINDOW_ADDR_W),
+    .WINDOW_LEAD   (WINDOW_LEAD),
+    .OUT_ADDR_W    (OUT_ADDR_W),
+    .OUT_LEAD      (OUT_LEAD)
 ) u_grad_delay_chk (
     .clk                 (clk),
     .rst_n               (rst_n),

@@ -7,8 +7,9 @@ module bmj_mimo
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
 #(
-    parameter  int SYMBOLS = SYMS,        // symbols per clock and polarization
-    localparam int SAMPLES = 2 * SYMBOLS
+    parameter  int SYMBOLS        = SYMS,        // symbols per clock and polarization
+    parameter  int UPDATE_SYMBOLS = GRAD_SYMS,   // gradient symbols per clock
+    localparam int SAMPLES        = 2 * SYMBOLS
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -29,11 +30,22 @@ module bmj_mimo
   // is the first filtered with centre spikes. The period counter restarts one
   // clock before that word leaves.
   localparam int REINIT_RESTART = LAT_MIMO - 1;
-  localparam int STRIDE = SYMBOLS / GRAD_SYMS;
+  localparam int STRIDE = SYMBOLS / UPDATE_SYMBOLS;
 
-  // A reduced width keeps every gradient symbol and whole filter slices
-  if (SYMBOLS % GRAD_SYMS != 0 || SYMBOLS % SLICE_SYMS != 0) begin : g_bad_width
+  // A reduced width keeps whole filter slices, and its gradient symbols are
+  // a subset of the returned ones
+  if (SYMBOLS % SLICE_SYMS != 0) begin : g_bad_width
     $error("bmj_mimo: %0d symbols per clock split into no whole slices", SYMBOLS);
+  end
+
+  if (UPDATE_SYMBOLS < 1 || GRAD_SYMS % UPDATE_SYMBOLS != 0 || SYMBOLS % UPDATE_SYMBOLS != 0)
+  begin : g_bad_update
+    $error(
+        "bmj_mimo: %0d gradient symbols do not divide %0d returned or %0d filtered",
+        UPDATE_SYMBOLS,
+        GRAD_SYMS,
+        SYMBOLS
+    );
   end
 
   // --------------------------------------------------------------------------
@@ -69,12 +81,13 @@ module bmj_mimo
   // --------------------------------------------------------------------------
   // Filter
   // --------------------------------------------------------------------------
-  tap_bank_t    filter_taps;
-  grad_window_t filter_window_x;
-  grad_window_t filter_window_y;
+  tap_bank_t                                filter_taps;
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] filter_window_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] filter_window_y;
 
   bmj_mimo_filter #(
-      .SYMBOLS(SYMBOLS)
+      .SYMBOLS       (SYMBOLS),
+      .UPDATE_SYMBOLS(UPDATE_SYMBOLS)
   ) u_filter (
       .clk         (clk),
       .in_x        (in_x),
@@ -104,22 +117,24 @@ module bmj_mimo
   // --------------------------------------------------------------------------
   // Gradient delay
   // --------------------------------------------------------------------------
-  cpx_t         [GRAD_SYMS-1:0] grad_out_x;
-  cpx_t         [GRAD_SYMS-1:0] grad_out_y;
-  grad_tag_t                    delay_tag;
-  cpx_t         [GRAD_SYMS-1:0] delay_out_x;
-  cpx_t         [GRAD_SYMS-1:0] delay_out_y;
-  grad_window_t                 delay_window_x;
-  grad_window_t                 delay_window_y;
+  cpx_t      [UPDATE_SYMBOLS-1:0]           grad_out_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0]           grad_out_y;
+  grad_tag_t                                delay_tag;
+  cpx_t      [UPDATE_SYMBOLS-1:0]           delay_out_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0]           delay_out_y;
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] delay_window_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] delay_window_y;
 
   always_comb begin
-    for (int g = 0; g < GRAD_SYMS; g++) begin
+    for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
       grad_out_x[g] = out_x[g*STRIDE];
       grad_out_y[g] = out_y[g*STRIDE];
     end
   end
 
-  bmj_mimo_grad_delay u_grad_delay (
+  bmj_mimo_grad_delay #(
+      .UPDATE_SYMBOLS(UPDATE_SYMBOLS)
+  ) u_grad_delay (
       .clk         (clk),
       .rst_n       (rst_n),
       .in_clear    (period_restart),
@@ -138,11 +153,13 @@ module bmj_mimo
   // --------------------------------------------------------------------------
   // Errors
   // --------------------------------------------------------------------------
-  grad_tag_t                 error_tag;
-  cpx_t      [GRAD_SYMS-1:0] error_x;
-  cpx_t      [GRAD_SYMS-1:0] error_y;
+  grad_tag_t                      error_tag;
+  cpx_t      [UPDATE_SYMBOLS-1:0] error_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0] error_y;
 
-  bmj_mimo_error u_error (
+  bmj_mimo_error #(
+      .UPDATE_SYMBOLS(UPDATE_SYMBOLS)
+  ) u_error (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_clear   (period_restart),
@@ -162,7 +179,9 @@ module bmj_mimo
   grad_tag_t  gradient_tag;
   grad_bank_t gradient_sum;
 
-  bmj_mimo_gradient u_gradient (
+  bmj_mimo_gradient #(
+      .UPDATE_SYMBOLS(UPDATE_SYMBOLS)
+  ) u_gradient (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_clear   (period_restart),

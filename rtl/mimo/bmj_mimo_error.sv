@@ -6,21 +6,27 @@
 module bmj_mimo_error
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
-(
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      in_clear,
-    input  grad_tag_t                 in_tag,       // two clocks ahead of in_grad
-    input  cpx_t      [GRAD_SYMS-1:0] in_out_x,
-    input  cpx_t      [GRAD_SYMS-1:0] in_out_y,
-    input  grad_ret_t                 in_grad,
-    output grad_tag_t                 out_tag,
-    output cpx_t      [GRAD_SYMS-1:0] out_error_x,
-    output cpx_t      [GRAD_SYMS-1:0] out_error_y
+#(
+    parameter int UPDATE_SYMBOLS = GRAD_SYMS
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           in_clear,
+    input  grad_tag_t                      in_tag,       // two clocks ahead of in_grad
+    input  cpx_t      [UPDATE_SYMBOLS-1:0] in_out_x,
+    input  cpx_t      [UPDATE_SYMBOLS-1:0] in_out_y,
+    // A reduced width reads only every RETURN_STEP-th returned symbol
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  grad_ret_t                      in_grad,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output grad_tag_t                      out_tag,
+    output cpx_t      [UPDATE_SYMBOLS-1:0] out_error_x,
+    output cpx_t      [UPDATE_SYMBOLS-1:0] out_error_y
 );
 
   localparam int STAGES = 6;
-  localparam int SYMS_BOTH = POLS * GRAD_SYMS;
+  localparam int SYMS_BOTH = POLS * UPDATE_SYMBOLS;
+  localparam int RETURN_STEP = GRAD_SYMS / UPDATE_SYMBOLS;
   localparam int SQUARE_W = PROD_W + 1;
   localparam int RADIUS_W = MAG_W + 1;
   localparam int ERROR_W = PROD_W + 2;
@@ -91,9 +97,9 @@ module bmj_mimo_error
   end
 
   always_ff @(posedge clk) begin
-    for (int g = 0; g < GRAD_SYMS; g++) begin
-      out_q[0][g]           <= in_out_x[g];
-      out_q[0][GRAD_SYMS+g] <= in_out_y[g];
+    for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
+      out_q[0][g]                <= in_out_x[g];
+      out_q[0][UPDATE_SYMBOLS+g] <= in_out_y[g];
     end
     for (int s = 1; s < STAGES - 1; s++) begin
       out_q[s] <= out_q[s-1];
@@ -114,9 +120,9 @@ module bmj_mimo_error
   cpx_t                       symbol_s0       [SYMS_BOTH];
 
   always_comb begin
-    for (int g = 0; g < GRAD_SYMS; g++) begin
-      symbol_s0[g]           = in_out_x[g];
-      symbol_s0[GRAD_SYMS+g] = in_out_y[g];
+    for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
+      symbol_s0[g]                = in_out_x[g];
+      symbol_s0[UPDATE_SYMBOLS+g] = in_out_y[g];
     end
   end
 
@@ -174,8 +180,9 @@ module bmj_mimo_error
   logic        [  SAMPLE_W-2:0] table_sin       [SYMS_BOTH];
 
   for (genvar n = 0; n < SYMS_BOTH; n++) begin : g_table
+    localparam int RETURNED = (n % UPDATE_SYMBOLS) * RETURN_STEP;
     theta_t theta;
-    assign theta = (n < GRAD_SYMS) ? in_grad.theta_x[n%GRAD_SYMS] : in_grad.theta_y[n%GRAD_SYMS];
+    assign theta = (n < UPDATE_SYMBOLS) ? in_grad.theta_x[RETURNED] : in_grad.theta_y[RETURNED];
     assign table_phase[n] = PHASE_BITS'((theta + PHASE_W'(1 << (PHASE_DROP - 1))) >> PHASE_DROP);
     assign table_address[n] = table_phase[n][QUARTER_W-1:0];
 
@@ -211,7 +218,8 @@ module bmj_mimo_error
           sin_s2[n] = -signed'({1'b0, table_cos[n]});
         end
       endcase
-      decision_s2[n] = (n < GRAD_SYMS) ? in_grad.dec_x[n%GRAD_SYMS] : in_grad.dec_y[n%GRAD_SYMS];
+      decision_s2[n] = (n < UPDATE_SYMBOLS) ? in_grad.dec_x[(n%UPDATE_SYMBOLS)*RETURN_STEP]
+          : in_grad.dec_y[(n%UPDATE_SYMBOLS)*RETURN_STEP];
     end
   end
 
@@ -261,9 +269,9 @@ module bmj_mimo_error
   end
 
   always_ff @(posedge clk) begin
-    for (int g = 0; g < GRAD_SYMS; g++) begin
+    for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
       out_error_x[g] <= error_s5[g];
-      out_error_y[g] <= error_s5[GRAD_SYMS+g];
+      out_error_y[g] <= error_s5[UPDATE_SYMBOLS+g];
     end
   end
 

@@ -7,24 +7,25 @@ module bmj_mimo_filter
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
 #(
-    parameter  int SYMBOLS = SYMS,
-    localparam int SAMPLES = 2 * SYMBOLS
+    parameter  int SYMBOLS        = SYMS,
+    parameter  int UPDATE_SYMBOLS = GRAD_SYMS,
+    localparam int SAMPLES        = 2 * SYMBOLS
 ) (
-    input  logic                       clk,
-    input  cpx_t         [SAMPLES-1:0] in_x,
-    input  cpx_t         [SAMPLES-1:0] in_y,
-    input  tap_bank_t                  in_taps,
-    output cpx_t         [SYMBOLS-1:0] out_x,
-    output cpx_t         [SYMBOLS-1:0] out_y,
-    output grad_window_t               out_window_x,
-    output grad_window_t               out_window_y
+    input  logic                                     clk,
+    input  cpx_t      [       SAMPLES-1:0]           in_x,
+    input  cpx_t      [       SAMPLES-1:0]           in_y,
+    input  tap_bank_t                                in_taps,
+    output cpx_t      [       SYMBOLS-1:0]           out_x,
+    output cpx_t      [       SYMBOLS-1:0]           out_y,
+    output cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_x,
+    output cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_y
 );
 
   localparam int TAIL = TAP_CENTER;  // samples of the word before
   localparam int HEAD = TAPS - TAP_CENTER - 2;  // samples of the word after
   localparam int SPAN = TAIL + SAMPLES + HEAD;
   localparam int SLICES = SYMBOLS / SLICE_SYMS;
-  localparam int STRIDE = SYMBOLS / GRAD_SYMS;
+  localparam int STRIDE = SYMBOLS / UPDATE_SYMBOLS;
   localparam int SLICE_SPAN = 2 * SLICE_SYMS + TAPS - 2;
 
   if (SYMBOLS % SLICE_SYMS != 0) begin : g_bad_slices
@@ -60,7 +61,7 @@ module bmj_mimo_filter
 
   // Gradient windows leave beside the products
   always_ff @(posedge clk) begin
-    for (int g = 0; g < GRAD_SYMS; g++) begin
+    for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
       out_window_x[g] <= window_x_s0[2*g*STRIDE+:TAPS];
       out_window_y[g] <= window_y_s0[2*g*STRIDE+:TAPS];
     end

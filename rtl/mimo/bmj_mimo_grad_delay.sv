@@ -6,20 +6,22 @@
 module bmj_mimo_grad_delay
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
-(
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_clear,
-    input  grad_tag_t                    in_tag,
-    input  cpx_t         [GRAD_SYMS-1:0] in_out_x,
-    input  cpx_t         [GRAD_SYMS-1:0] in_out_y,
-    input  grad_window_t                 in_window_x,
-    input  grad_window_t                 in_window_y,
-    output grad_tag_t                    out_tag,
-    output cpx_t         [GRAD_SYMS-1:0] out_out_x,
-    output cpx_t         [GRAD_SYMS-1:0] out_out_y,
-    output grad_window_t                 out_window_x,
-    output grad_window_t                 out_window_y
+#(
+    parameter int UPDATE_SYMBOLS = GRAD_SYMS
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     in_clear,
+    input  grad_tag_t                                in_tag,
+    input  cpx_t      [UPDATE_SYMBOLS-1:0]           in_out_x,
+    input  cpx_t      [UPDATE_SYMBOLS-1:0]           in_out_y,
+    input  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] in_window_x,
+    input  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] in_window_y,
+    output grad_tag_t                                out_tag,
+    output cpx_t      [UPDATE_SYMBOLS-1:0]           out_out_x,
+    output cpx_t      [UPDATE_SYMBOLS-1:0]           out_out_y,
+    output cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_x,
+    output cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_y
 );
 
   // --------------------------------------------------------------------------
@@ -30,19 +32,19 @@ module bmj_mimo_grad_delay
   localparam int RAM_STAGES = 3;
   localparam int MIN_STAGES = RAM_STAGES + 1;
 
-  localparam int WINDOW_W = 2 * $bits(grad_window_t);
+  localparam int WINDOW_W = 2 * UPDATE_SYMBOLS * TAPS * $bits(cpx_t);
   localparam int WINDOW_LEAD = WIN_STAGES - RAM_STAGES;
   localparam int WINDOW_DEPTH = 2 ** $clog2(WINDOW_LEAD + 1);
   localparam int WINDOW_ADDR_W = $clog2(WINDOW_DEPTH);
 
-  localparam int OUT_W = 2 * GRAD_SYMS * $bits(cpx_t);
+  localparam int OUT_W = 2 * UPDATE_SYMBOLS * $bits(cpx_t);
   localparam int OUT_LEAD = DELAY_TO_ERROR - RAM_STAGES;
   localparam int OUT_DEPTH = 2 ** $clog2(OUT_LEAD + 1);
   localparam int OUT_ADDR_W = $clog2(OUT_DEPTH);
 
   // The window RAM is split into groups of register files, each with its own
   // copy of the pointers and read enable, because one register cannot drive
-  // the address pins of all 60 macros within the clock. The copies are kept,
+  // the address pins of all the macros (60 at the full width) within the clock. The copies are kept,
   // or synthesis merges them.
   localparam int MACRO_W = 64;
   localparam int GROUP_MACROS = 10;

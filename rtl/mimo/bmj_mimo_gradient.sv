@@ -6,22 +6,28 @@
 module bmj_mimo_gradient
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
-(
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_clear,
-    input  grad_tag_t                    in_tag,
-    input  cpx_t         [GRAD_SYMS-1:0] in_error_x,
-    input  cpx_t         [GRAD_SYMS-1:0] in_error_y,
-    input  grad_window_t                 in_window_x,
-    input  grad_window_t                 in_window_y,
-    output logic                         out_update,
-    output grad_tag_t                    out_tag,
-    output grad_bank_t                   out_sum
+#(
+    parameter int UPDATE_SYMBOLS = GRAD_SYMS
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      in_clear,
+    input  grad_tag_t                                 in_tag,
+    input  cpx_t       [UPDATE_SYMBOLS-1:0]           in_error_x,
+    input  cpx_t       [UPDATE_SYMBOLS-1:0]           in_error_y,
+    input  cpx_t       [UPDATE_SYMBOLS-1:0][TAPS-1:0] in_window_x,
+    input  cpx_t       [UPDATE_SYMBOLS-1:0][TAPS-1:0] in_window_y,
+    output logic                                      out_update,
+    output grad_tag_t                                 out_tag,
+    output grad_bank_t                                out_sum
 );
 
   localparam int STAGES = 4;
-  localparam int HALF = GRAD_SYMS / 2;
+  localparam int PAIRS = (UPDATE_SYMBOLS + 1) / 2;  // symbol pairs, at most two
+
+  if (PAIRS > 2) begin : g_too_many_pairs
+    $error("bmj_mimo_gradient: %0d symbols need more than one word-sum level", UPDATE_SYMBOLS);
+  end
 
   typedef logic signed [PROD_W-1:0] product_t;
   typedef logic signed [GRAD_ACC_W-1:0] acc_t;
@@ -71,17 +77,17 @@ module bmj_mimo_gradient
   // --------------------------------------------------------------------------
   // Products e * conj(x)
   // --------------------------------------------------------------------------
-  product_t product_rr_s1[PATHS][TAPS][GRAD_SYMS];
-  product_t product_ii_s1[PATHS][TAPS][GRAD_SYMS];
-  product_t product_ir_s1[PATHS][TAPS][GRAD_SYMS];
-  product_t product_ri_s1[PATHS][TAPS][GRAD_SYMS];
+  product_t product_rr_s1[PATHS][TAPS][UPDATE_SYMBOLS];
+  product_t product_ii_s1[PATHS][TAPS][UPDATE_SYMBOLS];
+  product_t product_ir_s1[PATHS][TAPS][UPDATE_SYMBOLS];
+  product_t product_ri_s1[PATHS][TAPS][UPDATE_SYMBOLS];
 
-  cpx_t error_s0[PATHS][GRAD_SYMS];
-  cpx_t sample_s0[PATHS][TAPS][GRAD_SYMS];
+  cpx_t error_s0[PATHS][UPDATE_SYMBOLS];
+  cpx_t sample_s0[PATHS][TAPS][UPDATE_SYMBOLS];
 
   always_comb begin
     for (int path = 0; path < PATHS; path++) begin
-      for (int g = 0; g < GRAD_SYMS; g++) begin
+      for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
         error_s0[path][g] = (path < POLS) ? in_error_x[g] : in_error_y[g];
         for (int k = 0; k < TAPS; k++) begin
           sample_s0[path][k][g] = (path % POLS == 0) ? in_window_x[g][k] : in_window_y[g][k];
@@ -93,7 +99,7 @@ module bmj_mimo_gradient
   always_ff @(posedge clk) begin
     for (int path = 0; path < PATHS; path++) begin
       for (int k = 0; k < TAPS; k++) begin
-        for (int g = 0; g < GRAD_SYMS; g++) begin
+        for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
           product_rr_s1[path][k][g] <= error_s0[path][g].re * sample_s0[path][k][g].re;
           product_ii_s1[path][k][g] <= error_s0[path][g].im * sample_s0[path][k][g].im;
           product_ir_s1[path][k][g] <= error_s0[path][g].im * sample_s0[path][k][g].re;
@@ -104,23 +110,44 @@ module bmj_mimo_gradient
   end
 
   // --------------------------------------------------------------------------
-  // Sum over the gradient symbols of a word
+  // Sum over the gradient symbols of a word, by pairs
   // --------------------------------------------------------------------------
-  acc_t part_re_s2[PATHS][TAPS][2];
-  acc_t part_im_s2[PATHS][TAPS][2];
+  acc_t part_re_s2[PATHS][TAPS][PAIRS];
+  acc_t part_im_s2[PATHS][TAPS][PAIRS];
+
+  // Terms of each pair, zero past the last symbol
+  acc_t pair_rr_s1[PATHS][TAPS][2 * PAIRS];
+  acc_t pair_ii_s1[PATHS][TAPS][2 * PAIRS];
+  acc_t pair_ir_s1[PATHS][TAPS][2 * PAIRS];
+  acc_t pair_ri_s1[PATHS][TAPS][2 * PAIRS];
+
+  always_comb begin
+    for (int path = 0; path < PATHS; path++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        for (int n = 0; n < 2 * PAIRS; n++) begin
+          pair_rr_s1[path][k][n] = '0;
+          pair_ii_s1[path][k][n] = '0;
+          pair_ir_s1[path][k][n] = '0;
+          pair_ri_s1[path][k][n] = '0;
+        end
+        for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
+          pair_rr_s1[path][k][g] = acc_t'(product_rr_s1[path][k][g]);
+          pair_ii_s1[path][k][g] = acc_t'(product_ii_s1[path][k][g]);
+          pair_ir_s1[path][k][g] = acc_t'(product_ir_s1[path][k][g]);
+          pair_ri_s1[path][k][g] = acc_t'(product_ri_s1[path][k][g]);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int path = 0; path < PATHS; path++) begin
       for (int k = 0; k < TAPS; k++) begin
-        for (int h = 0; h < 2; h++) begin
-          part_re_s2[path][k][h] <= acc_t'(product_rr_s1[path][k][h*HALF])
-              + acc_t'(product_ii_s1[path][k][h*HALF])
-              + acc_t'(product_rr_s1[path][k][h*HALF+1])
-              + acc_t'(product_ii_s1[path][k][h*HALF+1]);
-          part_im_s2[path][k][h] <= acc_t'(product_ir_s1[path][k][h*HALF])
-              - acc_t'(product_ri_s1[path][k][h*HALF])
-              + acc_t'(product_ir_s1[path][k][h*HALF+1])
-              - acc_t'(product_ri_s1[path][k][h*HALF+1]);
+        for (int h = 0; h < PAIRS; h++) begin
+          part_re_s2[path][k][h] <= pair_rr_s1[path][k][2*h] + pair_ii_s1[path][k][2*h]
+              + pair_rr_s1[path][k][2*h+1] + pair_ii_s1[path][k][2*h+1];
+          part_im_s2[path][k][h] <= pair_ir_s1[path][k][2*h] - pair_ri_s1[path][k][2*h]
+              + pair_ir_s1[path][k][2*h+1] - pair_ri_s1[path][k][2*h+1];
         end
       end
     end
@@ -129,14 +156,25 @@ module bmj_mimo_gradient
   // --------------------------------------------------------------------------
   // Word sum
   // --------------------------------------------------------------------------
+  acc_t last_re_s2[PATHS][TAPS];
+  acc_t last_im_s2[PATHS][TAPS];
   acc_t word_re_s3[PATHS][TAPS];
   acc_t word_im_s3[PATHS][TAPS];
+
+  always_comb begin
+    for (int path = 0; path < PATHS; path++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        last_re_s2[path][k] = (PAIRS > 1) ? part_re_s2[path][k][PAIRS-1] : '0;
+        last_im_s2[path][k] = (PAIRS > 1) ? part_im_s2[path][k][PAIRS-1] : '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int path = 0; path < PATHS; path++) begin
       for (int k = 0; k < TAPS; k++) begin
-        word_re_s3[path][k] <= part_re_s2[path][k][0] + part_re_s2[path][k][1];
-        word_im_s3[path][k] <= part_im_s2[path][k][0] + part_im_s2[path][k][1];
+        word_re_s3[path][k] <= part_re_s2[path][k][0] + last_re_s2[path][k];
+        word_im_s3[path][k] <= part_im_s2[path][k][0] + last_im_s2[path][k];
       end
     end
   end
