@@ -20,9 +20,17 @@ source "$root/dv/coverage/hooks.sh"
 # ----------------------------------------------------------------------------
 checkers=(rtl/chk/bmj_mimo_chk.sv rtl/chk/bmj_mimo_grad_delay_chk.sv rtl/chk/bmj_ram_chk.sv)
 
-verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  -f rtl/mimo.f "${checkers[@]}" "$here/tb_mimo_grad_delay.sv" --top-module tb_mimo_grad_delay \
-  "${cov_opts[@]}" --Mdir "$build/delay_obj" -o tb_mimo_grad_delay > "$build/delay_build.log" 2>&1 &
+# The gradient delay is built at the package's gradient symbols and at one
+build_delay() {
+  local width
+  for width in "" 1; do
+    verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+      -f rtl/mimo.f "${checkers[@]}" "$here/tb_mimo_grad_delay.sv" --top-module tb_mimo_grad_delay \
+      ${width:+-GUPDATE_SYMBOLS=$width} "${cov_opts[@]}" --Mdir "$build/delay${width}_obj" \
+      -o tb_mimo_grad_delay > "$build/delay${width}_build.log" 2>&1 || return 1
+  done
+}
+build_delay &
 delay_build=$!
 
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
@@ -73,19 +81,22 @@ done
 # Gradient delay against its shift-register model
 # ----------------------------------------------------------------------------
 if wait "$delay_build"; then
-  cov_wrap "$build/delay_obj/tb_mimo_grad_delay"
-  delay_status=0
-  "$build/delay_obj/tb_mimo_grad_delay" > "$build/grad_delay.sim.log" 2>&1 || delay_status=$?
-  grep -h "tb_mimo_grad_delay\|Error\|Assert" "$build/grad_delay.sim.log" | head -12 || true
-  if [ $delay_status -ge 128 ]; then
-    echo "grad_delay: exit status $delay_status"
-    status=1
-  elif ! grep -q "^tb_mimo_grad_delay: PASS$" "$build/grad_delay.sim.log"; then
-    echo "TB CHECK FAILED: grad_delay"
-    status=1
-  fi
+  for width in "" 1; do
+    log=$build/grad_delay${width}.sim.log
+    cov_wrap "$build/delay${width}_obj/tb_mimo_grad_delay"
+    delay_status=0
+    "$build/delay${width}_obj/tb_mimo_grad_delay" > "$log" 2>&1 || delay_status=$?
+    grep -h "tb_mimo_grad_delay\|Error\|Assert" "$log" | head -12 || true
+    if [ $delay_status -ge 128 ]; then
+      echo "grad_delay${width}: exit status $delay_status"
+      status=1
+    elif ! grep -q "^tb_mimo_grad_delay: PASS$" "$log"; then
+      echo "TB CHECK FAILED: grad_delay${width}"
+      status=1
+    fi
+  done
 else
-  tail -40 "$build/delay_build.log"
+  tail -40 "$build/delay_build.log" "$build/delay1_build.log" 2>/dev/null
   echo "grad_delay: build FAILED"
   status=1
 fi
@@ -93,16 +104,20 @@ fi
 # ----------------------------------------------------------------------------
 # Reduced width
 # ----------------------------------------------------------------------------
-# Four symbols per clock is one filter slice beside the whole control path
-if verilator --lint-only -Wall -Wno-fatal --top-module bmj_mimo -GSYMBOLS=4 -f rtl/mimo.f \
-  "${checkers[@]}" rtl/lint_waivers.vlt > "$build/reduced_lint.log" 2>&1 &&
-  ! grep -q "^%Warning\|^%Error" "$build/reduced_lint.log"; then
-  echo "mimo: reduced width of 4 symbols elaborates"
-else
-  grep "^%Warning\|^%Error" "$build/reduced_lint.log" | head -10
-  echo "mimo: reduced width of 4 symbols FAILED"
-  status=1
-fi
+# Four symbols per clock is one filter slice beside the whole control path,
+# with every gradient symbol and with one
+for width in 4 1; do
+  if verilator --lint-only -Wall -Wno-fatal --top-module bmj_mimo -GSYMBOLS=4 \
+    -GUPDATE_SYMBOLS=$width -f rtl/mimo.f "${checkers[@]}" rtl/lint_waivers.vlt \
+    > "$build/reduced${width}_lint.log" 2>&1 &&
+    ! grep -q "^%Warning\|^%Error" "$build/reduced${width}_lint.log"; then
+    echo "mimo: reduced width of 4 symbols and $width gradient symbols elaborates"
+  else
+    grep "^%Warning\|^%Error" "$build/reduced${width}_lint.log" | head -10
+    echo "mimo: reduced width of 4 symbols and $width gradient symbols FAILED"
+    status=1
+  fi
+done
 
 for name in "${names[@]}"; do
   grep -h "tb_mimo\|Error\|error\|Assert" "$build/$name.sim.log" 2>/dev/null | head -5 || true

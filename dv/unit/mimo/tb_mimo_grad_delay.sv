@@ -3,31 +3,35 @@
 // Gradient delay against a shift-register model
 // ============================================================================
 
-module tb_mimo_grad_delay;
-
+module tb_mimo_grad_delay
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
+#(
+    parameter int UPDATE_SYMBOLS = GRAD_SYMS
+);
 
   localparam int CLOCKS = 4000;
   localparam int RESET_CLOCKS = 5;
   localparam int CLEAR_PERCENT = 3;
   localparam int MIN_DATA_CHECKS = CLOCKS - 5 * WIN_STAGES;
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         in_clear;
-  grad_tag_t                    in_tag;
-  cpx_t         [GRAD_SYMS-1:0] in_out_x;
-  cpx_t         [GRAD_SYMS-1:0] in_out_y;
-  grad_window_t                 in_window_x;
-  grad_window_t                 in_window_y;
-  grad_tag_t                    out_tag;
-  cpx_t         [GRAD_SYMS-1:0] out_out_x;
-  cpx_t         [GRAD_SYMS-1:0] out_out_y;
-  grad_window_t                 out_window_x;
-  grad_window_t                 out_window_y;
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     in_clear;
+  grad_tag_t                                in_tag;
+  cpx_t      [UPDATE_SYMBOLS-1:0]           in_out_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0]           in_out_y;
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] in_window_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] in_window_y;
+  grad_tag_t                                out_tag;
+  cpx_t      [UPDATE_SYMBOLS-1:0]           out_out_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0]           out_out_y;
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_y;
 
-  bmj_mimo_grad_delay u_dut (
+  bmj_mimo_grad_delay #(
+      .UPDATE_SYMBOLS(UPDATE_SYMBOLS)
+  ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .in_clear    (in_clear),
@@ -49,11 +53,11 @@ module tb_mimo_grad_delay;
   // --------------------------------------------------------------------------
   // Shift-register model
   // --------------------------------------------------------------------------
-  grad_tag_t                    model_tag     [DELAY_TO_ERROR];
-  cpx_t         [GRAD_SYMS-1:0] model_out_x   [DELAY_TO_ERROR];
-  cpx_t         [GRAD_SYMS-1:0] model_out_y   [DELAY_TO_ERROR];
-  grad_window_t                 model_window_x[    WIN_STAGES];
-  grad_window_t                 model_window_y[    WIN_STAGES];
+  grad_tag_t                                model_tag     [DELAY_TO_ERROR];
+  cpx_t      [UPDATE_SYMBOLS-1:0]           model_out_x   [DELAY_TO_ERROR];
+  cpx_t      [UPDATE_SYMBOLS-1:0]           model_out_y   [DELAY_TO_ERROR];
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] model_window_x[    WIN_STAGES];
+  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] model_window_y[    WIN_STAGES];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || in_clear) begin
@@ -98,7 +102,7 @@ module tb_mimo_grad_delay;
   task automatic drive_random();
     in_clear = ($urandom_range(99) < CLEAR_PERCENT);
     in_tag   = grad_tag_t'($urandom());
-    for (int g = 0; g < GRAD_SYMS; g++) begin
+    for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
       in_out_x[g] = random_cpx();
       in_out_y[g] = random_cpx();
       for (int k = 0; k < TAPS; k++) begin
