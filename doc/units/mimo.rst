@@ -41,7 +41,9 @@ write and read data. Their tags stay in flops. Both buffers are read on every cl
 clock after reset, so their wrappers are built without the output hold register.
 The window buffer is split into six wrappers of 640 bits, ten register-file macros each, and every
 wrapper has its own copy of the write and read pointers and the read enable. One pointer register
-would otherwise drive the address pins of 60 macros, which misses the clock.
+would otherwise drive the address pins of 60 macros, which misses the clock. Both buffers scale
+with the gradient symbols, so one gradient symbol a clock keeps 960 bits of windows in a wrapper
+of 640 bits and one of 320 bits, and 64 bits of symbols.
 
 2. Ports
 --------
@@ -70,19 +72,35 @@ Port             Dir    Type                    Description
 that entered with it. ``in_grad`` for the word that left at clock t is sampled at clock
 t + ``LAT_GRAD_RET`` (t + 44). Its ``valid`` must equal the ``out_side.valid`` of that word.
 
-The width is set by the parameter below. The shipped builds use its default.
+The width is set by the parameters below. The shipped builds use their defaults.
 
-=============== ============== =================================================================
-Parameter       Default        Description
-=============== ============== =================================================================
-``SYMBOLS``     64 (``SYMS``)  Symbols per clock and polarization, a multiple of 4. The input
-                               ports take 2 x ``SYMBOLS`` samples.
-=============== ============== =================================================================
+====================== ================== ==========================================================
+Parameter              Default            Description
+====================== ================== ==========================================================
+``SYMBOLS``            64 (``SYMS``)      Symbols per clock and polarization, a multiple of 4. The
+                                          input ports take 2 x ``SYMBOLS`` samples.
+``UPDATE_SYMBOLS``     4 (``GRAD_SYMS``)  Gradient symbols per clock and polarization, 1, 2 or 4.
+                                          It sizes the gradient delay, the errors and the gradient
+                                          products.
+====================== ================== ==========================================================
 
-A reduced width of 4 or 8 symbols keeps the control path, the gradient delay, the errors, the
-gradient and the taps whole, with one or two filter slices, and serves to lay the unit out. The
-gradient symbols are then the outputs g x ``SYMBOLS``/4. The unit test elaborates the unit at 4
-symbols per clock.
+The gradient symbols of a word are the outputs u x ``SYMBOLS`` / ``UPDATE_SYMBOLS``, for u = 0 to
+``UPDATE_SYMBOLS`` - 1. ``in_grad`` keeps its four entries at every width, and the unit reads the
+entries u x 4 / ``UPDATE_SYMBOLS`` of it, which carrier recovery fills for the same symbols. The
+other entries are not read.
+
+A reduced width serves to lay the unit out. At 4 symbols a clock it keeps the control path, the
+word history and one whole filter slice. The filter cannot go below one slice, because every
+output needs the last seven samples of the word before and the first six of the word after, and
+fewer than 4 symbols would need a second word of lookahead and one more clock of latency.
+
+With fewer gradient symbols the equalizer still runs the rules of section 5, on fewer symbols.
+A period sum then holds 16 x ``UPDATE_SYMBOLS`` terms per path and tap instead of 64, so for the
+same steps each update moves the taps by about ``UPDATE_SYMBOLS``/4 of the full-width amount, with
+a noisier gradient. The expected gradient differs only in scale, so the equalizer aims at the
+same taps and gets there more slowly. The update delay, the periods and the mode sequencing are unchanged. Lowering each step ``mu`` by
+log2(4 / ``UPDATE_SYMBOLS``) gives back the step size per update. The convergence of a reduced
+width has not been simulated, because the unit testbench and its model run at 64 symbols a clock.
 
 3. Formats
 ----------
@@ -127,7 +145,7 @@ reset and after a reinit.
 Valid output words are counted in update periods of U = 16 words from reset or a reinit. Invalid
 words are not counted and contribute nothing. The gradient symbols of a word are its outputs
 g * ``GRAD_STRIDE`` (0, 16, 32, 48) on both polarizations, with their input windows
-s_p[2i + k - 7]. The configuration fields of the update (freeze, step, force, limits) are read on
+s_p[2i + k - 7]. A reduced width takes the subset of section 2. The configuration fields of the update (freeze, step, force, limits) are read on
 the clock at which the last word of the period is on the output port (t_last).
 
 5.2 Errors
@@ -271,9 +289,13 @@ guard             QPSK, CMA only, rotation near 45 degrees, guard at update 32 B
 The 0.3 dB penalty limit of the specification is checked on each DD scenario, and the
 penalty measured is below 0.01 dB in all three. The test builds and runs in about 80 seconds on
 two cores (about 140 seconds while other jobs share them). It has not been run in the second
-simulator, and the unit has not been synthesized or timed. Forced DD from
+simulator. Forced DD from
 centre spikes converges only with the sign of theta stated in section 5.2, so the controls
 scenario also checks that sign. No stimulus was found in which CMA without the guard converged
 both outputs to one polarization (36 random lossless, differential-delay and lossy channels were
 tried in the model), so the guard is checked for its exact write and for separated outputs, not
 for recovering a case that fails without it.
+
+The gradient delay has a testbench of its own, which drives random words, tags, clears and reset
+pulses and compares every output against a shift-register model. It runs at 4 and at 1 gradient
+symbols. The unit is also linted at 4 symbols a clock with 4 and with 1 gradient symbols.
