@@ -21,7 +21,7 @@ must have exactly one driver, or the script stops.
 import re
 import sys
 
-CELL_OUTPUTS = {"Y", "QN", "Q", "L", "H", "CON", "SN", "rd_out"}
+CELL_OUTPUTS = {"Y", "QN", "Q", "L", "H", "CON", "SN", "rd_out", "rdata_out"}
 LIB_CELL = re.compile(r".*_ASAP7_75t_R|fakeram7_.*|fakeregfile_.*")
 
 
