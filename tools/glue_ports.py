@@ -32,6 +32,11 @@ def bits_of(expr):
     return [expr]
 
 
+def net_text(bit):
+    """An escaped name ends at white space, so it gets one before what follows."""
+    return bit + " " if bit.startswith("\\") else bit
+
+
 def port_name(bit):
     match = re.fullmatch(r"(\w+)\[(\d+)\]", bit)
     return "%s_%s" % match.groups() if match else bit
@@ -130,13 +135,13 @@ def main():
     for bit, (direction, label) in glue_ports.items():
         lines.append("  %s %s;" % (direction, label))
     wires = sorted(b for b in cell_nets if b not in rename)
-    lines += ["  wire %s;" % b for b in wires]
+    lines += ["  wire %s;" % net_text(b) for b in wires]
     for cell, name, pins, _ in instances:
         if not LIB_CELL.fullmatch(cell):
             continue
         conns = []
         for pin, bits in pins:
-            named = [rename.get(bit, bit) for bit in bits]
+            named = [net_text(rename.get(bit, bit)) for bit in bits]
             conns.append("    .%s(%s)" % (pin, named[0] if len(named) == 1 else
                                            "{ %s }" % ", ".join(named)))
         conns = ",\n".join(conns)
@@ -156,9 +161,10 @@ def main():
         routed_body = re.sub(r"^\s*wire\s+(\w+)\s*;\n",
                              lambda m: "" if m.group(1) in label_bit else m.group(0),
                              routed_body, flags=re.M)
-        routed_body = re.sub(r"(\\\S+\s)|\b([A-Za-z_]\w*)\b",
-                             lambda m: m.group(1) or label_bit.get(m.group(2), m.group(2)),
-                             routed_body)
+        routed_body = re.sub(
+            r"(\\\S+\s)|\b([A-Za-z_]\w*)\b",
+            lambda m: m.group(1) or net_text(label_bit.get(m.group(2), m.group(2))),
+            routed_body)
         declared = set(re.findall(r"^\s*wire\s+(?:\[\d+:\d+\]\s+)?(\S+)\s*;", routed_body, re.M))
         lines = [text[:header.end()]]
         for direction, name, width, _ in ports:
