@@ -37,7 +37,11 @@ list_files() {
 scripts=(tools/synth_unit.sh tools/synth.tcl syn/sta.tcl syn/constraints.sdc)
 case $step in
   synth) ;;
-  pnr) scripts+=(tools/pnr_unit.sh tools/signoff.tcl tools/glue_ports.py syn/cts_hold.tcl) ;;
+  pnr)
+    scripts+=(tools/pnr_unit.sh tools/signoff.tcl syn/cts_hold.tcl)
+    # Only a glue row runs the glue netlist script
+    [[ $unit != *_glue ]] || scripts+=(tools/glue_ports.py)
+    ;;
   *)
     echo "unit_digest.sh: step $step is neither synth nor pnr" >&2
     exit 1
