@@ -38,9 +38,10 @@ scripts=(tools/synth_unit.sh tools/synth.tcl syn/sta.tcl syn/constraints.sdc)
 case $step in
   synth) ;;
   pnr)
-    scripts+=(tools/pnr_unit.sh tools/signoff.tcl syn/cts_hold.tcl)
     # Only a glue row runs the glue netlist script
+    scripts+=(tools/pnr_unit.sh tools/signoff.tcl)
     [[ $unit != *_glue ]] || scripts+=(tools/glue_ports.py)
+    scripts+=(syn/cts_hold.tcl)
     ;;
   *)
     echo "unit_digest.sh: step $step is neither synth nor pnr" >&2
