@@ -277,6 +277,25 @@ def pattern_codes(clocks):
     return codes, marks
 
 
+def rotate_pattern(codes, steps):
+    """Carrier steps of the pattern. Each step [word, x, y] turns X by x and Y by y test
+    phases of the phase search (pi/64 each) from sample 64 of the word on, added to the
+    earlier steps, and the codes are rounded half up."""
+    clocks = codes.shape[0]
+    phase = np.zeros((2, clocks * LANES))
+    for word, x, y in sorted(steps):
+        start = int(word) * LANES + LANES // 2
+        phase[0, start:] += int(x)
+        phase[1, start:] += int(y)
+    out = codes.copy()
+    flat = codes.reshape(clocks, 2, 2, LANES).transpose(1, 2, 0, 3).reshape(2, 2, clocks * LANES)
+    for pol in range(2):
+        value = (flat[pol, 0] + 1j * flat[pol, 1]) * np.exp(1j * np.pi / 64 * phase[pol])
+        turned = np.stack([np.floor(value.real + 0.5), np.floor(value.imag + 0.5)]).astype(np.int64)
+        out[:, 2 * pol:2 * pol + 2, :] = turned.reshape(2, clocks, LANES).transpose(1, 0, 2)
+    return out
+
+
 def pattern_wave(codes):
     # Zero-order hold, so every ADC sample at phase zero reads its code
     clocks = codes.shape[0]

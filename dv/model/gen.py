@@ -32,6 +32,7 @@ def build(definition, folder, write_vectors=True):
     # Channel and ADC
     if p["pattern"]:
         codes, marks = ch.pattern_codes(clocks)
+        codes = ch.rotate_pattern(codes, p["pattern_steps"])
         wave = ch.pattern_wave(codes)
         chan = {"tx": np.zeros((2, 1), dtype=complex), "tx_k0": 0,
                 "tx_mod": np.zeros(1, dtype=np.int8), "signal_power": 0.0}
@@ -44,6 +45,7 @@ def build(definition, folder, write_vectors=True):
     codes = ch.adc_words_fixed(wave, p["phi_init_q30"], skew, clocks)
     if p["pattern"]:
         expect, _ = ch.pattern_codes(clocks)
+        expect = ch.rotate_pattern(expect, p["pattern_steps"])
         if not np.array_equal(codes, expect):
             raise RuntimeError("pattern waveform does not reproduce its codes")
 

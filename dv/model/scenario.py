@@ -68,6 +68,7 @@ DEFAULTS = {
     "mod_change": None,
     "phase_step": None,
     "pattern": False,
+    "pattern_steps": [],
     "registers": {},
     "lock": None,
 }
@@ -149,6 +150,13 @@ def resolve(definition):
     else:
         p["phase_step_clock"] = -1
         p["phase_step_deg"] = 0.0
+
+    # A step of 16 test phases or more has no unique quarter turn
+    if p["pattern_steps"] and not p["pattern"]:
+        raise ValueError("carrier steps belong to the pattern scenario")
+    for step in p["pattern_steps"]:
+        if len(step) != 3 or max(abs(int(v)) for v in step[1:]) > 15:
+            raise ValueError("pattern step %s is not [word, x, y] within 15 test phases" % step)
 
     skew = [int(s) for s in p["lane_skew"]]
     top = max(skew)

@@ -382,6 +382,23 @@ def test_pattern_scenario():
     assert score.check_pattern(z, None, 300, marks.tolist()) > 0
 
 
+def test_slip_pattern():
+    # One slip per step of 15 test phases and polarization, none for 12, marks kept
+    cases = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+    definition = scn.load(os.path.join(cases, "slip_pattern.json"))
+    results, res = gen.build(definition, None, write_vectors=False)
+    assert results["pattern_mismatches"] == 0
+    words = sorted(int(k) // ch.SYMS for k in res["slip_symbols"])
+    assert words == [200, 200, 300, 400, 500, 500, 700, 700]
+    definition["pattern_steps"] = [[200, 16, 0]]
+    try:
+        gen.build(definition, None, write_vectors=False)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a step of 16 test phases was accepted")
+
+
 def test_score_end_to_end():
     # The model's own 8-bit output scores within a small penalty, and a noisier copy fails
     definition = {"name": "e2e", "seed": 61, "clocks": 1800, "modulation": "qpsk", "esn0_db": 14.0,
