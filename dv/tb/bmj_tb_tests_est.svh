@@ -536,10 +536,15 @@ function automatic bmj_tb_test create_est_test(string name, bmj_tb_env env);
   bmj_tb_test_sweep     sweep;
   bmj_tb_test_sweep_all sweep_all;
   bmj_tb_test_stats     stats;
+  bmj_tb_test_slips     slips;
   case (name)
     "stats": begin
       stats = new(env);
       return stats;
+    end
+    "slips": begin
+      slips = new(env);
+      return slips;
     end
     "sweep": begin
       sweep = new(env);

@@ -345,3 +345,324 @@ class bmj_tb_test_stats extends bmj_tb_test;
     measure_latency();
   endtask
 endclass
+
+// ----------------------------------------------------------------------------
+// Cycle slips and soft-symbol saturations to the count, and interrupt
+// event 4, on carrier steps of the pattern
+// ----------------------------------------------------------------------------
+class bmj_tb_test_slips extends bmj_tb_test;
+  localparam int EVENT_SLIP = 4;
+  localparam int EVENT_SAT = 5;
+  localparam int EVENT_INVALID = 6;
+
+  // A QPSK component at the symbol scale, and the spread that the
+  // transforms and the rounded carrier steps leave around it
+  localparam int QPSK_LEVEL = 2896;
+  localparam int LEVEL_SPREAD = 64;
+  localparam int COMPONENTS = 4 * SYMS;
+
+  // Valid words of zero codes before the stream, and their slips: every test
+  // phase ties on a zero symbol, the smallest one wins, and the jump of 16
+  // test phases from the reset estimate is a slip in each polarization
+  localparam int ZERO_WORDS = 8;
+  localparam int ZERO_RUN_SLIPS = 2;
+
+  // Words of the slip_pattern case at which the interrupt is exercised: a
+  // write of one in the clock of the event, and one clock after it
+  localparam int CLEAR_AT_EVENT_WORD = 300;
+  localparam int CLEAR_AFTER_EVENT_WORD = 500;
+
+  typedef enum int {
+    ACT_SNAPSHOT,
+    ACT_READ_SLIPS,
+    ACT_READ_SATS,
+    ACT_IRQ_CHECK,
+    ACT_IRQ_CLEAR,
+    ACT_IRQ_CLEAR_ALL,
+    ACT_IRQ_ENABLE
+  } action_e;
+
+  typedef struct {
+    longint  at;
+    action_e kind;
+    bit      clear;
+    int      window;
+    bit      expected;
+    int      order;
+  } action_t;
+
+  bmj_tb_scenario scenario;
+  longint         stream_start;
+  action_t        actions       [$];
+  int             checks;
+  int             sats_per_word;
+
+  function new(bmj_tb_env env);
+    super.new(env);
+  endfunction
+
+  // The phase search returns every symbol of the pattern to a QPSK point,
+  // so every component of a valid word saturates or none does
+  function bit predict_saturations();
+    int scale;
+    int low;
+    int high;
+    scale = scenario.get("reg_FEC_SCALE") & 32'hFFFF;
+    low   = ((QPSK_LEVEL - LEVEL_SPREAD) * scale) >>> 12;
+    high  = ((QPSK_LEVEL + LEVEL_SPREAD) * scale) >>> 12;
+    if (low >= 129) sats_per_word = COMPONENTS;
+    else if (high < 127) sats_per_word = 0;
+    else begin
+      tb_error($sformatf("soft-symbol scale %0d puts the QPSK level too close to full scale", scale
+               ));
+      return 0;
+    end
+    tb_info($sformatf(
+            "soft-symbol scale %0d: %0d saturated components per word", scale, sats_per_word));
+    return 1;
+  endfunction
+
+  // Edge that samples output word w at the soft-symbol ports
+  function longint word_edge(int w);
+    return stream_start + longint'(w) + longint'(cfg.latency);
+  endfunction
+
+  function bit [31:0] slip_bit();
+    return 32'(1) << EVENT_SLIP;
+  endfunction
+
+  function void add(longint at, action_e kind, bit clear = 0, int window = -1, bit expected = 0);
+    action_t item;
+    item.at       = at;
+    item.kind     = kind;
+    item.clear    = clear;
+    item.window   = window;
+    item.expected = expected;
+    item.order    = actions.size();
+    actions.push_back(item);
+  endfunction
+
+  // Windows that start on the same word share one count. A window starting
+  // on the word after the previous one ends clears the count with the
+  // previous window's closing SNAPSHOT.
+  function bit add_windows();
+    int count;
+    count = scenario.score_first.size();
+    for (int k = 0; k < count; k++) begin
+      bit shares_start;
+      bit clears;
+      shares_start = k > 0 && scenario.score_first[k] == scenario.score_first[k-1];
+      if (k > 0 && !shares_start && scenario.score_first[k] != scenario.score_last[k-1] + 1) begin
+        tb_error($sformatf(
+                 "window %0d neither shares the start of window %0d nor follows it", k, k - 1));
+        return 0;
+      end
+      if (k == 0) add(word_edge(scenario.score_first[0]), ACT_SNAPSHOT, 1);
+      clears = k + 1 < count && scenario.score_first[k+1] == scenario.score_last[k] + 1;
+      add(word_edge(scenario.score_last[k] + 1), ACT_SNAPSHOT, clears);
+      add(word_edge(scenario.score_last[k] + 1) + 3, ACT_READ_SLIPS, 0, k);
+      add(word_edge(scenario.score_last[k] + 1) + 6, ACT_READ_SATS, 0, k);
+    end
+    return 1;
+  endfunction
+
+  // Status bit of event 4 around each step, with the enable on, off and on
+  function void add_irq_schedule();
+    add(word_edge(100), ACT_IRQ_CLEAR_ALL);
+    add(word_edge(150), ACT_IRQ_CHECK, 0, -1, 0);
+    add(word_edge(210), ACT_IRQ_CHECK, 0, -1, 1);
+    add(word_edge(214), ACT_IRQ_CLEAR);
+    add(word_edge(220), ACT_IRQ_CHECK, 0, -1, 0);
+    add(word_edge(CLEAR_AT_EVENT_WORD), ACT_IRQ_CLEAR);
+    add(word_edge(CLEAR_AT_EVENT_WORD + 6), ACT_IRQ_CHECK, 0, -1, 1);
+    add(word_edge(CLEAR_AT_EVENT_WORD + 12), ACT_IRQ_CLEAR);
+    add(word_edge(CLEAR_AT_EVENT_WORD + 18), ACT_IRQ_CHECK, 0, -1, 0);
+    add(word_edge(380), ACT_IRQ_ENABLE, 0, -1, 0);
+    add(word_edge(410), ACT_IRQ_CHECK, 0, -1, 1);
+    add(word_edge(416), ACT_IRQ_ENABLE, 0, -1, 1);
+    add(word_edge(422), ACT_IRQ_CHECK, 0, -1, 1);
+    add(word_edge(428), ACT_IRQ_CLEAR);
+    add(word_edge(434), ACT_IRQ_CHECK, 0, -1, 0);
+    add(word_edge(CLEAR_AFTER_EVENT_WORD) + 1, ACT_IRQ_CLEAR);
+    add(word_edge(CLEAR_AFTER_EVENT_WORD + 6), ACT_IRQ_CHECK, 0, -1, 0);
+    add(word_edge(610), ACT_IRQ_CHECK, 0, -1, 0);
+    add(word_edge(710), ACT_IRQ_CHECK, 0, -1, 1);
+    add(word_edge(716), ACT_IRQ_CLEAR);
+    add(word_edge(722), ACT_IRQ_CHECK, 0, -1, 0);
+    add(word_edge(999), ACT_IRQ_CHECK, 0, -1, 0);
+  endfunction
+
+  task run_action(action_t item);
+    bit [31:0] rdata;
+    bit        error;
+    case (item.kind)
+      ACT_SNAPSHOT:
+      env.apb.access_at(item.at, 1, ch_addr(0, CH_CMD),
+                        item.clear ? (CMD_SNAPSHOT | CMD_CLEAR) : CMD_SNAPSHOT, EXP_OK, rdata,
+                        error);
+      ACT_READ_SLIPS: begin
+        int expected;
+        env.apb.access_at(item.at, 0, ch_addr(0, CH_CYCLE_SLIPS), 0, EXP_OK, rdata, error);
+        expected = scenario.get($sformatf("expect_slips_%0d", item.window));
+        checks++;
+        tb_info($sformatf(
+                "window %0d (words %0d to %0d): %0d cycle slips, model %0d",
+                item.window,
+                scenario.score_first[item.window],
+                scenario.score_last[item.window],
+                rdata,
+                expected
+                ));
+        if (rdata != 32'(expected))
+          tb_error($sformatf(
+                   "window %0d (words %0d to %0d): CYCLE_SLIPS %0d, model %0d",
+                   item.window,
+                   scenario.score_first[item.window],
+                   scenario.score_last[item.window],
+                   rdata,
+                   expected
+                   ));
+      end
+      ACT_READ_SATS: begin
+        int words;
+        words = scenario.score_last[item.window] - scenario.score_first[item.window] + 1;
+        env.apb.access_at(item.at, 0, ch_addr(0, CH_FEC_SATS), 0, EXP_OK, rdata, error);
+        checks++;
+        if (rdata != 32'(sats_per_word * words))
+          tb_error($sformatf(
+                   "window %0d (words %0d to %0d): FEC_SATS %0d, expected %0d",
+                   item.window,
+                   scenario.score_first[item.window],
+                   scenario.score_last[item.window],
+                   rdata,
+                   sats_per_word * words
+                   ));
+      end
+      ACT_IRQ_CHECK: begin
+        bit [31:0] quiet;
+        env.apb.access_at(item.at, 0, REG_IRQ_STATUS, 0, EXP_OK, rdata, error);
+        checks++;
+
+        // Invalid words after the stream may set event 6
+        quiet = ~(slip_bit() | (32'(1) << EVENT_SAT) | (32'(1) << EVENT_INVALID));
+        if ((rdata & quiet) != 0)
+          tb_error(
+              $sformatf(
+              "IRQ_STATUS 0x%08h at edge %0d: an event other than 4, 5 or 6 is set", rdata, item.at
+              ));
+        if (rdata[EVENT_SAT] != (sats_per_word > 0))
+          tb_error($sformatf(
+                   "IRQ_STATUS 0x%08h at edge %0d: event 5 reads %0d, expected %0d",
+                   rdata,
+                   item.at,
+                   rdata[EVENT_SAT],
+                   sats_per_word > 0
+                   ));
+        if (rdata[EVENT_SLIP] != item.expected)
+          tb_error($sformatf(
+                   "IRQ_STATUS 0x%08h at edge %0d: event 4 of channel 0 reads %0d, expected %0d",
+                   rdata,
+                   item.at,
+                   rdata[EVENT_SLIP],
+                   item.expected
+                   ));
+      end
+      ACT_IRQ_CLEAR:
+      env.apb.access_at(item.at, 1, REG_IRQ_STATUS, slip_bit(), EXP_OK, rdata, error);
+      ACT_IRQ_CLEAR_ALL:
+      env.apb.access_at(item.at, 1, REG_IRQ_STATUS, 32'hFFFF_FFFF, EXP_OK, rdata, error);
+      default:
+      env.apb.access_at(item.at, 1, REG_IRQ_ENABLE, item.expected ? slip_bit() : 0, EXP_OK, rdata,
+                        error);
+    endcase
+  endtask
+
+  task zero_prelude();
+    bit [31:0] value;
+    command(0, CMD_SNAPSHOT | CMD_CLEAR);
+    env.adc[0].start_constant(SRC_DC, 0);
+    env.clocks(ZERO_WORDS);
+    env.adc[0].source = SRC_IDLE;
+    env.clocks(cfg.latency + 20);
+    command(0, CMD_SNAPSHOT);
+
+    env.apb.read(ch_addr(0, CH_CYCLE_SLIPS), value);
+    checks++;
+    tb_info($sformatf("zero words: %0d cycle slips, expected %0d", value, ZERO_RUN_SLIPS));
+    if (value != ZERO_RUN_SLIPS)
+      tb_error($sformatf("zero words: CYCLE_SLIPS %0d, expected %0d", value, ZERO_RUN_SLIPS));
+    env.apb.read(ch_addr(0, CH_FEC_SATS), value);
+    checks++;
+    if (value != 0) tb_error($sformatf("zero words: FEC_SATS %0d, expected 0", value));
+    env.apb.read(REG_IRQ_STATUS, value);
+    checks++;
+    if (value[EVENT_SLIP] != (ZERO_RUN_SLIPS > 0))
+      tb_error($sformatf(
+               "zero words: IRQ_STATUS 0x%08h, event 4 expected %0d", value, ZERO_RUN_SLIPS > 0));
+
+    // The stream starts from the reset estimate again
+    env.port_vif.cb.ch_rst_n[0] <= 1'b0;
+    env.clocks(10);
+    env.port_vif.cb.ch_rst_n[0] <= 1'b1;
+    env.wait_out_of_reset(0);
+    wait_bank(0, clamp_disp(int'($signed(18'(scenario.get("reg_DISP"))))));
+  endtask
+
+  task body();
+    int words;
+    scenario = new();
+    if (cfg.scenario == "" || !scenario.load(cfg.scenario, cfg.fft_points)) begin
+      tb_error("scenario could not be loaded");
+      return;
+    end
+    if (scenario.get("pattern") != 1) begin
+      tb_error("the slip test needs a pattern scenario");
+      return;
+    end
+    words  = scenario.get("clocks");
+    checks = 0;
+    if (!predict_saturations()) return;
+
+    // Channel 0 alone leaves reset, so no other channel sets a status bit
+    env.port_vif.cb.ch_rst_n <= '0;
+    env.clocks(4);
+    env.port_vif.cb.ch_rst_n <= 1;
+    env.wait_out_of_reset(0);
+    foreach (scenario.reg_keys[i]) begin
+      env.apb.write(ch_addr(0, bmj_tb_scenario::reg_offset(scenario.reg_keys[i])),
+                    32'(scenario.values[scenario.reg_keys[i]]));
+    end
+    command(0, CMD_COMMIT | CMD_APPLY);
+    wait_bank(0, clamp_disp(int'($signed(18'(scenario.get("reg_DISP"))))));
+    zero_prelude();
+
+    // Word 0 on the first word of a block
+    stream_start = edge_now() + 12;
+    while ((stream_start - env.resets.release_sample[0]) % cfg.block_clocks != 0) stream_start++;
+    env.adc[0].start_sample = stream_start;
+    env.adc[0].start_scenario(scenario);
+    env.scoreboard[0].scenario   = scenario;
+    env.scoreboard[0].pattern_on = 1;
+    tb_info($sformatf("channel 0: word 0 at edge %0d", stream_start));
+
+    // Event 4 alone drives irq. The status bits of the invalid words before
+    // the stream are cleared once the stream runs.
+    env.apb.write(REG_IRQ_ENABLE, slip_bit());
+
+    actions.delete();
+    if (!add_windows()) return;
+    add_irq_schedule();
+    actions.sort() with (item.at);
+    for (int i = 1; i < actions.size(); i++) begin
+      if (actions[i].at < actions[i-1].at + 3)
+        tb_error(
+            $sformatf(
+            "actions at edges %0d and %0d leave no room for the bus", actions[i-1].at, actions[i].at
+            ));
+    end
+    foreach (actions[i]) run_action(actions[i]);
+    while (!env.adc[0].scenario_done()) env.clocks(16);
+    tb_info($sformatf(
+            "%0d counter and status checks, %0d irq reads checked", checks, env.irq_reads_checked));
+  endtask
+endclass

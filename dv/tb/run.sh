@@ -42,6 +42,7 @@ tests=(
   "pattern          small scenario       10 pattern  -"
   "idle_reset       small idle_reset     28 -        -"
   "stats            small stats          33 -        -"
+  "slip_pattern     small slips          39 slip_pattern -"
   "latency_large    large latency        1  -        +CLOCKS=260"
   "random_large     large random         34 -        +CLOCKS=600"
   "apb_regs_large   large apb_regs       2  -        -"
