@@ -37,7 +37,7 @@ File                            Content
 ``bmj_tb_env.svh``              Environment and clock loop
 ``bmj_tb_tests.svh``            Test classes
 ``bmj_tb_tests_cover.svh``      Directed tests for cover points that the others miss
-``bmj_tb_tests_stats.svh``      Statistics counters and interrupt sources
+``bmj_tb_tests_stats.svh``      Statistics counters, interrupt sources and cycle slips
 ``bmj_tb_tests_est.svh``        Dispersion sweeps under traffic
 ``sweep_check.py``              Estimator model run on a captured snapshot
 ``bmj_tb_probe.sv``             Probe bound into every ``bmj_channel`` by module name
@@ -220,8 +220,9 @@ With the steady inputs the windows are taken with SNAPSHOT and CLEAR, with a sec
 without CLEAR (twice the count), with CLEAR alone (the snapshot keeps its value) and again after
 it. In the small build every one of these commands meets an event in its own clock, so a lost
 or doubled event changes the count by one. After a channel reset every snapshot must read zero. ``CYCLE_SLIPS``
-is not predicted, because random codes make the phase search slip at random, and ``IFFT_OVF``
-is not predicted where the inverse input is not bounded.
+is not predicted there, because random codes make the phase search slip at random, and
+``IFFT_OVF`` is not predicted where the inverse input is not bounded. ``CYCLE_SLIPS`` and
+``FEC_SATS`` are predicted to the count by the ``slips`` test (section Cycle slips).
 
 Saturation at ``0xFFFFFFFF`` cannot be reached at the top level. The register unit test reaches
 it by forcing every counter close to the limit (register block unit document).
@@ -236,7 +237,59 @@ of one clears the bit where the event does not recur. For event 6 the clock of t
 taken from the rise of ``irq`` one clock after the status bit sets. A later dropped word is
 then met by a write of one completing at the edge that sets the bit, which must leave the bit
 set, and another by a write one clock later, which must clear it. Event 7 is checked in the sweep
-tests. Event 4 is not forced, for the reason given under cycle slips.
+tests. Event 4 is checked by the ``slips`` test, in the next section.
+
+Cycle slips
+-----------
+
+The ``slips`` test runs the model's ``slip_pattern`` scenario on channel 0, with the other
+channel held in reset. It is the pattern scenario with carrier steps (scenario format document,
+section Pattern scenario), a phase-search half-window of zero and a soft-symbol scale of 200.
+With a half-window of zero the estimate of a symbol depends on that symbol alone, so it jumps in
+the step's own symbol. Every step starts at sample 64 of its word, so the shift of up to 16
+samples between a word and its symbols keeps it inside that word. The following table lists the
+steps, in test phases of ``pi/64``, and the slips that the model and the unwrap rule of the
+carrier document give.
+
+======  =====  =====  ===================================================================
+Word    X      Y      Slips
+======  =====  =====  ===================================================================
+200     +15    +15    2
+300     +15    0      1, X crosses a quarter turn (estimate 15 to -2, quadrant plus one)
+400     0      -15    1
+500     +15    -15    2
+600     +12    +12    0, a change of 12 is 24 in the top-byte unit, below the threshold 28
+700     -15    -15    2, both cross a quarter turn back
+======  =====  =====  ===================================================================
+
+``CYCLE_SLIPS`` is read after snapshots at the edges that sample words 200, 260, 401, 460, 700,
+760 and 990 at the soft-symbol ports, with CLEAR at words 0, 260, 460 and 760. The snapshots at
+words 200 and 700 must leave out the slips of the step in that word, and the one at word 401
+must hold those of word 400, so a slip counted one word early or late changes a count. Every
+count must equal the model's. The soft-symbol scale puts the QPSK level of 2,896 at 141, so
+every component of every valid word saturates, and each ``FEC_SATS`` snapshot must be 256 times
+the words it covers.
+
+Only event 4 of channel 0 is enabled. ``IRQ_STATUS`` is read before the first step, after each
+step and after each write of one. Event 4 must be set after the steps of 15 test phases and
+clear after the steps of 12, events 0 to 3 and 7 must stay clear and event 5 set. At word 300
+the write of one completes at the edge that samples the step's word, where the slip is counted
+and its status bit sets, and the bit must stay set. At word 500 the write completes one clock
+later and must clear it. The enable is cleared before the step at word 400 and set again after
+it, and every ``IRQ_STATUS`` read also checks ``irq``.
+
+Before the stream, eight valid words of zero codes are driven between words not accepted, so
+every symbol of them is exactly zero. Every test phase then has the same distance, the smallest
+test phase wins, and the jump of 16 test phases from the reset estimate is one slip in each
+polarization. The count must be 2, ``FEC_SATS`` zero and event 4 set. A channel reset then
+returns the estimate to zero before the stream.
+
+To show that these checks can fail, the test was run on modified copies of the scenario folder
+outside the project: with one model count raised by one (1 error, the window count), with the
+step of word 300 moved to word 299 (the bit is cleared by the write and reads 0, 1 error), with
+the step of word 500 moved to word 501 (the bit stays set, 2 errors), and with one half-word of
+X in word 230 set to zero (32 marks wrong and ``FEC_SATS`` 64 short), and with a slip threshold
+of 32 in the scenario's settings (no slip at all, 12 errors, the zero words first).
 
 Dispersion sweeps
 -----------------
@@ -325,6 +378,9 @@ stats              small   33    Counters predicted from the stimulus with and w
                                  SNAPSHOT meeting an event, counters after a channel reset; interrupt
                                  events 0 to 3, 5 and 6 set, masked, enabled and cleared, a clear in the
                                  clock of an event
+slip_pattern       small   39    Test ``slips`` on the model's ``slip_pattern`` scenario: slips of exact
+                                 zero symbols, carrier steps with ``CYCLE_SLIPS`` and ``FEC_SATS`` to the
+                                 count, event 4 set, masked, cleared, and cleared in the clock of its event
 latency_large      large   1     Tagged traffic, latency measurement against 200 clocks
 random_large       large   34    ``random`` over 600 clocks, for the block phases and held COMMITs
 random_large_long  large   36    ``random`` over 4,000 clocks
@@ -543,6 +599,10 @@ idle_reset
 stats                  Verilator   pass     100 counter and interrupt checks, 32 ``irq`` reads; every predicted
                                             count exact, event 6 set at the edge that samples its word, kept by
                                             a clear in that clock and cleared by one a clock later (58 s)
+slip_pattern           Verilator   pass     2 slips on the zero words, window counts 0, 2, 2, 2, 2, 4 and 0
+                                            equal to the model, 256 saturations a word, event 4 kept by the
+                                            clear at its edge and cleared one clock later; 30 counter and
+                                            status checks, 13 ``irq`` reads (13 s)
 sweep                  Verilator   pass     Result 4,260 ps/nm for 4,250 applied, model 4,260; ``EST_FREQ``
                                             2,017, model 2,017; cost within 0.05 % of the model;
                                             ``EST_CYCLES`` 101,951 (passes alone 101,808, limit 333,000);
@@ -594,8 +654,8 @@ set two clocks after its clear, which needs an event in every clock, and latency
 channels 2 and 3, which carried no traffic. The test now waits one block before that read and
 drives random traffic on channels 2 and 3, and ``stats`` still passes in the small build.
 
-The rows of ``stats``, ``sweep``, ``sweep_all`` and ``loops_reset`` come from single runs of those tests on a
-loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios, and the other six
+The rows of ``stats``, ``slip_pattern``, ``sweep``, ``sweep_all`` and ``loops_reset`` come from single
+runs of those tests on a loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios, and the other six
 (``make test-long-extra``) were not run on this tree. The simulator row of ``qam16_cd_large``
 comes from a run before the dispersion band edge and the MIMO input pad were changed, and its
 Verilator row from this tree. ``sweep_all`` ran on a build made before the result edge was
@@ -718,8 +778,11 @@ The following items are not covered by the tests above.
 * The cover bins of wait states and of block phases 1 to 3 can occur only in the large build,
   so CI does not enforce them. ``make tb-cover-large`` does, outside CI.
 * ``reset_cg`` records the kind of reset that a test issues, not a kind decoded at the pins.
-* ``CYCLE_SLIPS`` and ``FEC_SATS`` are not predicted to the count, and event 4 (cycle slip) is
-  not forced at the top level. ``IFFT_OVF`` is not predicted where the inverse input has no bound.
+* ``CYCLE_SLIPS`` and ``FEC_SATS`` are predicted to the count only on the noise-free pattern of
+  ``slip_pattern`` with a half-window of zero, and on exact zero symbols. On symbols close to
+  zero but not zero the estimate follows the rounding noise, which the model does not share, so
+  their slips are not predicted. ``FEC_SATS`` is checked only with all or no components
+  saturated. ``IFFT_OVF`` is not predicted where the inverse input has no bound.
 * Counter saturation at ``0xFFFFFFFF`` is checked only in the register unit test.
 * ``loops_reset`` runs QPSK, so the equalizer goes from CMA straight to decision-directed
   updates, and ``MU_RDE`` and ``RDE_UPDATES`` at their reset values are not exercised. It runs
@@ -727,5 +790,5 @@ The following items are not covered by the tests above.
   0.5) is not checked at its reset gains.
 * Outside ``loops_reset``, ``SYNTH`` and the other status registers are checked for form, not
   value.
-* No top-level scenario produces a cycle slip, so a non-zero slip count is compared only in the
-  carrier unit test.
+* Apart from ``slip_pattern``, no top-level scenario produces a cycle slip, so a slip count with
+  noise and a window wider than one symbol is compared only in the carrier unit test.
