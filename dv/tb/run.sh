@@ -74,6 +74,8 @@ tests=(
   "phase_step       long  scenario       25 phase_step   -"
   "adc_impair       long  scenario       26 adc_impair   -"
   "qam16_cd_large   large scenario       27 qam16_cd_large -"
+  "qam16_fo_p2_large large scenario      37 qam16_fo_p2_large -"
+  "qam16_fo_m2_large large scenario      38 qam16_fo_m2_large -"
   "loops_reset      loops scenario       35 loops_reset  -"
 )
 
