@@ -392,6 +392,9 @@ sweep              small   29    One sweep under traffic, START while pending, r
                                  model, APPLY of the result (group ``sweep``)
 sweep_all          small   30    Every channel requesting while one resets, grant order and bound
                                  (group ``sweep``)
+qam16_fo_p2_large, large   37,   The model's ``qam16_fo_p2_large`` and ``qam16_fo_m2_large`` scenarios:
+_m2_large                  38    16QAM at Es/N0 = 18 dB, 50,000 ps/nm, +2 GHz and -2 GHz offset, scored
+                                 in words 4000 to 5988 against the model (0.3 dB)
 sweep_large        large   31    ``sweep`` in the large build with the model's ``sweep_large`` scenario
                                  (``run.sh`` group ``large_sweep``)
 sweep_all_large    large   32    ``sweep_all`` in the large build (group ``large_sweep``)
@@ -549,8 +552,9 @@ With ``BMJ_TB_REUSE`` set, the Verilator binary already in the build folder is r
 fails when there is none. With ``BMJ_TB_COVERAGE`` set to a folder, the cover points are
 recorded there.
 
-``make test`` builds the small top once in Verilator and runs the ten short tests, ``idle_reset``
-and the 16 long scenarios on that binary, several at a time, then four short tests
+``make test`` builds the small top once in Verilator and runs the ten short tests,
+``idle_reset``, ``stats``, ``slip_pattern`` and the 16 long scenarios on that binary, several at
+a time, then four short tests
 (``latency``, ``random_a``, ``channel_reset_a`` and ``idle_reset``) in the event-driven simulator
 of the tool flow, which also runs every bound checker. ``make test-long-sim2`` runs the long
 scenarios in that simulator and ``make test-large`` the large build, both outside CI.
@@ -635,6 +639,10 @@ random_large_long      Verilator   pass     ``random`` over 4,000 clocks, 1,336 
                                             most two clocks, latency on every word (119 s)
 qam16_cd_large         Verilator   pass     17.32 dB against 17.32 dB of the model on all four channels,
                                             penalty 0.00 dB, 0 slips in words 4000 to 5988 (176 s)
+qam16_fo_p2_large      Verilator   pass     +2 GHz: 16.83 dB against 16.84 dB of the model on all four
+                                            channels, penalty 0.01 dB, 0 slips in words 4000 to 5988 (208 s)
+qam16_fo_m2_large      Verilator   pass     -2 GHz: 16.74 dB against 16.75 dB of the model on all four
+                                            channels, penalty 0.01 dB, 0 slips in words 4000 to 5988 (256 s)
 loops_reset            Verilator   pass     Locked from word (stated): DC 2,048 (3,072), gain 5,120 (6,144), I/Q
                                             3,072 (5,120), output 10,240 (12,288), windows of 1,024 and 512
                                             words; timing after 18,944 (24,576), MIMO mode after 4,096 (4,352),
@@ -648,8 +656,16 @@ sweep_all_large        Verilator   not run  About 1,000,000 clocks, about seven 
 =====================  ==========  =======  ==============================================================
 
 The other large-build rows in Verilator come from one run of ``make tb-test-large`` (all eleven
-tests of the large group in 12.6 minutes, the build included), apart from ``sweep_large``, which
-ran alone from ``run.sh``. ``stats_large`` first failed five checks that hold only in the small build. A recurring event's bit was read back
+tests that the large group then had, in 12.6 minutes, the build included), apart from
+``sweep_large``, which ran alone from ``run.sh``. ``qam16_fo_p2_large`` and ``qam16_fo_m2_large``
+were added to the group later and ran alone from ``run.sh`` on this tree, with the options and
+cover points of ``make tb-test-large``. Their build took 50 minutes at two jobs on a loaded
+machine. At 2 GHz the roll-off of the signal lies up to 2 GHz past the dispersion band edge,
+and the model, which has the same coefficients, loses about 0.5 dB against ``qam16_cd_large`` at
+zero offset (17.32 dB). The penalty check therefore measures the design against that model, not
+against a compensator of the whole band. A copy of the ``-2 GHz`` folder whose model symbols were
+replaced by their decisions (27.90 dB) failed the score with a penalty of 11.16 dB, which shows
+that the check can fail. ``stats_large`` first failed five checks that hold only in the small build. A recurring event's bit was read back
 set two clocks after its clear, which needs an event in every clock, and latency was measured on
 channels 2 and 3, which carried no traffic. The test now waits one block before that read and
 drives random traffic on channels 2 and 3, and ``stats`` still passes in the small build.
