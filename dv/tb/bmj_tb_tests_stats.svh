@@ -388,7 +388,6 @@ class bmj_tb_test_slips extends bmj_tb_test;
     bit      clear;
     int      window;
     bit      expected;
-    int      order;
   } action_t;
 
   bmj_tb_scenario scenario;
@@ -438,7 +437,6 @@ class bmj_tb_test_slips extends bmj_tb_test;
     item.clear    = clear;
     item.window   = window;
     item.expected = expected;
-    item.order    = actions.size();
     actions.push_back(item);
   endfunction
 
