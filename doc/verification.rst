@@ -658,9 +658,11 @@ sweep_all_large        Verilator   not run  About 1,000,000 clocks, about seven 
 The other large-build rows in Verilator come from one run of ``make tb-test-large`` (all eleven
 tests that the large group then had, in 12.6 minutes, the build included), apart from
 ``sweep_large``, which ran alone from ``run.sh``. ``qam16_fo_p2_large`` and ``qam16_fo_m2_large``
-were added to the group later and ran alone from ``run.sh`` on this tree, with the options and
-cover points of ``make tb-test-large``. Their build took 50 minutes at two jobs on a loaded
-machine. At 2 GHz the roll-off of the signal lies up to 2 GHz past the dispersion band edge,
+were added to the group later and ran alone from ``run.sh``, with the options and cover points of
+``make tb-test-large``, on the RTL before the last change of the MIMO gradient width and of the
+ADC interface, so they have not run on this tree. Their build took 50 minutes at two jobs on a
+loaded machine. ``slip_pattern``, ``stats`` and ``pattern`` passed before and after that change,
+``slip_pattern`` with the same counts. At 2 GHz the roll-off of the signal lies up to 2 GHz past the dispersion band edge,
 and the model, which has the same coefficients, loses about 0.5 dB against ``qam16_cd_large`` at
 zero offset (17.32 dB). The penalty check therefore measures the design against that model, not
 against a compensator of the whole band. A copy of the ``-2 GHz`` folder whose model symbols were
