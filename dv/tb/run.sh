@@ -42,6 +42,7 @@ tests=(
   "pattern          small scenario       10 pattern  -"
   "idle_reset       small idle_reset     28 -        -"
   "stats            small stats          33 -        -"
+  "slip_pattern     small slips          39 slip_pattern -"
   "latency_large    large latency        1  -        +CLOCKS=260"
   "random_large     large random         34 -        +CLOCKS=600"
   "apb_regs_large   large apb_regs       2  -        -"
@@ -73,6 +74,8 @@ tests=(
   "phase_step       long  scenario       25 phase_step   -"
   "adc_impair       long  scenario       26 adc_impair   -"
   "qam16_cd_large   large scenario       27 qam16_cd_large -"
+  "qam16_fo_p2_large large scenario      37 qam16_fo_p2_large -"
+  "qam16_fo_m2_large large scenario      38 qam16_fo_m2_large -"
   "loops_reset      loops scenario       35 loops_reset  -"
 )
 
