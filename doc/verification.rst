@@ -392,8 +392,8 @@ sweep              small   29    One sweep under traffic, START while pending, r
                                  model, APPLY of the result (group ``sweep``)
 sweep_all          small   30    Every channel requesting while one resets, grant order and bound
                                  (group ``sweep``)
-qam16_fo_p2_large, large   37,   The model's ``qam16_fo_p2_large`` and ``qam16_fo_m2_large`` scenarios:
-_m2_large                  38    16QAM at Es/N0 = 18 dB, 50,000 ps/nm, +2 GHz and -2 GHz offset, scored
+qam16_fo_p2_large  large   37,   The model's ``qam16_fo_p2_large`` and ``qam16_fo_m2_large`` scenarios:
+qam16_fo_m2_large          38    16QAM at Es/N0 = 18 dB, 50,000 ps/nm, +2 GHz and -2 GHz offset, scored
                                  in words 4000 to 5988 against the model (0.3 dB)
 sweep_large        large   31    ``sweep`` in the large build with the model's ``sweep_large`` scenario
                                  (``run.sh`` group ``large_sweep``)
