@@ -21,8 +21,9 @@ Check                                  Issue and reason
                                        search over a four-fold symmetric constellation sees no change at such a step, so the
                                        output stays rotated a quarter turn with no slip counted. The unit test forces a slip with
                                        a 50 degree step instead, and keeps the 90 degree case with zero slips expected. At the
-                                       top level no scenario produced a slip at a channel step, because the pulse and the
-                                       equalizer smooth the step over several symbols.
+                                       top level no scenario with noise produced a slip at a channel step, because the pulse
+                                       and the equalizer smooth the step. The directed 15-phase steps of ``slip_pattern`` do
+                                       produce them.
 ``cd-band``                            In the small build, tones above 0.26 of the sample rate leave the overlap-save filter at
                                        ±12,000 ps/nm below the unity round trip's 47 dB, at worst 40.1 dB (20.8 dB without the
                                        band edge). At the reset band edge (0.3008 of the sample rate) the group delay is 52.7
@@ -126,10 +127,18 @@ none                                   Dispersion sweeps run to their result onl
                                        to compile without the compiler cache.
 none                                   The sweep tests check ``EST_DISP``, ``BUSY`` and event 7 on every poll read, but a read
                                        lands on the exact edge where they change only by chance. ``CYCLE_SLIPS`` and ``FEC_SATS``
-                                       are not predicted to the count, and interrupt event 4 is not forced at the top level.
+                                       are predicted to the count only in ``slip_pattern``, which is noise-free, uses a one-
+                                       symbol phase-search window and has exact zero symbols. Slips of noisy or near-zero symbols
+                                       are not predicted, because the design's rounding and the model's floating point pick
+                                       different estimates there, and ``FEC_SATS`` is checked only with all or no components
+                                       saturated.
 none                                   Signal components past the dispersion band edge are not compensated. A frequency offset
                                        moves the roll-off of a 21.33 GBd signal with 0.2 roll-off past the reset edge by up to 2
-                                       GHz. No run covers a 2 GHz offset at 50,000 ps/nm.
+                                       GHz. ``qam16_fo_p2_large`` and ``qam16_fo_m2_large`` (``make tb-test-large``) run 16QAM at
+                                       ±2 GHz and 50,000 ps/nm with a 0.01 dB penalty and no slips, but they are scored against a
+                                       model with the same band edge, about 0.5 dB below zero offset. They ran on the RTL before
+                                       the MIMO's gradient-symbol width and the ADC interface's input register change, not on the
+                                       release tree.
 none                                   The vectoring CORDIC truncates its shifts, so its angle error grows as the input magnitude
                                        falls. The timing detector and the estimator use no guard bits, and no test drives them
                                        with a low-power input.
