@@ -30,20 +30,10 @@ Check                                  Issue and reason
                                        samples against a 64-sample discard, so the impulse response spreads past it. The large
                                        build meets the bound at ±50,000 ps/nm (48.5 dB). The floating-point model has the same
                                        coefficient, so the penalty check is unaffected.
-``pnr-adc_if_s16``                     The routed ADC interface at 16 samples per clock has no equivalence proof. The equivalence
-                                       checker gave no answer in 1,800 s, nor in 1,200 s with the reset named. Its layout is
-                                       clean at both corners, but it was built before the deskew kept enough previous words at
-                                       reduced widths (eight words per lane at 16 samples, one before), so its figures no longer
-                                       match its RTL.
 ``pnr-bps_s16``                        The routed phase search at 16 symbols and 4 test phases is clean at both corners, but in
                                        ``make pnr`` the equivalence checker gave no answer in 1,800 s. The same job run again by
                                        hand, on three threads with 2,100 s, proved the routed netlist equal in 1,002 s. ``make
                                        pnr`` was not run again on it.
-``pnr-top_glue``                       The routed top glue is clean at both corners, but the equivalence checker ends with no
-                                       answer under the standard job, at a control hazard on the second flip-flop of the top's
-                                       reset synchronizer, which the synthesized netlist shows as well. With the control rule
-                                       off, which leaves glitches on clocks and resets unchecked, it proves the routed glue
-                                       equal.
 ``gls-tb-foe``                         The frequency-estimator testbench requires known bits on every output line, but the word
                                        after reset carries unknown data in any four-state run, because the datapath registers
                                        have no reset (the RTL in the event-driven simulator shows the same line). On the netlist
@@ -146,6 +136,11 @@ none                                   The first delay commutators of the 1024-p
                                        flops, not RAM behind the wrapper. Each delays two words of 256 lanes, and the register-
                                        file macro is 64 rows deep, so a macro version would take 256 macros of which two rows are
                                        used. Every other array over 4,096 bits maps onto macros.
+none                                   The register block forms the APB ready (``pready``) with the synchronized reset as a data
+                                       term. The reset comes from a flip-flop, so the path is timed, and the register unit test
+                                       and the equivalence check of the routed register block pass, but a reset is used as data
+                                       against the house rule. It was found by reading the code after the RTL was frozen for the
+                                       synthesis and layout runs of this tree, and is not changed.
 none                                   Below 128 samples per clock, the ADC interface loops take a word as clean when it and the
                                        word before it were accepted, but a deskew past one word reaches further back, so their
                                        statistics can include zeros of an earlier rejected word. This was found by reading the
