@@ -9,11 +9,13 @@ Each distinct test command of the table first runs once on an unmutated copy
 of the tree. Each row is then applied to its own copy. A mutant is killed
 only when the clean run of its test passed and the mutant's run failed on a
 testbench check, which the unit scripts mark with a line starting with
-CHECK_MARKER. Any other failure is an error: a copy that does not build, a
-crash, a host fault, a wall-clock time-out, a failure without the marker, or
-a clean run that did not pass. A survivor whose row carries a proof command
-is then proved equivalent if that command exits 0. Errors, and survivors
-without a waiver, fail the run. Prints one line per mutant and a total.
+CHECK_MARKER. The run of a mutant ends at that line. Any other failure is an
+error: a copy that does not build, a crash, a host fault, a wall-clock
+time-out, a failure without the marker, or a clean run that did not pass. A
+survivor whose row carries a proof command is then proved equivalent if that
+command exits 0. Errors, and survivors without a waiver, fail the run.
+Prints one line per mutant with the processor and wall time of its runs,
+and a total.
 
 A copy is deleted once its result is recorded. A copy whose mutant was not
 killed or proved keeps its logs and test outputs, without Verilator's
@@ -31,14 +33,18 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 JOINED = ROOT / "dv/mutants/joined.txt"
 CHECK_MARKER = "TB CHECK FAILED"
+# Status of a mutant run that was ended at its first failed testbench check
+CHECK_STOP = "stopped at a failed check"
 HOST_FAULTS = ("No space left on device", "Cannot allocate memory", "virtual memory exhausted")
 # A Python exception is a crash of the test, even where it exits as a check would
 CRASH_TEXT = ("Traceback (most recent call last)",)
@@ -90,25 +96,101 @@ class Slots:
 SLOTS = Slots()
 
 
-def run_test(command, tree, timeout):
-    """Runs a test command in a tree on one job slot. Returns (status, output),
-    with status None on a time-out."""
-    token = SLOTS.acquire()
+class Times:
+    """Processor and wall seconds of the runs of one row, by kind of run."""
+
+    def __init__(self):
+        self.cpu = collections.Counter()
+        self.wall = collections.Counter()
+
+    def add(self, kind, cpu, wall):
+        self.cpu[kind] += cpu
+        self.wall[kind] += wall
+
+    def text(self):
+        return ", ".join(f"{kind} {self.cpu[kind]:.0f} s cpu {self.wall[kind]:.0f} s wall"
+                         for kind in self.cpu)
+
+
+def session_seconds(session):
+    """Processor seconds of the live processes of a session other than its
+    leader, with their reaped children."""
+    ticks = os.sysconf("SC_CLK_TCK")
+    total = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit() or int(entry) == session:
+            continue
+        try:
+            text = pathlib.Path("/proc", entry, "stat").read_text()
+        except OSError:
+            continue
+        fields = text[text.rindex(")") + 2:].split()
+        if int(fields[3]) == session:
+            total += sum(int(value) for value in fields[11:15])
+    return total / ticks
+
+
+def run_test(command, tree, timeout, times=None, kind="test", slot=True, stop_on_check=False):
+    """Runs a test command in a tree on one job slot. Returns (status,
+    output), with status None on a time-out and CHECK_STOP where the run was
+    ended at its first failed testbench check. The processor time of the
+    command and of every process under it is added to times."""
+    token = SLOTS.acquire() if slot else None
+    start = time.monotonic()
+    lines = []
+    ended = {"seconds": 0.0, "why": None}
+    lock = threading.Lock()
+
+    def end(why):
+        # Stop every process of the session before reading their times, so
+        # none is reaped in between and counted twice
+        with lock:
+            if ended["why"]:
+                return
+            ended["why"] = why
+            try:
+                os.killpg(process.pid, signal.SIGSTOP)
+                ended["seconds"] = session_seconds(process.pid)
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
     try:
-        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return None, ""
+        # A new session, so a time-out or a stop ends every process of the test
+        process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        timer = threading.Timer(timeout, end, ("timeout",))
+        timer.start()
+        for raw in process.stdout:
+            line = raw.decode(errors="replace")
+            lines.append(line)
+            if stop_on_check and line.startswith(CHECK_MARKER):
+                end("check")
+        _, wait_status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
+        process.stdout.close()
     finally:
-        SLOTS.release(token)
-    return result.returncode, result.stdout + result.stderr
+        if slot:
+            SLOTS.release(token)
+    if times is not None:
+        times.add(kind, usage.ru_utime + usage.ru_stime + ended["seconds"],
+                  time.monotonic() - start)
+    text = "".join(lines)
+    if ended["why"] == "timeout":
+        return None, text
+    if ended["why"] == "check":
+        return CHECK_STOP, text
+    return process.returncode, text
 
 
 def classify(status, output):
     """Outcome of a failed test run: a testbench check or an error."""
     if status is None:
         return "error", "wall-clock time-out"
-    if status < 0 or status >= 128:
+    if status == CHECK_STOP:
+        status = 1
+    elif status < 0 or status >= 128:
         return "error", f"exit status {status}, killed by a signal"
     for text in HOST_FAULTS:
         if text in output:
@@ -199,57 +281,62 @@ def apply(row, tree):
 # ----------------------------------------------------------------------------
 def run_clean(command, tree, timeout):
     """Runs one test command on an unmutated copy. Returns (passed, detail,
-    size of the copy in kB)."""
+    size of the copy in kB, times)."""
+    times = Times()
     copy_tree(tree)
-    status, output = run_test(command.replace("{build}", str(tree / "build")), tree, timeout)
+    status, output = run_test(command.replace("{build}", str(tree / "build")), tree, timeout,
+                              times, "clean")
     if status == 0:
-        return True, "", release(tree, False)
+        return True, "", release(tree, False), times
     kind, detail = classify(status, output)
     if kind == "check":
         detail = f"exit status {status} on a testbench check"
-    return False, detail + "\n" + output[-400:], release(tree, True)
+    return False, detail + "\n" + output[-400:], release(tree, True), times
 
 
 def run_and_release(row, build, timeout, clean):
     """Runs one row, then deletes its copy. Returns (row, outcome, detail,
-    size of the copy in kB)."""
-    row, outcome, detail = run_row(row, build, timeout, clean)
+    size of the copy in kB, times)."""
+    times = Times()
+    row, outcome, detail = run_row(row, build, timeout, clean, times)
     kept = outcome not in ("killed", "proved equivalent")
-    return row, outcome, detail, release(build / row["id"], kept)
+    return row, outcome, detail, release(build / row["id"], kept), times
 
 
-def run_row(row, build, timeout, clean):
+def run_row(row, build, timeout, clean, times):
     tree = build / row["id"]
     copy_tree(tree)
     if not apply(row, tree):
         return row, "line-gone", ""
-    unit_list = tree / "rtl" / f"{row['unit']}.f"
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "-f", str(unit_list)], cwd=tree, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row, "error", "the mutant does not build\n" + lint.stderr[-400:]
-
-    passed, detail, _ = clean.result()
+    passed, detail = clean.result()[:2]
     if not passed:
         return row, "error", "the clean run of its test failed: " + detail
 
     command = row["test"].replace("{build}", str(tree / "build"))
-    status, output = run_test(command, tree, timeout)
-    if status != 0:
-        kind, detail = classify(status, output)
-        if kind == "check":
-            return row, "killed", ""
+    status, output = run_test(command, tree, timeout, times, "test", stop_on_check=True)
+    kind, detail = classify(status, output) if status != 0 else ("pass", "")
+    if kind == "check":
+        return row, "killed", ""
+
+    # A mutant that its test did not kill is linted with its unit, so one
+    # that does not build is reported as such
+    unit_list = tree / "rtl" / f"{row['unit']}.f"
+    lint, lint_output = run_test(f"verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "
+                                 f"-f {unit_list}", tree, timeout, times, "lint", slot=False)
+    if lint != 0:
+        return row, "error", "the mutant does not build\n" + lint_output[-400:]
+    if kind == "error":
         return row, "error", detail + "\n" + output[-400:]
     if row.get("proof", "").strip():
-        return prove(row, tree, timeout)
+        return prove(row, tree, timeout, times)
     return row, "survived", output[-400:]
 
 
-def prove(row, tree, timeout):
+def prove(row, tree, timeout, times):
     # The proof runs in the original tree, because it compares the original
     # module with a mutated copy that it writes itself
     command = row["proof"].replace("{build}", str(tree / "build"))
-    status, output = run_test(command, ROOT, timeout)
+    status, output = run_test(command, ROOT, timeout, times, "proof")
     if status is None:
         return row, "survived", "proof timed out"
     if status != 0:
@@ -258,6 +345,7 @@ def prove(row, tree, timeout):
 
 
 def main():
+    sys.stdout.reconfigure(line_buffering=True)
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -287,15 +375,19 @@ def main():
         futures = [pool.submit(run_and_release, r, build, args.timeout, clean[r["test"]])
                    for r in rows]
         sizes = []
+        totals = Times()
         for index, command in enumerate(commands):
-            passed, detail, kilobytes = clean[command].result()
+            passed, detail, kilobytes, times = clean[command].result()
             sizes.append(kilobytes)
-            print(f"clean{index} {'passed' if passed else 'FAILED'}: {command}")
+            totals.add("clean", times.cpu["clean"], times.wall["clean"])
+            print(f"clean{index} {'passed' if passed else 'FAILED'} ({times.text()}): {command}")
             if not passed:
                 print("    " + detail.strip().replace("\n", "\n    "))
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, detail, kilobytes = future.result()
+            row, outcome, detail, kilobytes, times = future.result()
             sizes.append(kilobytes)
+            for kind in times.cpu:
+                totals.add(kind, times.cpu[kind], times.wall[kind])
             waived = row.get("waiver", "").strip()
             if outcome == "survived" and waived:
                 counts["waived"] += 1
@@ -304,11 +396,14 @@ def main():
             ok = outcome in ("killed", "proved equivalent") or (outcome == "survived" and waived)
             bad += 0 if ok else 1
             note = f" (waived: {waived})" if waived and outcome == "survived" else ""
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{note}")
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{note} "
+                  f"({times.text()})")
             if detail and (outcome == "proved equivalent" or not ok):
                 print("    " + detail.strip().replace("\n", "\n    "))
     print(f"copies: {len(sizes)}, the largest {max(sizes, default=0) / 1024:.0f} MB before it was "
           f"deleted, {copy_kilobytes(build) / 1024:.0f} MB kept")
+    minutes = ", ".join(f"{kind} {totals.cpu[kind] / 60:.1f} min" for kind in totals.cpu)
+    print(f"processor time: {minutes}")
     print(f"{len(rows) - bad} of {len(rows)} mutants killed, proved equivalent or waived "
           f"({counts['killed']} killed, {counts['proved equivalent']} proved, "
           f"{counts['waived']} waived, {counts['survived']} survived, "
