@@ -19,6 +19,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -30,6 +31,8 @@ sys.path.insert(0, str(HERE.parent))
 from run_mutants import TABLE, apply, unit_files  # noqa: E402
 
 COMPLEMENT = {">=": "<", "<=": ">", ">": "<=", "<": ">="}
+NOT_EQUIVALENT = re.compile(r"Could not prove equivalence of partition .*: "
+                            r"partitions not equivalent")
 
 
 def control_text(old, new):
@@ -62,15 +65,27 @@ def run_eqy(name, wanted, row, new, params, work, jobs):
                                       gold=" ".join(str(p) for p in gold),
                                       gate=" ".join(str(p) for p in gate)))
 
+    # A control is refuted by its first partition found not equivalent, so
+    # its run ends there instead of proving every other partition
     start = time.monotonic()
-    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(tree / "eqy"), str(config)],
-                            cwd=tree, capture_output=True, text=True,
-                            env=dict(os.environ, TMPDIR="/tmp"))
+    process = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", str(tree / "eqy"), str(config)],
+                               cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True,
+                               env=dict(os.environ, TMPDIR="/tmp"))
+    lines = []
+    refuted = False
+    for line in process.stdout:
+        lines.append(line)
+        if wanted == "refuted" and NOT_EQUIVALENT.search(line):
+            refuted = True
+            os.killpg(process.pid, signal.SIGKILL)
+    returncode = process.wait()
     seconds = time.monotonic() - start
-    (tree / "eqy.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+    output = "".join(lines)
+    (tree / "eqy.log").write_text(output)
+    if returncode == 0 and "DONE (PASS" in output:
         verdict = "proved"
-    elif "DONE (FAIL" in result.stdout and "partitions not equivalent" in result.stdout:
+    elif refuted or ("DONE (FAIL" in output and "partitions not equivalent" in output):
         verdict = "refuted"
     else:
         verdict = "error"
