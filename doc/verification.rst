@@ -626,8 +626,10 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults on lines th
 gives the old and new text, the test that should catch it, and a waiver or a proof command where
 one applies. ``make mutants`` applies each row to its own copy of the tree and runs its test. A
 copy that does not build, a wall-clock time-out and a test that died of the host (full disk,
-memory) are no kill. A survivor whose row has a proof command is then proved equivalent or stays
-a survivor, and a survivor with a waiver passes.
+memory) are no kill. A mutant's test is ended at its first failed testbench check, and only a
+mutant that its test did not kill is then linted with its unit, to tell a copy that does not
+build from a survivor. A survivor whose row has a proof command is then proved equivalent or
+stays a survivor, and a survivor with a waiver passes.
 
 Four survivors change a clamp comparison to include equality, where both branches give the same
 value. ``equiv/prove.py`` proves each with eqy against the module that holds the line, at that
@@ -662,7 +664,8 @@ which must fail in the unrolled run, a second control shortens the sideband dela
 copy by one clock and must leave the induction unproved.
 
 Every proof is paired with a control run, in which an edit that exposes the difference is applied,
-and which must be refuted, so a setup that proves everything cannot pass.
+and which must be refuted, so a setup that proves everything cannot pass. An eqy control ends at
+its first partition found not equivalent.
 
 The following table gives the outcome of the last run of all 30 rows, with M16 from its own run
 (``run_mutants.py --only M16``) after its proof was added.
