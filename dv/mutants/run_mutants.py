@@ -294,16 +294,17 @@ def run_clean(command, tree, timeout):
     return False, detail + "\n" + output[-400:], release(tree, True), times
 
 
-def run_and_release(row, build, timeout, clean):
+def run_and_release(row, build, timeouts, clean):
     """Runs one row, then deletes its copy. Returns (row, outcome, detail,
     size of the copy in kB, times)."""
     times = Times()
-    row, outcome, detail = run_row(row, build, timeout, clean, times)
+    row, outcome, detail = run_row(row, build, timeouts, clean, times)
     kept = outcome not in ("killed", "proved equivalent")
     return row, outcome, detail, release(build / row["id"], kept), times
 
 
-def run_row(row, build, timeout, clean, times):
+def run_row(row, build, timeouts, clean, times):
+    timeout, proof_timeout = timeouts
     tree = build / row["id"]
     copy_tree(tree)
     if not apply(row, tree):
@@ -328,7 +329,7 @@ def run_row(row, build, timeout, clean, times):
     if kind == "error":
         return row, "error", detail + "\n" + output[-400:]
     if row.get("proof", "").strip():
-        return prove(row, tree, timeout, times)
+        return prove(row, tree, proof_timeout, times)
     return row, "survived", output[-400:]
 
 
@@ -349,7 +350,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=1200, help="wall seconds of a test run")
+    parser.add_argument("--proof-timeout", type=int, default=3600,
+                        help="wall seconds of a proof with its controls")
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
     args = parser.parse_args()
 
@@ -372,7 +375,8 @@ def main():
         # Clean runs are queued first, so no mutant waits on one that has no thread
         clean = {command: pool.submit(run_clean, command, build / f"clean{index}", args.timeout)
                  for index, command in enumerate(commands)}
-        futures = [pool.submit(run_and_release, r, build, args.timeout, clean[r["test"]])
+        timeouts = (args.timeout, args.proof_timeout)
+        futures = [pool.submit(run_and_release, r, build, timeouts, clean[r["test"]])
                    for r in rows]
         sizes = []
         totals = Times()
