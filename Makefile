@@ -149,15 +149,23 @@ $(LONG_TARGETS): long-%: test-top
 	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
 	  $(CHECK) top-$* bash dv/tb/run.sh $(BUILD)/top long $* && rm -rf $(BUILD)/top/scenarios/$* || true
 
-# Outside CI: the estimator's 200 trials in each build, and its accuracy
-# corners and sweep time in the large build. The runs in the second simulator
-# (test-sim2 in CI, test-long-sim2 and test-large outside it) are in the tool
-# include.
+# Outside CI: the estimator's 200 trials in each build, its accuracy corners
+# and sweep time in the large build, and one small-build case with a narrower
+# engine (ENGINE_LANES). The runs in the second simulator (test-sim2 in CI,
+# test-long-sim2 and test-large outside it) are in the tool include.
+EST_ENGINE_LANES ?= 16
+
+.PHONY: test-est-lanes
+
 trials:
 	@BMJ_CHECK_DIRS=$(BUILD)/trials $(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials both || true
 
 test-est-large:
 	@BMJ_CHECK_DIRS=$(BUILD)/unit/est $(CHECK) unit-est-large bash dv/unit/est/run.sh $(BUILD)/unit/est large || true
+
+test-est-lanes:
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/est $(CHECK) unit-est-lanes bash dv/unit/est/run.sh $(BUILD)/unit/est lanes \
+	  $(EST_ENGINE_LANES) || true
 
 # ----------------------------------------------------------------------------
 # Formal proofs and coverage

@@ -42,11 +42,11 @@ def perm_bin(position, log2n):
     return value
 
 
-def lane_bins(points):
+def lane_bins(points, lanes=EST_LANES):
     """Bin of (clock, lane) in the digit order of a points-point block."""
     log2n = points.bit_length() - 1
-    clocks = points // EST_LANES
-    return np.array([[perm_bin(c * EST_LANES + l, log2n) for l in range(EST_LANES)]
+    clocks = points // lanes
+    return np.array([[perm_bin(c * lanes + l, log2n) for l in range(lanes)]
                      for c in range(clocks)])
 
 
@@ -320,9 +320,9 @@ def tone_snapshot(rng, tones, noise, points):
     return re, im
 
 
-def sweep_clocks_passes(points, disp_max):
+def sweep_clocks_passes(points, disp_max, lanes=EST_LANES):
     """Clocks of the passes alone: the snapshot transform and every trial."""
-    rows = 2 * (2 * SNAPSHOT // points - 1) * points // EST_LANES
+    rows = 2 * (2 * SNAPSHOT // points - 1) * points // lanes
     coarse = 2 * disp_max // COARSE_STEP + 1
     fine = 2 * FINE_SPAN // FINE_STEP + 1
     return rows * (1 + coarse + fine)

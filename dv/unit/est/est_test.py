@@ -101,22 +101,44 @@ def write_case(path, re, im):
                     handle.write("%08x\n" % value)
 
 
+def trial_cases(args):
+    """One part of a trial set, the same whatever the number of parts.
+
+    The whole set is drawn from the seed, and every trial draws its snapshot
+    from a generator of its own, seeded by the set's seed and its number.
+    """
+    rng = np.random.default_rng(args.seed)
+    cases = corner_cases(rng, args.disp_max) if args.corners else []
+    cases += random_cases(rng, args.trials - len(cases), args.disp_max)
+    first = args.part * args.trials // args.parts
+    last = (args.part + 1) * args.trials // args.parts
+    chosen = cases[first:last]
+    for offset, case in enumerate(chosen):
+        case["trial"] = first + offset
+        case["seed"] = args.seed
+    return chosen
+
+
 def generate(args):
     os.makedirs(args.dir, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     if args.trials:
-        cases = corner_cases(rng, args.disp_max) if args.corners else []
-        cases += random_cases(rng, args.trials - len(cases), args.disp_max)
+        cases = trial_cases(args)
     else:
         cases = directed_cases(args.disp_max)
-        if args.saturation:
+        if args.case is not None:
+            cases = [cases[args.case]]
+        elif args.saturation:
             cases += saturation_cases()
     estimator = model.Estimator(args.points, args.disp_max)
     for index, case in enumerate(cases):
+        source = rng
+        if "trial" in case:
+            source = np.random.default_rng([case["seed"], case["trial"]])
         if case.get("kind") == "tones":
-            re, im = model.tone_snapshot(rng, case["tones"], case["noise"], args.points)
+            re, im = model.tone_snapshot(source, case["tones"], case["noise"], args.points)
         else:
-            re, im = model.channel(rng, case["modulation"], case["esn0"], case["disp"],
+            re, im = model.channel(source, case["modulation"], case["esn0"], case["disp"],
                                    case["offset"])
         write_case(os.path.join(args.dir, "case_%03d.hex" % index), re, im)
         if args.with_model and "disp" in case:
@@ -129,7 +151,8 @@ def generate(args):
             samples = model.capture(re, im)
             case["model_khat"] = estimator.khat(estimator.spectra(samples))
     with open(os.path.join(args.dir, "cases.json"), "w") as handle:
-        json.dump(dict(points=args.points, disp_max=args.disp_max, cases=cases), handle)
+        json.dump(dict(points=args.points, disp_max=args.disp_max, lanes=args.lanes, cases=cases),
+                  handle)
     print("est vectors: %d cases in %s" % (len(cases), args.dir))
 
 
@@ -169,21 +192,21 @@ def check_results(checker, setup, rows, expected_count, compare_model):
     cases = setup["cases"]
     checker.expect(len(rows) == expected_count,
                    "%d results, expected %d" % (len(rows), expected_count))
-    hits = 0
-    counted = 0
+    errors = []
     for row in rows:
         case = cases[row["case"]]
         checker.expect(row["cycles"] <= SWEEP_LIMIT, "case %d: %d clocks" % (row["case"], row["cycles"]))
         checker.expect(row["cycles"] == row["measured"], "case %d: cycle count" % row["case"])
         if "disp" not in case:
             continue
-        counted += 1
         error = row["disp"] - case["disp"]
-        hit = abs(error) <= DISP_TOLERANCE
-        hits += hit
-        if not hit:
-            print("MISS case %d: %s %.1f dB, D %d, offset %.2f GHz, estimate %d (error %d)" %
-                  (row["case"], case["modulation"], case["esn0"], case["disp"],
+        errors.append((error, case))
+        if abs(error) > DISP_TOLERANCE:
+            name = "case %d" % row["case"]
+            if "trial" in case:
+                name = "trial %d of seed %d" % (case["trial"], case["seed"])
+            print("MISS %s: %s %.1f dB, D %d, offset %.3f GHz, estimate %d (error %d)" %
+                  (name, case["modulation"], case["esn0"], case["disp"],
                    case["offset"] / 1e9, row["disp"], error))
         if compare_model:
             checker.expect(abs(row["disp"] - case["model_disp"]) <= MODEL_TOLERANCE,
@@ -192,12 +215,12 @@ def check_results(checker, setup, rows, expected_count, compare_model):
             checker.expect(abs(khat_error) <= KHAT_TOLERANCE,
                            "case %d: k-hat %d, model %d" % (row["case"], signed16(row["freq"]),
                                                             signed16(case["model_khat"])))
-    return hits, counted
+    return errors
 
 
 def check_coefficients(checker, setup, path):
     points = setup["points"]
-    bins = model.lane_bins(points)
+    bins = model.lane_bins(points, setup.get("lanes", model.EST_LANES))
     table = model.sincos_table()
     data = np.loadtxt(path, dtype=np.int64, ndmin=2)
     checker.expect(len(data) > 0, "no coefficients dumped")
@@ -333,29 +356,70 @@ def check_saturation(checker, setup, rows, directory):
             checker.expect(decided, "case %d: model does not decide the inverse saturation" % index)
 
 
+def check_trial_set(checker, setup, cases, total):
+    """The trial set against the specification's conditions and corners."""
+    disp_max = setup["disp_max"]
+    floors = {"qpsk": 10.0, "16qam": 14.0}
+    trials = sorted(case["trial"] for case in cases if "trial" in case)
+    checker.expect(trials == list(range(total)), "trials %d, expected 0 to %d once each" %
+                   (len(trials), total - 1))
+    for case in cases:
+        checker.expect(case["esn0"] >= floors[case["modulation"]],
+                       "trial %d: %s at %.1f dB" % (case["trial"], case["modulation"], case["esn0"]))
+        checker.expect(abs(case["offset"]) <= 2.0e9 and abs(case["disp"]) <= disp_max,
+                       "trial %d: outside the range" % case["trial"])
+    disps = set(case["disp"] for case in cases)
+    offsets = set(case["offset"] for case in cases)
+    midway = [d for d in disps if d % model.COARSE_STEP == model.COARSE_STEP // 2]
+    checker.expect({0, disp_max, -disp_max} <= disps, "zero or a limit missing from the trials")
+    checker.expect(any(d > 0 for d in midway) and any(d < 0 for d in midway),
+                   "no value midway between coarse steps of each sign")
+    checker.expect({2.0e9, -2.0e9} <= offsets, "no trial at each capture edge")
+    checker.expect(len(set(case["modulation"] for case in cases)) == 2, "one modulation only")
+
+
+def is_corner(case, disp_max):
+    return (abs(case["disp"]) in (0, disp_max) or abs(case["offset"]) == 2.0e9
+            or case["disp"] % model.COARSE_STEP == model.COARSE_STEP // 2)
+
+
 def check(args):
     checker = Checker()
-    hits = 0
-    total = 0
+    errors = []
+    all_cases = []
     for directory in args.dir:
         with open(os.path.join(directory, "cases.json")) as handle:
             setup = json.load(handle)
         rows = read_results(os.path.join(directory, "results.txt"))
-        case_hits, counted = check_results(checker, setup, rows, args.expect, args.with_model)
-        hits += case_hits
-        total += counted
+        expected = args.expect if args.expect else len(setup["cases"])
+        errors += check_results(checker, setup, rows, expected, args.with_model)
+        all_cases += setup["cases"]
         cycles = sorted(set(r["cycles"] for r in rows))
-        print("sweep clocks from grant to done: %s (passes alone %d, limit %d)" %
-              (cycles, model.sweep_clocks_passes(setup["points"], setup["disp_max"]), SWEEP_LIMIT))
+        lanes = setup.get("lanes", model.EST_LANES)
+        print("sweep clocks from grant to done: %s (passes alone %d at %d lanes, limit %d)" %
+              (cycles, model.sweep_clocks_passes(setup["points"], setup["disp_max"], lanes), lanes,
+               SWEEP_LIMIT))
         if args.coefficients:
             check_coefficients(checker, setup, os.path.join(directory, "coef.txt"))
         check_sweeps(checker, setup, rows, os.path.join(directory, "cost.txt"), args.with_model)
         if args.with_model:
             check_saturation(checker, setup, rows, directory)
+    total = len(errors)
+    hits = sum(abs(error) <= DISP_TOLERANCE for error, _ in errors)
     print("accuracy: %d of %d within +-%d ps/nm" % (hits, total, DISP_TOLERANCE))
+    if errors:
+        corners = [abs(error) for error, case in errors if is_corner(case, setup["disp_max"])]
+        print("largest error %d ps/nm, mean error %.1f ps/nm, largest at a corner %s" %
+              (max(abs(error) for error, _ in errors), np.mean([error for error, _ in errors]),
+               "%d ps/nm of %d" % (max(corners), len(corners)) if corners else "none run"))
+    if args.trial_set:
+        check_trial_set(checker, setup, all_cases, args.trial_set)
+        checker.expect(total == args.trial_set, "%d trial results, expected %d" %
+                       (total, args.trial_set))
     if args.min_hit_rate is not None:
-        checker.expect(hits >= args.min_hit_rate * total,
-                       "hit rate %.3f below %.2f" % (hits / max(total, 1), args.min_hit_rate))
+        needed = int(np.ceil(args.min_hit_rate * total - 1e-9))
+        checker.expect(total > 0 and hits >= needed,
+                       "%d of %d hits, at least %d needed" % (hits, total, needed))
     else:
         checker.expect(hits == total, "directed accuracy cases missed")
     if checker.failures:
@@ -373,6 +437,11 @@ def main():
     parser.add_argument("--disp-max", type=int, default=12000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--trials", type=int, default=0)
+    parser.add_argument("--part", type=int, default=0)
+    parser.add_argument("--parts", type=int, default=1)
+    parser.add_argument("--case", type=int, default=None)
+    parser.add_argument("--lanes", type=int, default=model.EST_LANES)
+    parser.add_argument("--trial-set", type=int, default=0)
     parser.add_argument("--with-model", action="store_true")
     parser.add_argument("--coefficients", action="store_true")
     parser.add_argument("--saturation", action="store_true")

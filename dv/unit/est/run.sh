@@ -5,8 +5,8 @@
 # ============================================================================
 set -euo pipefail
 
-if [ $# -lt 1 ] || [ $# -gt 2 ]; then
-  echo "usage: run.sh BUILD_DIR [large]" >&2
+if [ $# -lt 1 ] || [ $# -gt 3 ]; then
+  echo "usage: run.sh BUILD_DIR [large | lanes LANES]" >&2
   exit 2
 fi
 
@@ -15,35 +15,60 @@ root=$(cd "$here/../../.." && pwd)
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=${JOBS:-2}
 
-# The large build runs the five accuracy corners one after another on one
-# channel, compiled for speed. Its sweep takes about 20 s of simulation, and
-# the scheduler sequence of the small build is written for two channels.
+# Accuracy cases one after another on one channel, compiled for speed, with
+# the model comparison and the coefficient check
+run_speed() {
+  local label=$1 dir=$2 cases=$3
+  shift 3
+  local params=("$@")
+  if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -O3 \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+    "${params[@]}" --top-module tb_est -Mdir "$dir/obj" -o tb_est \
+    -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv) > "$dir/build.log" 2>&1; then
+    tail -40 "$dir/build.log"
+    echo "$label: FAIL (build)"
+    exit 1
+  fi
+  "$dir/obj/tb_est" +dir="$dir" +mode=trials +cases="$cases" > "$dir/sim.log" 2>&1 || true
+  grep "^tb_est" "$dir/sim.log"
+  if ! grep -q "^tb_est: PASS" "$dir/sim.log"; then
+    tail -20 "$dir/sim.log"
+    echo "$label: FAIL (simulation)"
+    exit 1
+  fi
+  if ! python3 "$here/est_test.py" check --dir "$dir" --expect "$cases" --with-model --coefficients; then
+    echo "$label: FAIL (check)"
+    exit 1
+  fi
+  echo "$label: PASS"
+  exit 0
+}
+
+# The large build runs the five accuracy corners. Its sweep takes about 20 s
+# of simulation, and the scheduler sequence of the small build is written
+# for two channels.
 if [ "${2:-}" = "large" ]; then
   dir="$build/large"
   mkdir -p "$dir"
   python3 "$here/est_test.py" gen --dir "$dir" --points 1024 --disp-max 50000 --seed 11 --with-model
-  if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -O3 \
-    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
-    -GNUM_CHANNELS=4 -GFFT_POINTS=1024 -GDISP_MAX=50000 --top-module tb_est -Mdir "$dir/obj" -o tb_est \
-    -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv) > "$dir/build.log" 2>&1; then
-    tail -40 "$dir/build.log"
-    echo "unit est large: FAIL (build)"
-    exit 1
-  fi
-  "$dir/obj/tb_est" +dir="$dir" +mode=trials +cases=5 > "$dir/sim.log" 2>&1 || true
-  grep "^tb_est" "$dir/sim.log"
-  if ! grep -q "^tb_est: PASS" "$dir/sim.log"; then
-    tail -20 "$dir/sim.log"
-    echo "unit est large: FAIL (simulation)"
-    exit 1
-  fi
-  if ! python3 "$here/est_test.py" check --dir "$dir" --expect 5 --with-model --coefficients; then
-    echo "unit est large: FAIL (check)"
-    exit 1
-  fi
-  echo "unit est large: PASS"
-  exit 0
+  run_speed "unit est large" "$dir" 5 -GNUM_CHANNELS=4 -GFFT_POINTS=1024 -GDISP_MAX=50000
+fi
+
+# A reduced engine in the small build runs one case midway between coarse
+# steps, whose fine pass is not clipped, so its sweep is the longest
+if [ "${2:-}" = "lanes" ]; then
+  lanes=${3:?usage: run.sh BUILD_DIR lanes LANES}
+  dir="$build/lanes_$lanes"
+  mkdir -p "$dir"
+  python3 "$here/est_test.py" gen --dir "$dir" --points 256 --disp-max 12000 --seed 11 --with-model \
+    --case 3 --lanes "$lanes"
+  run_speed "unit est lanes $lanes" "$dir" 1 -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000 \
+    -GENGINE_LANES="$lanes"
+fi
+if [ $# -gt 1 ]; then
+  echo "usage: run.sh BUILD_DIR [large | lanes LANES]" >&2
+  exit 2
 fi
 
 dir="$build/small"

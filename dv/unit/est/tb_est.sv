@@ -10,6 +10,7 @@ module tb_est;
   parameter int NUM_CHANNELS = 2;
   parameter int FFT_POINTS = 256;
   parameter int DISP_MAX = 12000;
+  parameter int ENGINE_LANES = bmj_est_pkg::EST_LANES;
 
   // --------------------------------------------------------------------------
   // Figures from the specification
@@ -18,11 +19,17 @@ module tb_est;
   localparam int WORDS = 64;
   localparam int WORD_SAMPLES = 128;
   localparam int CASE_SAMPLES = WORDS * 2 * WORD_SAMPLES;
-  localparam int CLOCKS = FFT_POINTS / 32;
+  localparam int CLOCKS = FFT_POINTS / ENGINE_LANES;
   localparam int DRAIN_CLOCKS = bmj_fft_pkg::fft_latency(FFT_POINTS, 32, 1'b0) + 40;
   localparam int ABORT_BOUND = DRAIN_CLOCKS + 2;  // reset seen to next grant
   localparam int CAPTURE_STATE = 2;
   localparam int MAX_CASES = 256;
+
+  // A wait for a result ends the run past the sweeps of every channel, each
+  // stretched by the lane ratio, with a capture allowance
+  localparam longint WATCHDOG_CLOCKS =
+      longint'(NUM_CHANNELS) * (longint'(SWEEP_LIMIT) * bmj_est_pkg::EST_LANES / ENGINE_LANES +
+      ABORT_BOUND + 2 * WORDS) + 50000;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -49,7 +56,8 @@ module tb_est;
   bmj_est #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .FFT_POINTS  (FFT_POINTS),
-      .DISP_MAX    (DISP_MAX)
+      .DISP_MAX    (DISP_MAX),
+      .ENGINE_LANES(ENGINE_LANES)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -200,7 +208,7 @@ module tb_est;
   always @(posedge clk) begin
     if (u_dut.u_engine.coef_valid && !u_dut.u_engine.coef_centroid) begin
       bmj_est_pkg::row_tag_t tag;
-      cpx_t [31:0] coef_word;
+      cpx_t [ENGINE_LANES-1:0] coef_word;
       logic signed [15:0] coef_re;
       logic signed [15:0] coef_im;
       logic signed [DISP_W-1:0] tag_disp;
@@ -209,7 +217,7 @@ module tb_est;
       coef_word = u_dut.u_engine.coef;
       if (tag.trial_first) coef_row = 0;
       if (dump_coef && coef_row < 2 * CLOCKS) begin
-        for (int l = 0; l < 32; l++) begin
+        for (int l = 0; l < ENGINE_LANES; l++) begin
           coef_re = coef_word[l].re;
           coef_im = coef_word[l].im;
           $fwrite(coef_file, "%0d %0d %0d %0d %0d %0d %0d\n", tag.channel, int'(tag_disp),
@@ -241,7 +249,16 @@ module tb_est;
   endtask
 
   task automatic wait_done(int channel, int count);
-    while (done_count[channel] < count) @(negedge clk);
+    longint waited = 0;
+    while (done_count[channel] < count) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WATCHDOG_CLOCKS) begin
+        fail($sformatf("watchdog: no result on channel %0d in %0d clocks", channel, waited));
+        $display("tb_est: FAIL (%0d errors)", errors);
+        $finish;
+      end
+    end
   endtask
 
   task automatic reset_channel(int channel, int clocks);

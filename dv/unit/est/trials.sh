@@ -18,7 +18,7 @@ jobs=${JOBS:-2}
 sims=${TRIAL_SIMS:-4}
 trials=200
 
-# Build parameters and the seed of each build's first part
+# Build parameters and the seed of each build's trial set
 declare -A params=(
   [small]="-GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000"
   [large]="-GNUM_CHANNELS=4 -GFFT_POINTS=1024 -GDISP_MAX=50000"
@@ -31,11 +31,11 @@ run_build() {
   local name=$1
   local obj="$build/$name/obj"
   local parts=$sims
-  local per_part=$((trials / parts))
-  if [ $((per_part * parts)) -ne $trials ]; then
-    echo "trials.sh: $parts simulators do not divide $trials trials" >&2
+  if [ "$parts" -lt 1 ] || [ "$parts" -gt $trials ]; then
+    echo "trials.sh: $parts simulators for $trials trials" >&2
     return 1
   fi
+  rm -rf "$build/$name"/part_*
   mkdir -p "$build/$name"
 
   # A large-build sweep takes about 20 s of simulation, so the model is
@@ -51,23 +51,28 @@ run_build() {
     return 1
   fi
 
-  # Equal parts from consecutive seeds, one simulator each; the corners of
-  # the specification lead the first part
+  # One trial set per build, its corners first, split into one part per
+  # simulator. Every trial has a seed of its own, so the set does not depend
+  # on the number of parts.
   local pids=()
   local dirs=()
   local part
   for ((part = 0; part < parts; part++)); do
     local dir="$build/$name/part_$part"
-    local corners=()
     mkdir -p "$dir"
-    if [ $part -eq 0 ]; then
-      corners=(--corners)
+    if ! python3 "$here/est_test.py" gen --dir "$dir" --points "${points[$name]}" \
+      --disp-max "${disp_max[$name]}" --seed "${seed[$name]}" --trials $trials --corners \
+      --part $part --parts "$parts"; then
+      echo "trials est $name: FAIL (vectors)"
+      return 1
     fi
-    python3 "$here/est_test.py" gen --dir "$dir" --points "${points[$name]}" \
-      --disp-max "${disp_max[$name]}" --seed $((seed[$name] + part)) --trials "$per_part" "${corners[@]}"
-    "$obj/tb_est" +dir="$dir" +mode=trials +cases="$per_part" +no_coef > "$dir/sim.log" 2>&1 &
-    pids+=($!)
     dirs+=(--dir "$dir")
+  done
+  for ((part = 0; part < parts; part++)); do
+    local dir="$build/$name/part_$part"
+    local count=$(((part + 1) * trials / parts - part * trials / parts))
+    "$obj/tb_est" +dir="$dir" +mode=trials +cases="$count" +no_coef > "$dir/sim.log" 2>&1 &
+    pids+=($!)
   done
 
   local status=0
@@ -80,7 +85,7 @@ run_build() {
   done
 
   echo "trials est $name:"
-  if ! python3 "$here/est_test.py" check "${dirs[@]}" --expect "$per_part" --min-hit-rate 0.95; then
+  if ! python3 "$here/est_test.py" check "${dirs[@]}" --trial-set $trials --min-hit-rate 0.95; then
     status=1
   fi
   if [ $status -ne 0 ]; then
