@@ -252,16 +252,23 @@ the band apart, above and below the inverse    blocks that must and that may sat
 full scale                                     run, the intended outcome decided by the model
 =============================================  ====================================================
 
-``make trials`` runs 200 seeded trials in each build, 50 per simulator, on seeds of each build's
-own. The first ten trials of a build are the corners of the specification, each at the lowest
-Es/N0 of its modulation: zero dispersion twice, each limit with an offset of +2 GHz and of -2 GHz,
-a value midway between coarse steps of each sign, and an offset of exactly +2 GHz and of -2 GHz
-at a random dispersion. The other trials alternate QPSK at Es/N0 from 10 to 14 dB and 16QAM at
-14 to 18 dB, with the dispersion drawn over the whole range and the offset over +-2 GHz. The
-polarization rotation is random in every trial. Every miss is printed, and a build fails below
-95 % within +-100 ps/nm. ``make test-est-large`` runs the five accuracy corners of the unit test
-in the large build, one sweep at a time, with the model comparison, the coefficient check and the
-sweep time. Both targets are outside CI.
+``make trials`` runs 200 seeded trials in each build, split over parallel simulators
+(``TRIAL_SIMS``, 4 by default). Each build draws its trial set from a seed of its own (2001 small,
+5001 large), and every trial draws its snapshot from a generator seeded by that seed and the trial
+number, so the set does not depend on the split. The first ten trials of a build are the corners
+of the specification, each at the lowest Es/N0 of its modulation: zero dispersion twice, each
+limit with an offset of +2 GHz and of -2 GHz, a value midway between coarse steps of each sign,
+and an offset of exactly +2 GHz and of -2 GHz at a random dispersion. The other trials alternate
+QPSK at Es/N0 from 10 to 14 dB and 16QAM at 14 to 18 dB, with the dispersion drawn over the whole
+range and the offset over +-2 GHz. The polarization rotation is random in every trial. Every miss
+is printed with its trial number and seed. A build fails when fewer than 190 of its 200 results
+lie within +-100 ps/nm, when a result is missing, or when the set lacks a corner or breaks a
+condition of the specification. ``make test-est-large`` runs the five accuracy corners of the unit
+test in the large build, one sweep at a time, with the model comparison, the coefficient check and
+the sweep time. ``make test-est-lanes`` builds the small build with ``ENGINE_LANES`` set by
+``EST_ENGINE_LANES`` (16 by default) and runs the midway corner at 16QAM and 14 dB with the same
+checks. These targets are outside CI. Every wait for a result ends the run as failed past
+``NUM_CHANNELS`` sweeps of the specification's limit, scaled by ``32 / ENGINE_LANES``.
 
 A SymbiYosys harness in ``dv/formal/est`` proves the scheduler by unbounded induction
 (property-directed reachability) with two and with three channels, a drain of 4 clocks and sweeps
@@ -279,34 +286,45 @@ Run                                         Result
 ==========================================  ===================================================
 ``run.sh``, small build                     Passed: 8 results of 8 within +-100 ps/nm, every
                                             result within 40 ps/nm of the model, trial costs
-                                            within 0.14 % of the model, 378,368 coefficients
+                                            within 0.14 % of the model, 544,768 coefficients
                                             with ``|c - H|`` at most 8.27e-4 and phase error at
                                             most 1.32e-4 turn, grant passed on 63 clocks after
                                             the reset, saturation counts of all 11 sweeps within
-                                            the model's bounds (forward 126 of 126 for the loud
-                                            tone, inverse 11,124 within 9,848 to 12,033 for the
-                                            loud pair, zero elsewhere)
-``make test-est-large``                     Passed: 5 results of 5 within +-100 ps/nm, every
-                                            result within 40 ps/nm of the model, trial costs
-                                            within 0.13 % of the model, 2,478,080 coefficients
-                                            with ``|c - H|`` at most 8.49e-4 and phase error at
-                                            most 1.35e-4 turn, no saturated block (as the model
-                                            gives), sweep 243,107 clocks (219,107 at the two
-                                            limits, where the fine pass is clipped)
+                                            the model's bounds (forward 126 of 126 and inverse
+                                            12,489 within 0 to 12,600 for the loud tone, inverse
+                                            11,124 within 9,848 to 12,033 for the loud pair,
+                                            zero elsewhere)
+``make test-est-large``                     Passed: 5 results of 5 within +-100 ps/nm, largest
+                                            error 50 ps/nm, every result within 40 ps/nm of the
+                                            model, trial costs within 0.13 % of the model,
+                                            2,478,080 coefficients with ``|c - H|`` at most
+                                            8.49e-4 and phase error at most 1.35e-4 turn, no
+                                            saturated block (as the model gives), sweep 243,107
+                                            clocks (219,107 at the two limits, where the fine
+                                            pass is clipped)
+``make test-est-lanes``, 16 lanes           Passed: the midway case (16QAM, 14 dB, -1,750
+                                            ps/nm, 1.3 GHz) at -1,760 ps/nm, within 40 ps/nm
+                                            of the model, trial costs within 0.10 % of the
+                                            model, 51,200 coefficients with ``|c - H|`` at most
+                                            8.31e-4 and phase error at most 1.32e-4 turn in the
+                                            16-lane digit order, sweep 203,783 clocks
 ``make trials``, small build                Passed: 200 of 200 within +-100 ps/nm, no miss,
-                                            largest error 63 ps/nm, the ten corners within
-                                            30 ps/nm, sweep 101,951 clocks (76,751 with the
-                                            fine pass clipped at a limit)
-``make trials``, large build                Passed: 200 of 200 within +-100 ps/nm, no miss,
-                                            largest error 80 ps/nm, the ten corners within
-                                            50 ps/nm, sweep 243,107 clocks (219,107 with the
-                                            fine pass clipped at a limit)
+                                            largest error 67 ps/nm, mean error 0.1 ps/nm, the
+                                            ten corners within 40 ps/nm, sweep 101,951 clocks
+                                            (76,751 with the fine pass clipped at a limit)
+``make trials``, large build                Not finished: stopped after 96 of the 200 trials
+                                            (trials 0 to 31, 66 to 97 and 133 to 164, the ten
+                                            corners among them), 96 of 96 within +-100 ps/nm,
+                                            no miss, largest error 81 ps/nm, the ten corners
+                                            within 60 ps/nm, sweep 243,107 clocks (219,107 with
+                                            the fine pass clipped at a limit). A run takes about
+                                            75 processor minutes of simulation
 Formal, two and three channels              Proved, cover reached
 ==========================================  ===================================================
 
 Not covered: the large build runs only outside CI (``make test-est-large`` and ``make trials``),
 because its sweep takes about 20 s of simulation per case, and the testbench has not been run in
-the second simulator. The whole unit is synthesized and timed at full size (``make synth``). It
+the second simulator. ``ENGINE_LANES`` is run at 32 and at 16 only. The whole unit is synthesized and timed at full size (``make synth``). It
 meets setup at the slow corner, with the shared CORDIC and the cost subtractions inside that row,
 and misses hold at the fast corner by 1.4 ps at the capture memories' write-data pins before
 layout (see the known issues). The inverse saturation
