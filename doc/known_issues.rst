@@ -80,10 +80,16 @@ none                                   The glue layouts time only the parent's o
                                        there, and the boundary to each unit is timed only through the port delays of the
                                        constraints. ``est_rest_glue`` places the estimator's transforms at 8 lanes, which are
                                        laid out only at 16 lanes, and its sine tables are timed in ``cd_coef``.
-none                                   The estimator testbench has no lane parameter. Runs from a modified copy passed at 16
-                                       lanes. At 8 lanes every sweep took 407,447 clocks, over the 333,000 limit, because the
-                                       sweep time grows as the lane count falls. The estimator's scheduler does not elaborate at
-                                       ``NUM_CHANNELS=1``, which no build uses.
+none                                   The estimator testbench runs a narrower engine in one small-build case only (``make test-
+                                       est-lanes``, 16 lanes, sweep 203,783 clocks). At 8 lanes, from a modified copy, every
+                                       sweep took 407,447 clocks, over the 333,000 limit, because the sweep time grows as the
+                                       lane count falls. The estimator's scheduler does not elaborate at ``NUM_CHANNELS=1``,
+                                       which no build uses.
+none                                   The large build's 200 trials on the current trial set have not run to the end. A run was
+                                       stopped after 96 trials (0 to 31, 66 to 97 and 133 to 164, the corners among them), all
+                                       within ±100 ps/nm, largest error 81 ps/nm, on a machine loaded to about six times its
+                                       cores. The set takes about 75 processor minutes of simulation. The last complete large-
+                                       build run, on the earlier trial set, passed 200 of 200.
 none                                   The discard still carries about 104,000 hold-repair buffers after the port hold delay,
                                        from skew across its own clock tree, and its 25% utilization was set for the older hold
                                        load.
@@ -110,8 +116,9 @@ none                                   Dispersion sweeps run to their result onl
                                        minutes on a loaded machine), because a small-build sweep takes about 102,000 clocks. CI
                                        checks a sweep's start, its refusal while pending and its drop by a channel reset. No
                                        large-build sweep has run to its result. One takes about 243,000 clocks, about 100 minutes
-                                       at the 42 clocks a second of the large build in Verilator, and a run on a loaded machine
-                                       was stopped after about 46,000 clocks. ``sweep_all_large`` takes about 1,000,000 clocks.
+                                       at the 42 clocks a second of the large build in Verilator. A run on a loaded machine was
+                                       stopped after about 46,000 clocks, and a second one compiled for 62 minutes and was
+                                       stopped early in its simulation, when it had about 15% of a core. ``sweep_all_large`` takes about 1,000,000 clocks.
                                        The large-build cover bins (wait states, block phases 1 to 3, held COMMITs) are enforced
                                        only outside CI (``make tb-cover-large``), because the large build takes about 25 minutes
                                        to compile without the compiler cache.
