@@ -40,10 +40,11 @@ Check                                  Issue and reason
                                        0 of 11 cases pass. It was last run on an earlier tree.
 none                                   Registers that drive RAM macro pins miss hold before layout, because the macro's hold time
                                        (50 ps) exceeds a flip-flop's clock-to-output time at the fast corner: the estimator by
-                                       1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest`` and
-                                       ``mimo_s4``). ``make synth`` reports hold after layout's own hold repair on a copy of the
-                                       netlist, with the slack before the repair beside it. The routed capture controller meets
-                                       hold by 6.3 ps and the routed window RAM by 59.7 ps.
+                                       1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest``,
+                                       ``mimo_s4``, ``mimo_s4_g1`` and ``mimo_s4_g1_glue``). ``make synth`` reports hold after
+                                       layout's own hold repair on a copy of the netlist, with the slack before the repair beside
+                                       it. The routed capture controller meets hold by 6.3 ps, the routed window RAM by 59.7 ps
+                                       and the routed MIMO glue by 10.4 ps.
 none                                   The reset-gain scenario (``make tb-test-loops``, outside CI, 10 to 15 minutes) runs QPSK
                                        in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
@@ -65,21 +66,28 @@ none                                   The MIMO and the phase search do not fit 
                                        of the MIMO, one window phase, the rest of the phase search), and paths between parts and
                                        units are checked from the port slacks of each row. In a row with boxes, paths to and from
                                        box pins are timed by the synthesis estimate only.
-none                                   Layout (``make pnr``) covers every unit but the MIMO, some at reduced widths or in parts:
-                                       the register block, coefficient generator, FEC framer, phase-search distance, overlap-save
-                                       framer and discard, four RAM wrapper sizes, the Farrow (4 samples), ADC interface (16
-                                       samples), multiplier (8 bin lanes), both FFTs (256 points, 16 lanes), timing detector (32
-                                       bin lanes), frequency estimator (8 symbols), phase search (16 symbols, 4 test phases), the
-                                       estimator in two parts and the channel and top glue. The MIMO is 1,084,127 cells even at
-                                       one filter slice, because its update path does not scale with ``SYMBOLS``, and has no
-                                       layout. The whole estimator at its smallest (345,011 cells) was not laid out. The window
-                                       RAM row is the 3,840-bit wrapper that the MIMO placed before its gradient delay was split
-                                       into six 640-bit wrappers, and the 640-bit size has no layout.
+none                                   Layout (``make pnr``) covers every unit, some at reduced widths or in parts: the register
+                                       block, coefficient generator, FEC framer, phase-search distance, overlap-save framer and
+                                       discard, four RAM wrapper sizes, the Farrow (4 samples), ADC interface (16 samples),
+                                       multiplier (8 bin lanes), both FFTs (256 points, 16 lanes), timing detector (32 bin
+                                       lanes), frequency estimator (8 symbols), phase search (16 symbols, 4 test phases), the
+                                       MIMO and the estimator in two parts each, and the channel and top glue. The MIMO parts are
+                                       its glue at 4 symbols and one gradient symbol with the filter slice as a box
+                                       (``mimo_s4_g1_glue``) and the filter slice at one output symbol (``mimo_slice_s1``), which
+                                       each symbol of a 4-symbol slice repeats. The whole MIMO at that width (``mimo_s4_g1``,
+                                       713,474 cells) was not laid out, because one 4-symbol filter slice alone is 478,134 cells.
+                                       The whole estimator at its smallest (345,011 cells) was not laid out.
 none                                   The glue layouts time only the parent's own cells, with the box pins as ports. Wires from
                                        box to box and from a parent port to a box, and paths inside the boxes, are not timed
                                        there, and the boundary to each unit is timed only through the port delays of the
                                        constraints. ``est_rest_glue`` places the estimator's transforms at 8 lanes, which are
-                                       laid out only at 16 lanes, and its sine tables are timed in ``cd_coef``.
+                                       laid out only at 16 lanes, and its sine tables are timed in ``cd_coef``. ``mimo_s4_g1_glue``
+                                       times the filter slice's tap, window and output pins only through port delays, and the
+                                       slice's own paths are timed in ``mimo_slice_s1`` at one output symbol.
+none                                   The MIMO at fewer than four gradient symbols (``UPDATE_SYMBOLS``), a layout size only, is
+                                       checked by the gradient-delay testbench, lint and layout. Its convergence has not been
+                                       simulated, because the unit testbench and its model run at 64 symbols and 4 gradient
+                                       symbols.
 none                                   The estimator testbench runs a narrower engine in one small-build case only (``make test-
                                        est-lanes``, 16 lanes, sweep 203,783 clocks). At 8 lanes, from a modified copy, every
                                        sweep took 407,447 clocks, over the 333,000 limit, because the sweep time grows as the
