@@ -34,10 +34,6 @@ Check                                  Issue and reason
                                        ``make pnr`` the equivalence checker gave no answer in 1,800 s. The same job run again by
                                        hand, on three threads with 2,100 s, proved the routed netlist equal in 1,002 s. ``make
                                        pnr`` was not run again on it.
-``gls-tb-foe``                         The frequency-estimator testbench requires known bits on every output line, but the word
-                                       after reset carries unknown data in any four-state run, because the datapath registers
-                                       have no reset (the RTL in the event-driven simulator shows the same line). On the netlist
-                                       0 of 11 cases pass. It was last run on an earlier tree.
 none                                   Registers that drive RAM macro pins miss hold before layout, because the macro's hold time
                                        (50 ps) exceeds a flip-flop's clock-to-output time at the fast corner: the estimator by
                                        1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest``,
@@ -101,19 +97,17 @@ none                                   The large build's 200 trials on the curre
 none                                   The discard still carries about 104,000 hold-repair buffers after the port hold delay,
                                        from skew across its own clock tree, and its 25% utilization was set for the older hold
                                        load.
-none                                   No netlist of the whole top exists. ``make gls`` runs the small-build latency test with
-                                       the netlists of every channel unit but the FFTs, MIMO and phase search, and of the
-                                       register block and estimator, in place of their RTL (11.3 million cells, 16.1 GB). The
-                                       FFTs stay RTL and were not tried, because that run already took 16 GB of the 23 GB host.
-                                       The MIMO and phase search have no whole netlist, and their reset checks run at reduced
-                                       widths. The FFT unit testbench (20 transforms, six of 1.68 million cells) was not run on
-                                       netlists. Netlists run without delays. The estimator testbench runs on a netlist that
-                                       takes its scheduler, capture and engine signals to ports, but one sweep takes 13 to 14
-                                       minutes there, so only one sweep (``GLS_EST_MODE=trials``) has passed, and the scheduler,
-                                       reset and abort checks have run on the RTL alone. The testbenches of the coefficient
-                                       generator, timing detector and Farrow interpolator on netlists, and ``make gls-routed``,
-                                       were last run on an earlier tree. ``make gls`` was not run again after the last RTL
-                                       changes (the deskew history, the estimator lane parameter and the MIMO pointer copies).
+none                                   No netlist of the whole top exists. On this tree ``make gls-top`` did not run: the host
+                                       had no room for it beside the layouts, and a run with 4.1 million cells of netlists was
+                                       stopped by the host's memory guard. The largest set that has passed (11.3 million cells,
+                                       16.1 GB, every channel unit but the FFTs, MIMO and phase search, with the register block
+                                       and estimator) ran on an earlier tree. The FFT unit testbench (20 transforms) was not run
+                                       on netlists. Netlists run without delays. The estimator testbench has passed one sweep
+                                       (``GLS_EST_MODE=trials``) on an earlier tree, so its scheduler, reset and abort checks
+                                       have run on the RTL alone. On this tree the Farrow and estimator netlist testbenches, nine
+                                       reset checks (``os_discard``, ``fft_fwd``, ``fft_inv``, ``cd_mult_b8``, ``fft_fwd16``,
+                                       ``fft_inv16``, ``foe_s8``, ``bps_s8``, ``bps_s16``) and the routed FEC framer were not
+                                       run, for want of time.
 none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, FFT and MIMO are
                                        left out, and the estimator's in the top-level runs, because they connect names inside
                                        their units. The estimator's checker runs on its netlist in the unit test. The

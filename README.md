@@ -68,8 +68,9 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make tb-test-loops` | The scenario with every loop gain at its reset value, checked against the lock times of the specification (outside CI, about 10 minutes) |
 | `make trials` | The estimator's 200 seeded accuracy trials in each build (outside CI) |
 | `make test-est-large` | The estimator's accuracy corners and sweep time in the large build (outside CI) |
+| `make test-est-lanes` | One small-build estimator case with a narrower engine (`EST_ENGINE_LANES`, 16 by default) (outside CI) |
 | `make synth` | Full-size synthesis and timing of every unit, part and glue row (outside CI) |
-| `make pnr` | Layout of the units of `tools/README.rst`, some at reduced widths (outside CI) |
+| `make pnr` | Layout of the units of `tools/README.rst`, some at reduced widths or in parts (outside CI) |
 | `make gls`, `make gls-routed` | Synthesized netlists of every unit from unknown state against a reset check and their unit testbenches, a small-build top-level test with the units that fit in memory as netlists, and routed netlists (outside CI) |
 
 The tool commands live in `tools/`, whose README gives the tool and version that runs each step
