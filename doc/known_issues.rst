@@ -30,10 +30,11 @@ Check                                  Issue and reason
                                        samples against a 64-sample discard, so the impulse response spreads past it. The large
                                        build meets the bound at ±50,000 ps/nm (48.5 dB). The floating-point model has the same
                                        coefficient, so the penalty check is unaffected.
-``pnr-bps_s16``                        The routed phase search at 16 symbols and 4 test phases is clean at both corners, but in
-                                       ``make pnr`` the equivalence checker gave no answer in 1,800 s. The same job run again by
-                                       hand, on three threads with 2,100 s, proved the routed netlist equal in 1,002 s. ``make
-                                       pnr`` was not run again on it.
+``pnr-fec_framer``                     The FEC framer, the multiplier at 8 bin lanes, the frequency estimator at 8 symbols and
+                                       the estimator's rest as glue (``pnr-cd_mult_b8``, ``pnr-foe_s8``, ``pnr-est_rest_glue``)
+                                       were not laid out on this tree for want of time on a host loaded by other jobs, so ``make
+                                       pnr`` lists them as missing. Their layouts on the tree before passed with no fault and
+                                       positive slack at both corners and were proved equal. The other 20 rows pass on this tree.
 none                                   Registers that drive RAM macro pins miss hold before layout, because the macro's hold time
                                        (50 ps) exceeds a flip-flop's clock-to-output time at the fast corner: the estimator by
                                        1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest``,
@@ -150,6 +151,15 @@ none                                   The register block forms the APB ready (`
                                        and the equivalence check of the routed register block pass, but a reset is used as data
                                        against the house rule. It was found by reading the code after the RTL was frozen for the
                                        synthesis and layout runs of this tree, and is not changed.
+none                                   On two threads of a loaded host the equivalence checks of ``bps_s16`` and ``fft_fwd16``
+                                       took 2,883 s and 2,479 s of their 3,600 s budget. A busier host can push them past it,
+                                       which ends as no answer and fails the row.
+none                                   ``adc_if_s16`` passes its layout, but its synthesis estimate misses the clock by 36 ps on
+                                       the polarization loop's product paths, while the netlist's timing gives 181.8 ps of slack
+                                       and the routed design 183.0 ps. The large-build ``adc_if`` row meets the estimate.
+none                                   The digests that let ``make synth`` and ``make pnr`` reuse a result cover the sources, the
+                                       unit's row, the scripts, the constraints and the unit's layout settings, but not the tool
+                                       versions or thread counts, so a tool upgrade does not mark results stale.
 none                                   Below 128 samples per clock, the ADC interface loops take a word as clean when it and the
                                        word before it were accepted, but a deskew past one word reaches further back, so their
                                        statistics can include zeros of an earlier rejected word. This was found by reading the
