@@ -109,18 +109,23 @@ it.
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
 boundaries, the estimator, the channel glue and the top-level glue are synthesized and timed at
-333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). Every row meets setup at the
-slow corner, hold at the fast corner and the synthesis estimate. The registers that drive RAM
-macro pins in the estimator and the MIMO miss hold by up to 2.2 ps before layout, and their rows
-are timed after the hold repair that layout runs (known issues).
+333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). On this tree every row meets
+setup at the slow corner, hold at the fast corner and the synthesis estimate. The registers that
+drive RAM macro pins in the estimator and the MIMO miss hold by up to 2.2 ps before layout, and
+their rows are timed after the hold repair that layout runs (known issues). `make synth` and
+`make pnr` reuse a unit's passed result whose inputs are unchanged and run units side by side.
 
-`make pnr` lays out every unit but the MIMO, some at reduced widths and the estimator in two
-parts, and the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). Every layout has no routing or rule fault and positive setup and hold slack
-at both corners. The routed netlists are proved equivalent to their RTL, except the ADC
-interface, the phase search and the top glue, where the equivalence check gave no answer within
-its budget in `make pnr` (known issues). The MIMO holds over a million cells even at one filter
-slice and is not laid out.
+`make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
+each, and the channel and top glue with their units' pins as ports (sizes and results in
+`tools/README.rst`). On this tree 20 of its 24 rows ran, each with no routing or rule fault,
+positive setup and hold slack at both corners, and the routed netlist proved equal to its RTL.
+The FEC framer, the multiplier at 8 bin lanes, the frequency estimator at 8 symbols and the rest
+of the estimator were not laid out on this tree for want of time, and their last layouts are of
+an earlier tree (known issues).
+
+This tree is not yet marked as release 1.0. `make synth` passes on it, but `make pnr` misses
+four rows, `make gls` ran in part and without its top-level test, and the large build's 200
+estimator trials did not run to the end (known issues).
 
 ## Known issues
 
