@@ -100,12 +100,12 @@ it.
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 94.7% of lines, 93.4% of branches | `make coverage` |
+| Line and branch coverage of the RTL, unit tests | 90% | 94.8% of lines, 93.1% of branches | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 91 of 91 enforced bins (small build); 15 bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
-| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 29.2 minutes on 8 cores and 216 CPU minutes, so about 108 minutes on 2 (listed) | `make ci` |
+| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 46.1 minutes on a shared 8-core machine with 5 jobs, and about 190 CPU minutes, so about 95 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
 boundaries, the estimator, the channel glue and the top-level glue are synthesized and timed at
