@@ -104,7 +104,7 @@ it.
 | Cover points of the test plan, top-level runs | all hit | 91 of 91 enforced bins (small build); 15 bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
+| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (M17 and M21 from a run of those two rows after their lines moved) | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 46.1 minutes on a shared 8-core machine with 5 jobs, and about 190 CPU minutes, so about 95 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
