@@ -4,10 +4,7 @@
 # Table of the unit summaries of make pnr
 # ============================================================================
 # Usage: tools/pnr_table.sh BUILD_DIR UNIT..
-# The state of a row is pass, fail, stale (its digest is not that of the
-# current tree, or an input changed during its run), missing, or undigested
-# where an input of the current tree is missing. Exits 1
-# unless every row passes.
+# Each row's state comes from unit_state.sh. Exits 1 unless every row passes.
 build=$1
 shift
 keys=(cells_synthesized cells_routed wiring_faults drc_faults setup_WC_ps hold_WC_ps setup_BC_ps
@@ -18,15 +15,7 @@ printf "$format" unit cells routed wiring drc setup_wc hold_wc setup_bc hold_bc 
 bad=0
 for unit in "$@"; do
   summary=$build/$unit/pnr_summary.txt
-  result=$build/$unit/pnr_result.txt
-  digest=$(tools/unit_digest.sh pnr "$unit") || digest=none
-  state=missing
-  if [ -f "$result" ]; then
-    state=$(awk '$1 == "status" {print $2}' "$result")
-    state=${state:-unread}
-    grep -qx "digest $digest" "$result" || state=stale
-  fi
-  [ "$digest" != none ] || state=undigested
+  read -r state digest < <(tools/unit_state.sh pnr "$unit" "$build")
   [ "$state" = pass ] || bad=1
   values=()
   for key in "${keys[@]}"; do

@@ -4,10 +4,7 @@
 # Table of the unit summaries of make synth
 # ============================================================================
 # Usage: tools/synth_table.sh BUILD_DIR UNIT..
-# The state of a row is pass, fail, stale (its digest is not that of the
-# current tree, or an input changed during its run), missing, or undigested
-# where an input of the current tree is missing. Exits 1
-# unless every row passes.
+# Each row's state comes from unit_state.sh. Exits 1 unless every row passes.
 build=$1
 shift
 printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s %8s %7s %-10s %s\n' \
@@ -15,15 +12,10 @@ printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s
   in_s_ps out_s_ps thru_ps in_h_ps out_h_ps h_pre_ps h_bufs state digest
 bad=0
 for unit in "$@"; do
-  result=$build/$unit/synth_result.txt
-  digest=$(tools/unit_digest.sh synth "$unit") || digest=none
-  state=missing
-  if [ -s "$build/$unit/summary.txt" ] && [ -f "$result" ]; then
-    state=$(awk '$1 == "status" {print $2}' "$result")
-    state=${state:-unread}
-    grep -qx "digest $digest" "$result" || state=stale
+  read -r state digest < <(tools/unit_state.sh synth "$unit" "$build")
+  if [ ! -s "$build/$unit/summary.txt" ] && [ "$state" != undigested ]; then
+    state=missing
   fi
-  [ "$digest" != none ] || state=undigested
   [ "$state" = pass ] || bad=1
   if [ ! -s "$build/$unit/summary.txt" ]; then
     printf '%-11s %-15s %s\n' "$unit" "no result" "$state $digest"

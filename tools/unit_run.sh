@@ -13,8 +13,8 @@ unit=$2
 build=$3
 result=$build/$unit/${step}_result.txt
 
-digest=$(tools/unit_digest.sh "$step" "$unit")
-if [ -f "$result" ] && grep -qx "digest $digest" "$result" && grep -qx 'status pass' "$result"; then
+read -r state digest < <(tools/unit_state.sh "$step" "$unit" "$build")
+if [ "$state" = pass ]; then
   echo "$step $unit: reused the passed result of digest $digest, written $(date -u -r "$result" '+%F %H:%M') UTC"
   exit 0
 fi
