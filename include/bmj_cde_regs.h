@@ -29,6 +29,10 @@
 #define BMJ_CDE_VERSION_OFFSET                0x004u
 #define BMJ_CDE_VERSION_ACCESS                BMJ_CDE_ACCESS_RO
 #define BMJ_CDE_VERSION_RESET                 0x00010000u
+#define BMJ_CDE_VERSION_MINOR_SHIFT           0u
+#define BMJ_CDE_VERSION_MINOR_MASK            0x0000FFFFu
+#define BMJ_CDE_VERSION_MAJOR_SHIFT           16u
+#define BMJ_CDE_VERSION_MAJOR_MASK            0xFFFF0000u
 
 #define BMJ_CDE_BUILD_OFFSET                  0x008u
 #define BMJ_CDE_BUILD_ACCESS                  BMJ_CDE_ACCESS_RO
