@@ -30,7 +30,14 @@ Module                      Contents
 =========================== ==================================================================
 
 Every stage holds one multiply or at most two adder levels, and every product is registered.
-Data registers are not reset. Loop states, valid marks and the sideband are reset.
+Data registers are not reset. Loop states, valid marks and the sideband are reset, so the words in
+flight when a reset asserts leave marked invalid, and their data is undefined. The data of any
+word that leaves the Farrow interpolator marked invalid is undefined too. The ADC interface takes
+a word that enters while it is in reset as zeros, like a rejected word (section 2.3).
+
+``bmj_adc_if`` and ``bmj_farrow`` take a parameter ``SAMPLES``, the samples per word (default
+``LANES``, 128). The shipped builds keep the default, and a smaller value serves layout at reduced
+size only. The port widths below are those of the default.
 
 2. ADC lane interface
 ---------------------
@@ -95,8 +102,9 @@ A rejected word enters as zeros, and its valid mark travels with the undelayed t
 is marked valid if its own input word was accepted. In the same way, the first ``d`` samples of a
 word marked invalid hold the last samples of the accepted word before it. Downstream units see
 these zeros as data. A word marked invalid leaves with the correction applied to its zero codes
-(the negative DC estimate times the gain), not as zeros. The loops of section 2.4 take no statistics from such a word: a word updates
-the loops only when it and the word before it were both accepted (a clean word).
+(the negative DC estimate times the gain), not as zeros. The loops of section 2.4 take no
+statistics from such a word. A word updates the loops only when it and the word before it were
+both accepted (a clean word).
 
 2.4 Correction loops
 ~~~~~~~~~~~~~~~~~~~~
@@ -241,8 +249,7 @@ Small    16 clocks       2^-8         2^-14         0.25      26 kHz
 ======== =============== ============ ============= ========= =========================
 
 Both bandwidths lie far below the inverse of the loop delay, which is about 180 ns in both
-builds (5.6 MHz). In the small build a
-``kp_shift`` of 3 gives a damping of 0.5.
+builds (5.6 MHz). In the small build a ``kp_shift`` of 3 gives a damping of 0.5.
 
 4. Farrow interpolator
 ----------------------
@@ -328,8 +335,8 @@ in section 5.
 5. Verification
 ---------------
 
-The unit tests run in the simulator from ``dv/unit/front/run.sh`` with fixed seeds, each against
-a NumPy model written from this specification. The testbenches drive the units from vector files
+The unit tests run in Verilator from ``dv/unit/front/run.sh`` with fixed seeds, each against a
+NumPy model written from this specification. The testbenches drive the units from vector files
 and write every output word, and the Python checks compare them with the models. The bound
 checkers of the three units are active in every run. The tests and their results are listed
 below.
@@ -363,6 +370,16 @@ Detector closed loop, 256 points    48 blocks of delay: mean ``tau`` 0.0006, ``|
 
 The closed loop starts from a phase of 0.3 sample with the word at mid-scale. While it acquires
 the offset the phase reaches 0.84 sample in the large build, where the Farrow clamps, before the
-loop settles in about 8,000 blocks. Not covered by these tests: a change of deskew in traffic,
-gain targets other than 2048, the detector under residual dispersion or frequency offset, and
-reset in mid-traffic.
+loop settles in about 8,000 blocks.
+
+``run.sh`` runs two more parts of the ADC interface test, whose figures are not in the table
+above. The reset part sends accepted words with the loops off and lane skews of 37, 5, 127 and
+90 samples, and resets the unit twice in mid-traffic, for six words and for one. It checks that
+words in flight when the reset asserts do not leave as valid, that words in reset enter as zeros,
+and every other word against ``16 * code`` after deskew, except the word after each one dropped,
+which holds samples of it. The narrow part builds the unit at 16
+samples a word and repeats the deskew test with the loops off, at skews of a word and more.
+
+These tests do not cover a change of deskew in traffic, gain targets other than 2048, the
+detector under residual dispersion or frequency offset, the loops at 16 samples a word, or a
+reset in mid-traffic of the timing detector and the Farrow interpolator.

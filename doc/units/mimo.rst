@@ -98,8 +98,9 @@ With fewer gradient symbols the equalizer still runs the rules of section 5, on 
 A period sum then holds 16 x ``UPDATE_SYMBOLS`` terms per path and tap instead of 64, so for the
 same steps each update moves the taps by about ``UPDATE_SYMBOLS``/4 of the full-width amount, with
 a noisier gradient. The expected gradient differs only in scale, so the equalizer aims at the
-same taps and gets there more slowly. The update delay, the periods and the mode sequencing are unchanged. Lowering each step ``mu`` by
-log2(4 / ``UPDATE_SYMBOLS``) gives back the step size per update. The convergence of a reduced
+same taps and gets there more slowly. The update delay, the periods and the mode sequencing are
+unchanged. Lowering each step ``mu`` by log2(4 / ``UPDATE_SYMBOLS``) gives back the step size per
+update. The convergence of a reduced
 width has not been simulated, because the unit testbench and its model run at 64 symbols a clock.
 
 3. Formats
@@ -145,8 +146,9 @@ reset and after a reinit.
 Valid output words are counted in update periods of U = 16 words from reset or a reinit. Invalid
 words are not counted and contribute nothing. The gradient symbols of a word are its outputs
 g * ``GRAD_STRIDE`` (0, 16, 32, 48) on both polarizations, with their input windows
-s_p[2i + k - 7]. A reduced width takes the subset of section 2. The configuration fields of the update (freeze, step, force, limits) are read on
-the clock at which the last word of the period is on the output port (t_last).
+s_p[2i + k - 7]. A reduced width takes the subset of section 2. The configuration fields of the
+update (freeze, step, force, limits) are read on the clock at which the last word of the period
+is on the output port (t_last).
 
 5.2 Errors
 ~~~~~~~~~~
@@ -242,20 +244,21 @@ has not taken effect by r + 6 is dropped, and so is the partial period. A reinit
 clocks after another one simply restarts from the later one.
 
 ``rst_n`` resets the tap registers to centre spikes and all control state (periods, mode, counts,
-tags, sideband). Data registers are not reset, so the outputs of the first 6 clocks after reset
-are not defined while ``out_side.valid`` is low.
+tags, sideband). Data registers are not reset. The data of a word marked invalid
+(``out_side.valid`` low) is undefined, and this includes the words that leave in the first 6
+clocks after a reset ends, whatever the length of the reset.
 
 9. Verification
 ---------------
 
-The unit testbench (``dv/unit/mimo``) drives the design in the simulator from stimulus files and
+The unit testbench (``dv/unit/mimo``) drives the design in Verilator from stimulus files and
 a behavioural carrier return that answers every valid output word, 44 clocks later, with the
 transmitted symbols as decisions and the channel's constant phase as theta. A NumPy model written
 from this section checks the results:
 
 * the sideband of every word against the input sideband 6 clocks earlier (latency);
 * every output word bit-exact against section 4, using the tap registers of the design;
-* every tap register change against section 5 and 7 bit-exact, at exactly t_last + 55 (the
+* every tap register change against sections 5 and 7 bit-exact, at exactly t_last + 55 (the
   register change that the output sees at t_last + 60), and no change at any other clock;
 * ``out_mode`` and ``out_updates`` on every clock against section 6;
 * the output SNR in DD mode against a floating-point equalizer running the same rules.
@@ -289,9 +292,8 @@ guard             QPSK, CMA only, rotation near 45 degrees, guard at update 32 B
 The 0.3 dB penalty limit of the specification is checked on each DD scenario, and the
 penalty measured is below 0.01 dB in all three. The test builds and runs in about 80 seconds on
 two cores (about 140 seconds while other jobs share them). It has not been run in the second
-simulator. Forced DD from
-centre spikes converges only with the sign of theta stated in section 5.2, so the controls
-scenario also checks that sign. No stimulus was found in which CMA without the guard converged
+simulator. Forced DD from centre spikes converges only with the sign of theta stated in section
+5.2, so the controls scenario also checks that sign. No stimulus was found in which CMA without the guard converged
 both outputs to one polarization (36 random lossless, differential-delay and lossy channels were
 tried in the model), so the guard is checked for its exact write and for separated outputs, not
 for recovering a case that fails without it.
