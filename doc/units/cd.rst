@@ -83,7 +83,10 @@ Port             Dir    Type                             Meaning
 Multiplier
 ----------
 
-The following table lists the ports of ``bmj_cd_mult``. The parameter is ``POINTS``.
+The following table lists the ports of ``bmj_cd_mult``. The parameters are ``POINTS`` and
+``BIN_LANES``, the bins per clock word (default ``FFT_LANES``, 256). The shipped builds keep the
+default, and a smaller value serves layout at reduced size only, where a block takes
+``POINTS / BIN_LANES`` clock words. The port widths below are those of the default.
 
 =====================  =====  ===============================  ===================================================
 Port                   Dir    Type                             Meaning
@@ -222,10 +225,10 @@ Reset edge, highest tone within 47 dB    none         0.259 Fs     0.300 Fs
 The small build misses the limit above 0.26 ``Fs``. The group delay at its edge is 52.7 samples
 against a 64-sample quarter block, and the chirp's impulse response spreads by about 13 samples
 beyond the delay of its last bin, so tones near the edge still lose part of their response to
-the discard. A phase that continues linearly past the edge were tried in a floating-point model, and so were steeper falls than the chosen one. Each left
-those tones below the limit. A
-lower edge would cut the signal's roll-off. The small build meets
-the limit up to 0.25 ``Fs``, the band of the symbol rate for which the requirements size its FFT.
+the discard. A phase that continues linearly past the edge was tried in a floating-point model,
+and so were steeper falls than the chosen one. Each left those tones below the limit. A lower
+edge would cut the signal's roll-off. The small build meets the limit up to 0.25 ``Fs``, the band
+of the symbol rate for which the requirements size its FFT.
 
 Bank swap and APPLY
 ===================
@@ -333,21 +336,24 @@ the active bank changes only there, that every word of a block reads one bank, t
 goes to the bank being read, that no write is made while a complete bank waits, that a complete
 bank stays ready until it is taken, and that the swap pulse leaves with ``out_first``.
 
-A formal harness of the small build proves from the ports, by unbounded induction
-(property-directed reachability), that ``out_taken`` only follows a sampled ``in_first``, that
-``out_bank_swap`` only comes with ``out_first``, that no write goes to the bank being read (the
-active bank is tracked from ``out_taken``), that no write is made while ``out_ready`` is high,
-and that ``out_ready`` stays high until it is taken. Every input is free, including ``in_first``
-and the reset after the first clock. A cover trace shows a swap being reached. The proof covers
-the small build only.
+Two formal harnesses prove the swap rules (Bermejo-CDE formal verification, sections 3 and 4).
+The first drives the generator and the multiplier of the small build together and proves from
+the ports, by property-directed reachability (unbounded), that ``out_taken`` only follows a
+sampled ``in_first``, that ``out_bank_swap`` only comes with ``out_first``, that no write goes to
+the bank being read (the active bank is tracked from ``out_taken``), that no write is made while
+``out_ready`` is high, and that ``out_ready`` stays high until it is taken. Every input is free,
+including ``in_edge``, ``in_first`` and the reset after the first clock. The second drives the
+multiplier alone at 256 and at 1024 points and proves by k-induction (unbounded, k = 8) that no
+word is dropped, repeated, reordered or delayed across a swap and that every word of a swap
+block reads the new bank, with ``in_valid`` and ``in_first`` free. Cover traces show a swap being
+reached in both.
 
 ``dv/unit/cd/band_check.py`` takes the banks dumped by the unit testbench and measures the filter
 response of section 4.1 in both builds. It runs as the check ``cd-band`` of ``make test`` and
 fails in the small build, as stated there.
 
-The unit testbench and the band check were run in both builds after the band edge was added, and
-so were Verilator ``-Wall`` on the generator and slang on the whole top. The formal harness was
-extended with a free ``in_edge`` input but was not rerun, and ``make lint`` was not run. Not covered: output saturation of the
-multiplier is not driven by the testbench (its inputs stay within ``+-16000``), and blocks that
-are not back to back (``in_first`` at irregular intervals) are covered only by the formal
-harness, not simulated.
+The unit testbench runs in both builds under ``make test``, which also runs the band check, and
+the harnesses run under ``make formal``. Output saturation of the multiplier is not driven by the
+testbench, because its inputs stay within ``+-16000``. Blocks that are not back to back
+(``in_first`` at irregular intervals) are not simulated, and only the word-conservation proof
+takes them.

@@ -40,8 +40,9 @@ Ports
 The following table lists the ports of ``bmj_est``. Types are those of ``bmj_pkg``. Parameters are
 ``NUM_CHANNELS``, ``FFT_POINTS`` and ``DISP_MAX``. A fourth, ``ENGINE_LANES`` (default
 ``EST_LANES``, 32), sets the points per clock of both transforms and of the coefficient, centroid
-and cost lanes. The shipped builds keep the default, and a smaller value (a power of 2 from 8, with
-at most 32 clocks a block) serves reduced layouts only, where a sweep takes proportionally longer.
+and cost lanes. The shipped builds keep the default. Other values (a power of 2 from 8 to 64, with at
+most 32 clocks a block) serve reduced layouts and one test only, and a narrower engine takes
+proportionally longer for a sweep.
 
 =====================  =====  =================================================  ================================================
 Port                   Dir    Type                                               Meaning
@@ -278,7 +279,7 @@ while a channel waits, the clock bound of section 3.2 (which fails when lowered 
 release of the grant within ``DRAIN_CLOCKS + 1`` clocks of an abort. A cover run reaches a full
 wait and a full drain.
 
-The following table gives the results that were run. Lint was run with Verilator ``-Wall`` and
+The following table gives the results of the runs. Lint was run with Verilator ``-Wall`` and
 slang in both builds and with the Verible linter on every file of the unit.
 
 ==========================================  ===================================================
@@ -322,11 +323,14 @@ Run                                         Result
 Formal, two and three channels              Proved, cover reached
 ==========================================  ===================================================
 
-Not covered: the large build runs only outside CI (``make test-est-large`` and ``make trials``),
-because its sweep takes about 20 s of simulation per case, and the testbench has not been run in
-the second simulator. ``ENGINE_LANES`` is run at 32 and at 16 only. The whole unit is synthesized and timed at full size (``make synth``). It
-meets setup at the slow corner, with the shared CORDIC and the cost subtractions inside that row,
-and misses hold at the fast corner by 1.4 ps at the capture memories' write-data pins before
-layout (see the known issues). The inverse saturation
+The large build runs only outside CI (``make test-est-large`` and ``make trials``), because its
+sweep takes about 20 s of simulation per case. In the second simulator the testbench has run
+only on the netlist, for one sweep on an earlier tree, so its scheduler, reset and abort checks
+have run on the RTL alone. ``ENGINE_LANES`` is run at 32 and at 16 only. The inverse saturation
 count is checked against bounds, not exactly, because the design's offset estimate may differ
 from the model's by a few units.
+
+The whole unit is synthesized and timed at full size (``make synth``). It meets setup at the slow
+corner with 354.2 ps of slack, with the shared CORDIC and the cost subtractions inside that row.
+Before layout it misses hold at the fast corner by 1.4 ps at the capture memories' write-data
+pins, and meets it by 0.1 ps after the hold repair that layout runs (Bermejo-CDE known issues).

@@ -289,7 +289,7 @@ script writes the input vectors from fixed seeds and later compares the recorded
 ``numpy.fft``. The SystemVerilog testbench plays the vectors into all four transform sizes at
 once, forward, inverse and forward into inverse, and into framer, FFT, IFFT and discard at both
 block sizes, with the dispersion multiplier replaced by a 5-clock delay. Flops without a reset
-start from random values. The bound assertions of ``rtl/chk`` are on throughout.
+start from random values. The bound checkers of ``rtl/chk`` are on throughout.
 
 Every size and direction runs the tests in the following table. Blocks are separated by zero to
 three idle clocks that carry full-scale random data, and about one word in ten is marked
@@ -309,7 +309,7 @@ roundtrip       12 Gaussian blocks forward into inverse, reset schedules, SQNR l
                 complementary schedules and 4 at 4096 rms
 chain           Two runs of words through framer, transforms and discard with a 3-clock reset
                 of the whole chain between them, every third block with the complementary
-                schedules; for ``N`` = 1024 the reset comes in mid-block
+                schedules. For ``N`` = 1024 the reset comes in mid-block.
 ==============  =================================================================================
 
 The script checks, for every test:
@@ -340,8 +340,14 @@ rotation phase, a twiddle phase that ignores ``in_first``, a framer history that
 after reset, a saturation flag raised on every word of a block and a latency function one clock
 long), and each one failed the suite.
 
-The following have not been done. The transforms were reset in mid-traffic only inside the chain
-test, not alone. The saturation flag is checked per block, not per stage. Synthesis and timing at
-333.33 MHz have not been run, so the depth of the butterfly stage (an adder, the rounding
-increment, saturation and the reduction of every lane's saturation into the block flag) is not
-yet confirmed on ASAP7.
+The transforms were reset in mid-traffic only inside the chain test, not alone, and the
+saturation flag is checked per block, not per stage. The testbench has not run on netlists,
+because its 20 transforms include six of about 1.7 million cells each.
+
+The framer, both transforms and the discard are synthesized and timed at their large-build sizes
+at 333.33 MHz on ASAP7 (``make synth``). The forward and inverse transforms at 1024 points and 256 lanes meet setup at
+the slow corner with 586.3 ps and 421.6 ps of slack, the framer with 2008.2 ps and the discard
+with 2295.0 ps, and all four meet hold at the fast corner. ``make pnr`` lays out the framer and
+the discard at 1024 points and the transforms at 256 points and 16 lanes. The figures and the
+layout results are in the tool set document (Bermejo-CDE tool set, sections Synthesis and timing
+and Layout).

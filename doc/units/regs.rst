@@ -23,11 +23,42 @@ Module                        Contents
 ``bmj_apb_regs_counter``      One 32-bit saturating counter with its snapshot register
 ============================  ================================================================
 
-The module ports are listed in ``rtl/regs/bmj_apb_regs.sv``. Every output towards a channel
-(``ch_cfg``, ``ch_apply``, ``ch_disp``, ``ch_mimo_reinit``, ``ch_sweep_start``, ``ch_soft_reset``)
-comes straight from
-a flop, so no APB input reaches the datapath except through a flop. The concurrent assertions are
-in the bound checker ``rtl/chk/bmj_apb_regs_chk.sv``.
+The ports of ``bmj_apb_regs`` are listed below. The parameters are ``NUM_CHANNELS``,
+``FFT_POINTS``, ``DISP_MAX`` and ``LATENCY``, which the top level sets to the build's values and to
+``bmj_build_pkg::latency``. Types are those of ``bmj_pkg``.
+
+======================  =====  ======================================  ==========================================
+Port                    Dir    Type                                    Meaning
+======================  =====  ======================================  ==========================================
+``clk``                 in     ``logic``                               Clock
+``rst_n``               in     ``logic``                               Synchronized global reset, active low
+``psel``, ``penable``,  in     ``logic``                               APB4 transfer control
+``pwrite``
+``paddr``               in     ``logic [11:0]``                        APB4 address
+``pwdata``              in     ``logic [31:0]``                        APB4 write data
+``pstrb``               in     ``logic [3:0]``                         APB4 write strobes
+``pprot``               in     ``logic [2:0]``                         APB4 protection, ignored
+``prdata``              out    ``logic [31:0]``                        APB4 read data
+``pready``              out    ``logic``                               APB4 ready
+``pslverr``             out    ``logic``                               APB4 error
+``irq``                 out    ``logic``                               Interrupt
+``ch_in_reset``         in     ``logic [NUM_CHANNELS-1:0]``            Channel in reset, from its reset flop
+``ch_boundary``         in     ``logic [NUM_CHANNELS-1:0]``            Last clock of a block at the channel
+``ch_soft_reset``       out    ``logic [NUM_CHANNELS-1:0]``            ``CTRL.SOFT_RESET``
+``ch_cfg``              out    ``ch_cfg_t [NUM_CHANNELS-1:0]``         Active configuration set
+``ch_apply``            out    ``logic [NUM_CHANNELS-1:0]``            APPLY pulse
+``ch_disp``             out    ``logic signed [NUM_CHANNELS-1:0]       Clamped dispersion for the APPLY
+                               [17:0]``
+``ch_mimo_reinit``      out    ``logic [NUM_CHANNELS-1:0]``            MIMO reinit pulse
+``ch_sweep_start``      out    ``logic [NUM_CHANNELS-1:0]``            Sweep start pulse to the estimator
+``ch_evt``              in     ``ch_evt_t [NUM_CHANNELS-1:0]``         Events of the clock, counted and flagged
+``ch_stat``             in     ``ch_stat_t [NUM_CHANNELS-1:0]``        Status and estimator results, read live
+======================  =====  ======================================  ==========================================
+
+Every output towards a channel (``ch_cfg``, ``ch_apply``, ``ch_disp``, ``ch_mimo_reinit``,
+``ch_sweep_start``, ``ch_soft_reset``) comes straight from a flop, so no APB input reaches the
+datapath except through a flop. The concurrent assertions are in the bound checker
+``rtl/chk/bmj_apb_regs_chk.sv``.
 
 Transfer timing
 ===============
@@ -180,8 +211,8 @@ a SystemVerilog include, which the testbench uses for every address, reset value
 The unit testbench (``dv/unit/regs``) is class based. A model written from the interface
 specification steps once per clock from the sampled inputs and checks every output of the block in
 every clock: ``ch_cfg``, ``ch_disp``, ``ch_apply``, ``ch_mimo_reinit``, ``ch_sweep_start``,
-``ch_soft_reset``, ``irq``,
-``pready`` in every access phase, and ``pslverr`` and read data of every transfer. The agents emulate
+``ch_soft_reset``, ``irq``, ``pready`` in every access phase, and ``pslverr`` and read data of
+every transfer. The agents emulate
 the channel reset flop (pin request or ``CTRL.SOFT_RESET``), a block counter for ``ch_boundary`` with
 a period of four or one clock, random or fixed events and random status. The directed tests cover
 reset values, access types and byte strobes, every word address of the map, each command and status
@@ -217,8 +248,8 @@ Small         2       210,020      6,282      3,592            0              Pa
 Small         3       209,749      6,285      3,556            0              Pass
 ============  ======  ===========  =========  ===============  =============  ======
 
-The same testbench passes in the second simulator of the flow (see the tools README), also with a
-random two-state start of the block's flops. With the estimator registers it was run there for the
+The same testbench passes in the second simulator of the flow (Bermejo-CDE tool set), also with
+a random two-state start of the block's flops. With the estimator registers it was run there for the
 large build, seed 1, and for the small build, seed 2, with a random two-state start, and both
 passed with the same counts as above. A run there with ``+burst=8405100`` presents 511
 saturated soft components per clock on every channel for 8,405,100 clocks and reads ``FEC_SATS`` as
@@ -245,4 +276,11 @@ the clear-meets-error test presented the error in the access phase only, and the
 to do so.
 
 The model and the RTL come from one reading of the specification, so a misreading of it
-that both share would not be found here. The block has not been synthesized or timed.
+that both share would not be found here.
+
+The block is synthesized and timed at the large build's sizes (``make synth``), with 331.4 ps of
+setup slack at the slow corner and 34.2 ps of hold slack at the fast corner. It is laid out with
+no routing or rule fault and positive slack at both corners, and the routed netlist is proved
+equal to the RTL (``make pnr``). Its netlist passes the unit testbench at three seeds in each
+build and the reset check (``make gls``). The figures are in the tool set document (Bermejo-CDE
+tool set, sections Synthesis and timing, Layout and Netlist simulation).
