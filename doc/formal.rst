@@ -12,50 +12,66 @@ easily: that a coefficient bank swaps only at a block boundary, that no sample i
 duplicated across a swap, and that an estimator grant arrives within its bound. Each harness sits
 in its own folder under ``dv/formal`` with a ``.sby`` file and a ``run.sh BUILD_DIR``.
 ``dv/formal/run.sh BUILD_DIR`` runs every harness, prints one line per task with its kind and run
-time, and exits non-zero if any task fails, is undecided or does not finish. ``make formal`` calls
-it.
+time, and exits non-zero if any task fails, is undecided or does not finish. A harness that runs
+past ``FORMAL_TIMEOUT`` seconds (900 by default) is stopped, and its unfinished tasks fail.
+``make formal`` calls it.
 
 The Yosys front end reads SystemVerilog through its built-in slang reader. Its proofs take
 immediate assertions only, so the harnesses state their properties as immediate assertions on
-registered observers. The same properties are kept as concurrent SVA in the unit's bound checker
-in ``rtl/chk``, which is bound in every simulation.
+registered observers. Every property is checked in every clock out of reset after the first
+clock, which the harnesses spend in reset. Section 6 lists the concurrent SVA in the bound
+checkers of ``rtl/chk`` that carry the same properties in every simulation, and the three
+properties that have none.
 
-A proof is unbounded unless its kind says otherwise. PDR is property-directed reachability. A
-k-induction proof passes only if the base case to depth k and the induction step both pass. A
-cover task shows that the assumptions still allow the behaviour that the proof is about. A task
-that ends undecided or by time-out is reported as a failure.
+Every proof task is unbounded, and no task is a bounded model check. PDR is property-directed
+reachability, which ends with an inductive invariant and needs no depth. A k-induction proof
+passes only if no assertion fails in the first k clocks from reset (the base case) and every run
+of k clocks that satisfies the assertions is followed by a clock that satisfies them too (the
+induction step), so its depth is the k of the table. A cover task passes when every cover
+statement of the harness is reached within its depth, which shows that the assumptions still
+allow the behaviour that the proof is about. A task that ends undecided or by time-out is
+reported as a failure.
 
 Proofs
 ======
 
-The following table lists every task that ``make formal`` runs.
+The following table lists every task that ``make formal`` runs, with the engine and depth of its
+``.sby`` file.
 
-==========  ==========  ==========================================  ===========  ===================================
+==========  ==========  ==========================================  ===========  =========================================
 Harness     Task        Property                                    Size         Kind
-==========  ==========  ==========================================  ===========  ===================================
-cd          prove       Swap only at a block boundary, bank         256 points   Unbounded (PDR)
+==========  ==========  ==========================================  ===========  =========================================
+cd          prove       Swap only at a block boundary, bank         256 points   Unbounded (PDR, ``abc pdr``)
                         ownership
-cd          cover       A swap is reached                           256 points   Cover, depth 40
-cd_swap     prove256    No word dropped, repeated, reordered or     256 points   Unbounded (k-induction, k = 8)
-                        late across a swap
-cd_swap     prove1024   The same, blocks of four clock words        1024 points  Unbounded (k-induction, k = 8)
-cd_swap     cover256    A swap block right behind a checked word    256 points   Cover, depth 25
-cd_swap     cover1024   The same                                    1024 points  Cover, depth 72
-est         prove2      Scheduler grant bound                       2 channels   Unbounded (PDR)
-est         prove3      Scheduler grant bound                       3 channels   Unbounded (PDR)
-est         cover       A full wait and a full drain are reached    3 channels   Cover, depth 40
-==========  ==========  ==========================================  ===========  ===================================
+cd          cover       A swap is reached                           256 points   Cover, depth 40 (``smtbmc``)
+cd_swap     prove256    No word dropped, repeated, reordered or     256 points   Unbounded (k-induction, k = 8,
+                        late across a swap                                       ``smtbmc yices``)
+cd_swap     prove1024   The same, blocks of four clock words        1024 points  Unbounded (k-induction, k = 8,
+                                                                                 ``smtbmc yices``)
+cd_swap     cover256    A swap block right behind a checked word    256 points   Cover, depth 25 (``smtbmc yices``)
+cd_swap     cover1024   The same                                    1024 points  Cover, depth 72 (``smtbmc yices``)
+est         prove2      Scheduler grant bound                       2 channels   Unbounded (PDR, ``abc pdr``)
+est         prove3      Scheduler grant bound                       3 channels   Unbounded (PDR, ``abc pdr``)
+est         cover       A full wait and a full drain are reached    3 channels   Cover, depth 40 (``smtbmc``)
+==========  ==========  ==========================================  ===========  =========================================
 
 Bank swap at a block boundary
 =============================
 
 The harness drives ``bmj_cd_coef`` and ``bmj_cd_mult`` of the small build together, with APPLY,
-the dispersion value, the valid and first marks and the reset free after a first clock in reset.
-It proves that ``out_taken`` only follows a sampled ``in_first``, that ``out_bank_swap`` only
-comes with ``out_first``, that no write goes to the bank being read (the active bank is tracked
-from ``out_taken``), that no write is made while ``out_ready`` is high, that ``out_ready`` stays
-high until it is taken, and that a take only happens while it is high. The data lanes are tied to
-zero. The large build is not proved.
+the dispersion value, the band edge, the valid and first marks and the reset free after a first
+clock in reset. It proves, in every clock out of reset, that:
+
+* ``out_taken`` is high only in the clock after ``in_first`` was high;
+* ``out_bank_swap`` is high only with ``out_first``;
+* no write goes to the bank being read, where the active bank is tracked from ``out_taken`` and a
+  take hands the shadow bank to the reader in its own clock;
+* no write is made while ``out_ready`` is high;
+* ``out_ready`` stays high from one clock to the next unless it was taken;
+* ``out_taken`` is high only while ``out_ready`` is high.
+
+The cover task reaches a take of a bank that waited for at least one clock. The data lanes are
+tied to zero. The large build is not proved by this harness.
 
 Word conservation across a swap
 ===============================
@@ -85,8 +101,8 @@ are expected to leave unmarked. The harness asserts, on every clock out of reset
 The tags are free on every clock, so any output other than the input word of exactly 5 clocks
 earlier differs from the reference on some trace. A dropped, repeated, reordered or late word
 therefore fails the proof, and so does a word of the swap block that reads the old bank, or a
-word that reads another entry. Both block sizes are proved, so a swap request that arrives in
-mid-block is covered by the 1024-point task.
+word that reads another entry. Both block sizes are proved. In the 1024-point task a block is
+four clock words, so a bank that completes in mid-block is among the cases proved.
 
 Helper assertions tie the reference to the multiplier's state so that the proof closes by
 induction: the active bank and its valid flag equal the reference's, the block position equals
@@ -103,8 +119,8 @@ Assumption                                              Source
 ======================================================  ===============================================
 The first clock is in reset, and reset is free after    Every reset sequence is allowed
 No write and no offer (``in_ready``) during reset       Generator reset
-Writes come in step order from step 0, and a restart    Generator, section 5 of the unit specification
-may begin at step 0 at any time
+Writes come in step order from step 0, and a restart    Generator (Dispersion compensation unit,
+may begin at step 0 at any time                         section 5)
 A bank is offered only after its last step has been     ``out_ready`` rises the clock after the last
 written since the last swap or reset                    write
 No write while the bank is offered                      Bank write port rules
@@ -112,10 +128,12 @@ The offer holds until it is taken                       Bank write port rules
 ``in_valid`` and ``in_first`` are free                  Blocks may be cut short or spaced by idle words
 ======================================================  ===============================================
 
-The first and the last two rows of the generator's behaviour are proved on ``bmj_cd_coef`` by the
-bank swap harness. Writing in step order and offering only a complete bank are not proved
-formally. The unit testbench checks them, because every bank it dumps equals the model bit for
-bit.
+The last two rows of the generator's behaviour are proved on ``bmj_cd_coef`` by the bank swap
+harness. That harness checks nothing in reset, so the second row rests on the generator's
+asynchronous reset of its state and of its write valid marks, not on a proof. Writing in step
+order and offering only a complete bank are not proved formally. The unit testbench gives
+evidence for them, because every bank that it dumps equals the model bit for bit, but it has no
+check on the write sequence itself.
 
 What it leaves out
 ------------------
@@ -128,19 +146,33 @@ by the unit testbench and by the bound checker in simulation.
 Scheduler grant bound
 =====================
 
-The harness proves ``bmj_est_sched`` with two and with three channels, a drain of 4 clocks and
-sweeps of at most 6 clocks, with requests, channel resets and early sweep ends free. It proves one
-grant at a time, a grant only to a requesting channel out of reset, at most ``NUM_CHANNELS - 1``
-other grants while a channel waits, the clock bound
-``(NUM_CHANNELS - 1) * (S + DRAIN_CLOCKS + 2) + 1`` for sweeps of at most ``S`` clocks, and the
-release of the grant within ``DRAIN_CLOCKS + 1`` clocks of an abort. The full drain of the builds
-(61 and 89 clocks) and four channels are not proved.
+The harness proves ``bmj_est_sched`` with two and with three channels, a drain
+(``DRAIN_CLOCKS``) of 4 clocks and sweeps of at most ``S`` = 6 clocks. A model of the capture
+controllers raises a request only out of reset and holds it until the grant or the channel's
+reset, and a model of the engine ends a sweep at most 6 clocks after its start. Requests, channel
+resets and early sweep ends are free. It proves, in every clock out of reset, that:
+
+* at most one channel holds the grant;
+* an abort comes only while the granted channel is in reset;
+* the scheduler drains only while it holds a grant;
+* a sweep starts only with a grant that was not held in the clock before;
+* a grant is released within ``DRAIN_CLOCKS + 1`` clocks of an abort;
+* a waiting channel sees at most ``NUM_CHANNELS - 1`` other sweeps start;
+* a waiting channel waits at most ``(NUM_CHANNELS - 1) * (S + DRAIN_CLOCKS + 2) + 1`` clocks
+  (13 with two channels, 25 with three);
+* a new grant goes only to a channel that requested in the clock before and was not in reset then;
+* a grant never passes from one channel to another without a clock with no grant between them.
+
+The cover task reaches a channel that waits the whole clock bound and a grant held for the whole
+drain after an abort. The full drain of the builds (61 and 89 clocks), the builds' sweep times
+and four channels are not proved.
 
 Concurrent assertions
 =====================
 
-The following table lists the bound-checker assertions that carry the swap properties in
-simulation. The scheduler's properties are in the estimator's bound checker.
+The bound checkers run in the unit testbenches of their units and in every top-level run on the
+RTL, in Verilator and in the second simulator. The following table lists the assertions of ``bmj_cd_chk`` that carry the swap
+properties.
 
 ==============================  ===========================================================
 Assertion (``bmj_cd_chk``)      Property
@@ -159,14 +191,40 @@ Assertion (``bmj_cd_chk``)      Property
 ``flight_discarded_at_reset``   No mark and no swap pulse leaves in the 5 clocks after a
                                 reset
 ``swap_leaves_with_block``      ``out_bank_swap`` leaves 4 clocks after ``out_taken``
-``word_samples_kept``           Every sample of every lane equals its input of 5 clocks
-                                earlier times the coefficient it read, rounded and
-                                saturated as specified
+``word_samples_kept``           Every sample of every lane of a valid word equals its
+                                input of 5 clocks earlier times the coefficient it read,
+                                rounded and saturated as specified
 ==============================  ===========================================================
 
-``word_samples_kept`` checks all 256 lanes of both polarizations with the coefficients of the
-run, so it covers the lanes that the formal task leaves out. Which coefficient a word reads is
-checked by the other assertions and the unit testbench, not by this one.
+``word_samples_kept`` checks all 256 lanes of both polarizations of every valid word with the
+coefficients of the run, so it covers the lanes that the formal task leaves out. Which
+coefficient a word reads is checked by the other assertions and the unit testbench, not by this
+one.
+
+The following table lists the assertions of ``bmj_est_chk`` that carry the scheduler's
+properties.
+
+==================================  ===========================================================
+Assertion (``bmj_est_chk``)         Property
+==================================  ===========================================================
+``grant_one_hot``                   At most one channel holds the grant
+``grant_never_switches``            A held grant stays or falls, never passes to another
+                                    channel directly
+``start_with_new_grant``            A sweep starts only with a grant not held the clock before
+``abort_only_for_granted_reset``    An abort only while the granted channel is in reset
+``abort_releases_grant``            The grant is low within ``DRAIN_CLOCKS + 1`` clocks of an
+                                    abort
+``grant_to_requester``              A new grant only to a channel that requested the clock
+                                    before and was not in reset then
+``grant_within_bound``              A waiting channel sees at most ``NUM_CHANNELS - 1`` other
+                                    sweeps start
+==================================  ===========================================================
+
+Three proved properties have no concurrent assertion: the drain only while a grant is held, the
+waiting-clock bound of the scheduler, which is stated for the harness's short sweeps, and the
+``out_bank_valid`` mark of the word-conservation proof. In simulation the sweep time is measured
+against its limit instead (Blind dispersion estimator, section 5), and ``out_bank_valid`` is
+checked on every word by the unit testbench of the dispersion unit.
 
 Results
 =======
@@ -190,10 +248,14 @@ est         cover       PASS    1
 ==========  ==========  ======  ==========
 
 The whole run took 1 min 52 s of wall time and 235 s of task time. A run with the time limit
-set to 15 s reported every unfinished task as a failure and exited with status 1.
+set to 15 s reported every unfinished task as a failure and exited with status 1. These times
+are from the run made when the word-conservation harness was added, before the band edge and the
+multiplier's width parameter were added to the RTL and the free band edge to the bank swap
+harness. The last CI run of this tree proved all nine tasks again (``make formal``), and its task
+times are not recorded here.
 
-The word-conservation proof was checked against faults put into copies of the
-multiplier. In the small build, a swap block that reads the old bank, a cleared valid mark on the
+The word-conservation proof was checked against faults put into copies of the multiplier. In the
+small build, a swap block that reads the old bank, a cleared valid mark on the
 swap word and a held data register on the swap word each gave a counterexample at clock 22 in a
 bounded run to depth 30. In the 1024-point build, a first mark that leaves one clock early failed
 in the base case at clock 5, and a swap allowed on the second word of a block and a coefficient
@@ -201,7 +263,7 @@ read with the wrong clock of the block failed the induction step, which was not 
 trace. A fault that stopped the block counter from wrapping passed, because a two-bit counter
 wraps by itself.
 
-The new bound-checker assertions were run in the unit testbench of the dispersion unit in both
-builds, and in the small build on the second simulator, with no failure. The cleared valid mark
-fired ``word_marks_kept`` on both simulators, and the held data register fired
-``word_samples_kept``.
+When the word-conservation assertions were added to ``bmj_cd_chk``, they were run in the unit
+testbench of the dispersion unit in both builds, and in the small build on the second simulator,
+with no failure. The cleared valid mark fired ``word_marks_kept`` on both simulators, and the
+held data register fired ``word_samples_kept``.
