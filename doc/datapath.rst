@@ -9,8 +9,13 @@ Design
 
 Each channel of Bermejo-CDE runs its own live datapath, a free-running pipeline with no stall
 input, from the ADC lanes to the soft symbols. The interface specification gives what is seen at
-the ports and registers. This document gives the algorithms, formats and accuracy of the units,
-one section document per group of units, and the channel-level rules that tie them together.
+the ports and registers. The unit documents give the algorithms, formats and accuracy of the
+units, one document per group of units, and this document gives the channel-level rules that tie
+them together.
+
+The shared dispersion estimator (Blind dispersion estimator) sits beside the live datapath. It
+takes the ADC interface output of every channel and writes no state of the datapath, so it adds
+no latency.
 
 Units
 =====
