@@ -87,11 +87,11 @@ saturation to 16 bits after each squaring:
 * ``z4 = ((re2^2 - im2^2) / 2^13, 2 * re2 * im2 / 2^13)``,
 * ``c = (z4 * conj(z4_prev)) / 2^12``.
 
-The 64 correlations of a word are summed. Words whose ``side.valid`` is low are skipped. The sums
-of ``2^foe_avg_log2`` valid words are added, divided by that count with an arithmetic shift, and
-the vectoring CORDIC of section 5 (22 micro-rotations, one per stage, 23 clocks) gives the angle
-``A`` in turns scaled by 2^24. The step per symbol is ``step = floor(A / 4)`` in turns scaled by
-2^24, so the step covers a quarter turn each way. At 21.33 GBd this is plus or minus 2.67 GHz, and 2 GHz is a
+The 64 correlations of a word are summed. Words whose ``side.valid`` is low are skipped. The sums of
+``2^foe_avg_log2`` valid words are added, divided by that count with an arithmetic shift, and the
+vectoring CORDIC of section 5 (22 micro-rotations, one per stage, 23 clocks) gives the angle ``A``
+in turns scaled by 2^24. The step per symbol is ``step = floor(A / 4)`` in turns scaled by 2^24, so
+the step covers a quarter turn each way. At 21.33 GBd this is plus or minus 2.67 GHz, and 2 GHz is a
 step of 33.75 degrees.
 
 The step is loaded only when ``cfg.foe_en`` is high in the clock that the angle is ready, so a low

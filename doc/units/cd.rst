@@ -202,14 +202,13 @@ the design produced in the test equals the fixed-point model bit for bit.
 Filter response inside the band edge
 ------------------------------------
 
-A tone inside the band edge must leave the overlap-save filter within the unity round trip's
-limit of the ideal compensation ``exp(-j * pi * lambda^2 * D * f^2 / c)`` at its own frequency,
-which is 47 dB SQNR (FFT unit specification, Quantization). The check applies the banks that the
+A tone inside the band edge must leave the overlap-save filter within the unity round trip's limit
+of the ideal compensation ``exp(-j * pi * lambda^2 * D * f^2 / c)`` at its own frequency, which is
+47 dB SQNR (FFT, overlap-save framer and discard, section 6). The check applies the banks that the
 design produced at ``+-DISP_MAX`` to complex tones in a floating-point overlap-save filter of the
 build's size with 50 % overlap, and takes the SQNR over 24 kept half blocks. The 96 tones lie 0.37
 of a bin off the bin grid, from 0.01 ``Fs`` to the last bin below the edge, at both signs of
-frequency. The transforms' own quantization is not included, and is bounded by the FFT unit's
-tests.
+frequency. The transforms' own quantization is not included, and is bounded by the FFT unit's tests.
 
 The following table gives the worst tone of each bank. The full-band rows use ``EDGE = 512``,
 which is the coefficient without a band edge, on the same tones.
@@ -294,21 +293,21 @@ starts the same generation with its own value.
 Verification
 ============
 
-The unit testbench drives the two modules together in each build, with blocks back to back, a
-valid mark that is low on one word in ten, a unit input on ``in_x`` (so ``out_x`` shows the
-coefficients) and random samples on ``in_y``. A NumPy model written from section 1 gives the
-exact coefficient of every entry for a fixed list of settings: 0, ``+-DISP_MAX`` and +-1 at the
-reset band edge, ``+-DISP_MAX`` over the full band, and twelve random values with random edges
-from 64 to 699, which include edges beyond both limits. A reference model of the rules in section 5 predicts the bank of every block.
-The testbench checks every output word against it: exact pass-through for an invalid bank,
-``|c - H|`` within the limit on ``out_x``, the product on ``out_y`` within
-``|y| * 9.0e-4 + 0.75`` LSB, the valid and first marks, ``out_bank_swap``, ``out_bank_valid`` and
-``out_disp_active``. It also checks that no other value applied in the same scenario explains
-the word. The zero value and pass-through cannot be told apart, nor two edges at one dispersion in
-a word that holds no entry between them, so those pairs are not compared. After each scenario the
-last value applied must be active. The first block of every new bank is dumped,
-and a script compares it bit for bit with the fixed-point model, measures phase error and SQNR
-against the exact formula, and fails if any listed value was never installed.
+The unit testbench drives the two modules together in each build, with blocks back to back, a valid
+mark that is low on one word in ten, a unit input on ``in_x`` (so ``out_x`` shows the coefficients)
+and random samples on ``in_y``. A NumPy model written from section 1 gives the exact coefficient of
+every entry for a fixed list of settings: 0, ``+-DISP_MAX`` and +-1 at the reset band edge,
+``+-DISP_MAX`` over the full band, and twelve random values with random edges from 64 to 699, which
+include edges beyond both limits. A reference model of the rules in section 5 predicts the bank of
+every block. The testbench checks every output word against it: exact pass-through for an invalid
+bank, ``|c - H|`` within the limit on ``out_x``, the product on ``out_y`` within ``|y| * 9.0e-4 +
+0.75`` LSB, the valid and first marks, ``out_bank_swap``, ``out_bank_valid`` and
+``out_disp_active``. It also checks that no other value applied in the same scenario explains the
+word. The zero value and pass-through cannot be told apart, nor two edges at one dispersion in a
+word that holds no entry between them, so those pairs are not compared. After each scenario the last
+value applied must be active. The first block of every new bank is dumped, and a script compares it
+bit for bit with the fixed-point model, measures phase error and SQNR against the exact formula, and
+fails if any listed value was never installed.
 
 The following table lists the scenarios, run in both builds with fixed seeds.
 

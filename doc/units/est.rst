@@ -40,8 +40,8 @@ Ports
 The following table lists the ports of ``bmj_est``. Types are those of ``bmj_pkg``. Parameters are
 ``NUM_CHANNELS``, ``FFT_POINTS`` and ``DISP_MAX``. A fourth, ``ENGINE_LANES`` (default
 ``EST_LANES``, 32), sets the points per clock of both transforms and of the coefficient, centroid
-and cost lanes. The shipped builds keep the default. Other values (a power of 2 from 8 to 64, with at
-most 32 clocks a block) serve reduced layouts and one test only, and a narrower engine takes
+and cost lanes. The shipped builds keep the default. Other values (a power of 2 from 8 to 64, with
+at most 32 clocks a block) serve reduced layouts and one test only, and a narrower engine takes
 proportionally longer for a sweep.
 
 =====================  =====  =================================================  ================================================

@@ -344,10 +344,10 @@ The transforms were reset in mid-traffic only inside the chain test, not alone, 
 saturation flag is checked per block, not per stage. The testbench has not run on netlists,
 because its 20 transforms include six of about 1.7 million cells each.
 
-The framer, both transforms and the discard are synthesized and timed at their large-build sizes
-at 333.33 MHz on ASAP7 (``make synth``). The forward and inverse transforms at 1024 points and 256 lanes meet setup at
-the slow corner with 586.3 ps and 421.6 ps of slack, the framer with 2008.2 ps and the discard
-with 2295.0 ps, and all four meet hold at the fast corner. ``make pnr`` lays out the framer and
-the discard at 1024 points and the transforms at 256 points and 16 lanes. The figures and the
-layout results are in the tool set document (Bermejo-CDE tool set, sections Synthesis and timing
+The framer, both transforms and the discard are synthesized and timed at their large-build sizes at
+333.33 MHz on ASAP7 (``make synth``). The forward and inverse transforms at 1024 points and 256
+lanes meet setup at the slow corner with 586.3 ps and 421.6 ps of slack, the framer with 2008.2 ps
+and the discard with 2295.0 ps, and all four meet hold at the fast corner. ``make pnr`` lays out the
+framer and the discard at 1024 points and the transforms at 256 points and 16 lanes. The figures and
+the layout results are in the tool set document (Bermejo-CDE tool set, sections Synthesis and timing
 and Layout).

@@ -289,14 +289,14 @@ guard             QPSK, CMA only, rotation near 45 degrees, guard at update 32 B
                                                                                separated
 ================= ============================================================ =================
 
-The 0.3 dB penalty limit of the specification is checked on each DD scenario, and the
-penalty measured is below 0.01 dB in all three. The test builds and runs in about 80 seconds on
-two cores (about 140 seconds while other jobs share them). It has not been run in the second
-simulator. Forced DD from centre spikes converges only with the sign of theta stated in section
-5.2, so the controls scenario also checks that sign. No stimulus was found in which CMA without the guard converged
-both outputs to one polarization (36 random lossless, differential-delay and lossy channels were
-tried in the model), so the guard is checked for its exact write and for separated outputs, not
-for recovering a case that fails without it.
+The 0.3 dB penalty limit of the specification is checked on each DD scenario, and the penalty
+measured is below 0.01 dB in all three. The test builds and runs in about 80 seconds on two cores
+(about 140 seconds while other jobs share them). It has not been run in the second simulator. Forced
+DD from centre spikes converges only with the sign of theta stated in section 5.2, so the controls
+scenario also checks that sign. No stimulus was found in which CMA without the guard converged both
+outputs to one polarization (36 random lossless, differential-delay and lossy channels were tried in
+the model), so the guard is checked for its exact write and for separated outputs, not for
+recovering a case that fails without it.
 
 The gradient delay has a testbench of its own, which drives random words, tags, clears and reset
 pulses and compares every output against a shift-register model. It runs at 4 and at 1 gradient
