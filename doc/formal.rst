@@ -170,9 +170,9 @@ and four channels are not proved.
 Concurrent assertions
 =====================
 
-The bound checkers run in the unit testbenches of their units and in every top-level run on the
-RTL, in Verilator and in the second simulator. The following table lists the assertions of ``bmj_cd_chk`` that carry the swap
-properties.
+The bound checkers run in the unit testbenches of their units and in every top-level run on the RTL,
+in Verilator and in the second simulator. The following table lists the assertions of ``bmj_cd_chk``
+that carry the swap properties.
 
 ==============================  ===========================================================
 Assertion (``bmj_cd_chk``)      Property
@@ -197,9 +197,8 @@ Assertion (``bmj_cd_chk``)      Property
 ==============================  ===========================================================
 
 ``word_samples_kept`` checks all 256 lanes of both polarizations of every valid word with the
-coefficients of the run, so it covers the lanes that the formal task leaves out. Which
-coefficient a word reads is checked by the other assertions and the unit testbench, not by this
-one.
+coefficients of the run, so it checks in simulation the lanes that the formal task leaves out. Which
+coefficient a word reads is checked by the other assertions and the unit testbench, not by this one.
 
 The following table lists the assertions of ``bmj_est_chk`` that carry the scheduler's
 properties.

@@ -305,7 +305,9 @@ Verification
 
 The unit tests drive vector files through Verilator testbenches and compare the outputs with NumPy
 models written from this section, and the CORDIC with NumPy's exact angle. They run with
-``dv/unit/carrier/run.sh BUILD`` on fixed seeds and exit non-zero on any failure. The following
+``dv/unit/carrier/run.sh BUILD`` on fixed seeds and exit non-zero on any failure. ``make
+unit-carrier`` runs them as part of ``make test``, and ``make carrier-quarter-step`` runs the case
+of the known issues that expects a slip at a quarter-turn step, which fails. The following
 table lists what they check.
 
 =====================  ====================================================================
@@ -340,8 +342,9 @@ FEC framer             16QAM at 18 dB with the default scale, full-range symbols
 Latency                Every sideband field of every word at exactly the unit latency.
 CORDIC                 The settings of the three users, and the frequency-offset widths
                        with four angle guard bits and no input guard bits, on 4,000 random
-                       inputs over all magnitudes and 12 corner values. Every angle within the error bound of
-                       the vectoring CORDIC section, and ``out_valid`` at exactly the latency.
+                       inputs over all magnitudes and 12 corner values. Every angle within
+                       the error bound of the vectoring CORDIC section, and ``out_valid``
+                       at exactly the latency.
 =====================  ====================================================================
 
 The bound checkers of the three units assert the sideband latency, the gradient-return timing,

@@ -175,12 +175,12 @@ Accuracy
 ========
 
 The error of a coefficient has three parts: the rounding of the phase to 12 bits (at most 2^-13
-turn), the rounding of ``beta`` and of ``BETA_SCALE`` (at most 1.2e-5 turn at the last entry of
-the large build) and the rounding of the table (at most 7e-6 turn and 4.4e-5 in magnitude). The
-following table gives the limits of the unit and what was measured. The fixed-point sweep is the
-model of section 3 evaluated for every integer ``D`` in range at the reset band edge. The test
-figures come from the banks and products the design produced in the unit testbench, over every
-setting of its list.
+turn), the rounding of ``beta`` and of ``BETA_SCALE`` (at most 1.2e-5 turn at the last entry of the
+large build) and the rounding of the table (at most 7e-6 turn and 4.4e-5 in magnitude). The
+following table gives the limits of the unit and what was measured (``make unit-cd``, part of ``make
+test``). The fixed-point sweep is the model of section 3 evaluated for every integer ``D`` in range
+at the reset band edge. The test figures come from the banks and products the design produced in the
+unit testbench, over every setting of its list.
 
 =============================================  ===========  ================  ================
 Figure                                         Limit        Small build       Large build

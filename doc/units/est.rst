@@ -217,14 +217,15 @@ Verification
 ============
 
 The unit testbench ``dv/unit/est/tb_est.sv`` runs with ``dv/unit/est/run.sh BUILD_DIR`` in the small
-build. A Python channel model (``est_model.py``) makes the snapshots: QPSK or 16QAM at 2 samples per
-symbol with a root-raised-cosine response of roll-off 0.2, dispersion on the optical field, a
-random unitary polarization rotation, a frequency offset with a random phase, white noise at the
-stated Es/N0, and scaling to 1024 rms per component. A floating-point model of the estimator written
-from this section gives the expected offset estimate, the cost of every trial and the result. The
-bound checker ``rtl/chk/bmj_est_chk.sv`` is on throughout.
+build, and ``make unit-est`` runs it as part of ``make test``. A Python channel model
+(``est_model.py``) makes the snapshots: QPSK or 16QAM at 2 samples per symbol with a
+root-raised-cosine response of roll-off 0.2, dispersion on the optical field, a random unitary
+polarization rotation, a frequency offset with a random phase, white noise at the stated Es/N0, and
+scaling to 1024 rms per component. A floating-point model of the estimator written from this section
+gives the expected offset estimate, the cost of every trial and the result. The bound checker
+``rtl/chk/bmj_est_chk.sv`` is on throughout.
 
-The run covers the following.
+The run holds the tests in the following table.
 
 =============================================  ====================================================
 Test                                           Check
@@ -285,7 +286,7 @@ slang in both builds and with the Verible linter on every file of the unit.
 ==========================================  ===================================================
 Run                                         Result
 ==========================================  ===================================================
-``run.sh``, small build                     Passed: 8 results of 8 within +-100 ps/nm, every
+``make unit-est``, small build              Passed: 8 results of 8 within +-100 ps/nm, every
                                             result within 40 ps/nm of the model, trial costs
                                             within 0.14 % of the model, 544,768 coefficients
                                             with ``|c - H|`` at most 8.27e-4 and phase error at

@@ -265,8 +265,8 @@ stage value stays more than ``E`` inside it.
 6.3 Measured
 ~~~~~~~~~~~~
 
-The following table gives the SQNR that the unit testbench measured with the limits of section
-6.1, 12 blocks per transform and 12 per round trip.
+The following table gives the SQNR that the unit testbench (``make unit-fft``) measured with the
+limits of section 6.1, 12 blocks per transform and 12 per round trip.
 
 ==========  ========  ========  ==========
 ``N/L``     Forward   Inverse   Round trip
@@ -284,7 +284,8 @@ and after the reset of the chain test.
 7 Verification
 --------------
 
-The unit testbench in ``dv/unit/fft`` runs with ``dv/unit/fft/run.sh BUILD_DIR``. A Python
+The unit testbench in ``dv/unit/fft`` runs with ``dv/unit/fft/run.sh BUILD_DIR``, and ``make
+unit-fft`` runs it as part of ``make test``. A Python
 script writes the input vectors from fixed seeds and later compares the recorded outputs with
 ``numpy.fft``. The SystemVerilog testbench plays the vectors into all four transform sizes at
 once, forward, inverse and forward into inverse, and into framer, FFT, IFFT and discard at both

@@ -336,7 +336,8 @@ in section 5.
 ---------------
 
 The unit tests run in Verilator from ``dv/unit/front/run.sh`` with fixed seeds, each against a
-NumPy model written from this specification. The testbenches drive the units from vector files
+NumPy model written from this specification, and ``make unit-front`` runs them as part of ``make
+test``. The testbenches drive the units from vector files
 and write every output word, and the Python checks compare them with the models. The bound
 checkers of the three units are active in every run. The tests and their results are listed
 below.

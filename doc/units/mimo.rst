@@ -268,12 +268,12 @@ mode changes only at a period end or a reinit, that ``out_updates`` only holds, 
 clears, that the taps change only on a load or an update write, and that no update is written in
 the clocks after a reinit load.
 
-The signals are QPSK and 16QAM at 2 samples per symbol with root-raised-cosine pulses
-(roll-off 0.25), a three-tap complex ISI channel, a random polarization rotation, a constant
-carrier phase and occasional invalid words. Unless a scenario changes them, the steps are
-mu = 6 (CMA), 7 (RDE) and 6 (DD) and the limits are 100 CMA and 100 RDE updates. The results of
-the scenarios are below (seeds fixed). The SNR is that of y exp(-j theta) against the sent
-symbols over the last converged words, both polarizations together.
+The signals are QPSK and 16QAM at 2 samples per symbol with root-raised-cosine pulses (roll-off
+0.25), a three-tap complex ISI channel, a random polarization rotation, a constant carrier phase and
+occasional invalid words. Unless a scenario changes them, the steps are mu = 6 (CMA), 7 (RDE) and 6
+(DD) and the limits are 100 CMA and 100 RDE updates. The results of the scenarios are below (seeds
+fixed, ``make unit-mimo``, part of ``make test``). The SNR is that of y exp(-j theta) against the
+sent symbols over the last converged words, both polarizations together.
 
 ================= ============================================================ =================
 Scenario          Content                                                      Result

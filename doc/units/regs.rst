@@ -235,7 +235,8 @@ events. A random sequence of 3000 transfers with channel resets, soft resets and
 mid-transfer follows. ``run.sh`` runs three seeds in each build. Error responses
 include the map scan and the refused accesses to channels in reset.
 
-The following table gives the results of ``dv/unit/regs/run.sh``.
+The following table gives the results of ``dv/unit/regs/run.sh``, which ``make unit-regs`` runs as
+part of ``make test``. The header check runs there too, as the check ``regs-header``.
 
 ============  ======  ===========  =========  ===============  =============  ======
 Build         Seed    Checks       Transfers  Error responses  Held clocks    Result
