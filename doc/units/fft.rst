@@ -78,8 +78,9 @@ following table.
 
 ``bmj_fft`` is one design for every transform of the block. Its parameters are ``POINTS``
 (a power of 4 up to 1024), ``LANES`` (a power of 2 from 4 to ``POINTS``) and ``INVERSE``. The
-builds use the four sizes 256/256, 1024/256, 1024/32 and 256/32, in both directions. The ports
-are listed in the following table.
+builds use the four sizes 256/256, 1024/256, 1024/32 and 256/32, in both directions. The reduced
+layouts of the transforms and the narrower-engine estimator test use 256/16. The ports are listed
+in the following table.
 
 ===============  =========  ===============================  ===================================
 Port             Direction  Type                             Meaning
