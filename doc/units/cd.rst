@@ -330,10 +330,14 @@ Reset during generation                           Reset at random points of gene
                                                   register value at release
 ================================================  ==============================================================
 
-The bound checker asserts, in simulation, that a swap happens only with ``in_first`` sampled, that
-the active bank changes only there, that every word of a block reads one bank, that a write never
-goes to the bank being read, that no write is made while a complete bank waits, that a complete
-bank stays ready until it is taken, and that the swap pulse leaves with ``out_first``.
+The bound checker asserts, in simulation, that a swap happens only with ``in_first`` sampled and
+always when a first word finds a complete bank waiting, that the active bank changes only there,
+that every word of a block reads one bank, that a write never goes to the bank being read, that no
+write is made while a complete bank waits, that a complete bank stays ready until it is taken, and
+that the swap pulse leaves with ``out_first``. It also asserts that every word leaves 5 clocks
+after it entered with its own marks, that nothing leaves marked in the 5 clocks after a reset, and
+that every sample of a valid word is its input times the coefficient it read (Bermejo-CDE formal
+verification, section 6).
 
 Two formal harnesses prove the swap rules (Bermejo-CDE formal verification, sections 3 and 4).
 The first drives the generator and the multiplier of the small build together and proves from
