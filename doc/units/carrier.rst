@@ -207,7 +207,7 @@ Invalid words
 -------------
 
 The symbols of an invalid word are near zero, so their best test phase is arbitrary. The estimate
-and the quadrant are therefore held through an invalid word: every symbol of it takes the last
+and the quadrant are therefore held through an invalid word. Every symbol of it takes the last
 valid estimate, makes no quarter turn and counts no slip, and ``b_prev`` of the first valid
 symbol after the gap is the last valid estimate before it. A gap leaves the quadrant unchanged.
 After reset the held estimate and the quadrant are zero.

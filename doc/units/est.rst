@@ -278,7 +278,7 @@ of at most 6 clocks. Requests, channel resets and early sweep ends are free. It 
 a time, a grant only to a requesting channel out of reset, at most ``NUM_CHANNELS - 1`` other grants
 while a channel waits, the clock bound of section 3.2 (which fails when lowered by one), and the
 release of the grant within ``DRAIN_CLOCKS + 1`` clocks of an abort. A cover run reaches a full
-wait and a full drain.
+wait and a full drain (Bermejo-CDE formal verification, section 5).
 
 The following table gives the results of the runs. Lint was run with Verilator ``-Wall`` and
 slang in both builds and with the Verible linter on every file of the unit.

@@ -228,7 +228,7 @@ Each new ``tau`` updates a proportional-integral filter while ``cfg.ted_loop_en`
 
 ``I`` keeps 16 fraction bits, and the word changes two clocks after ``tau``. While
 ``ted_loop_en`` is low, neither ``I`` nor the word changes, and a reset sets the word to 0x8000.
-The polarity follows from the synthesizer word definition: a word above mid-scale makes the
+The polarity follows from the synthesizer word definition. A word above mid-scale makes the
 samples come earlier, which lowers ``tau``, so a positive ``tau`` raises the word. The
 synthesizer integrates the word into the phase, so with the integral term the loop is of type 2
 and settles to ``tau`` = 0 under a fixed clock offset, which the word holds as
