@@ -335,12 +335,11 @@ in section 5.
 5. Verification
 ---------------
 
-The unit tests run in Verilator from ``dv/unit/front/run.sh`` with fixed seeds, each against a
-NumPy model written from this specification, and ``make unit-front`` runs them as part of ``make
-test``. The testbenches drive the units from vector files
-and write every output word, and the Python checks compare them with the models. The bound
-checkers of the three units are active in every run. The tests and their results are listed
-below.
+The unit tests run in Verilator from ``dv/unit/front/run.sh`` with fixed seeds, each against a NumPy
+model written from this specification, and ``make unit-front`` runs them as part of ``make test``.
+The testbenches drive the units from vector files and write every output word, and the Python checks
+compare them with the models. The bound checkers of the three units are active in every run. The
+tests and their results are listed below.
 
 =================================== ============================================================
 Test                                Result
@@ -373,13 +372,13 @@ The closed loop starts from a phase of 0.3 sample with the word at mid-scale. Wh
 the offset the phase reaches 0.84 sample in the large build, where the Farrow clamps, before the
 loop settles in about 8,000 blocks.
 
-``run.sh`` runs two more parts of the ADC interface test, whose figures are not in the table
-above. The reset part sends accepted words with the loops off and lane skews of 37, 5, 127 and
-90 samples, and resets the unit twice in mid-traffic, for six words and for one. It checks that
-words in flight when the reset asserts do not leave as valid, that words in reset enter as zeros,
-and every other word against ``16 * code`` after deskew, except the word after each one dropped,
-which holds samples of it. The narrow part builds the unit at 16
-samples a word and repeats the deskew test with the loops off, at skews of a word and more.
+``run.sh`` runs two more parts of the ADC interface test, whose figures are not in the table above.
+The reset part sends accepted words with the loops off and lane skews of 37, 5, 127 and 90 samples,
+and resets the unit twice in mid-traffic, for six words and for one. It checks that words in flight
+when the reset asserts do not leave as valid, that words in reset enter as zeros, and every other
+word against ``16 * code`` after deskew, except the word after each one dropped, which holds samples
+of it. The narrow part builds the unit at 16 samples a word and repeats the deskew test with the
+loops off, at skews of a word and more.
 
 These tests do not cover a change of deskew in traffic, gain targets other than 2048, the
 detector under residual dispersion or frequency offset, the loops at 16 samples a word, or a

@@ -27,33 +27,33 @@ The ports of ``bmj_apb_regs`` are listed below. The parameters are ``NUM_CHANNEL
 ``FFT_POINTS``, ``DISP_MAX`` and ``LATENCY``, which the top level sets to the build's values and to
 ``bmj_build_pkg::latency``. Types are those of ``bmj_pkg``.
 
-======================  =====  ======================================  ==========================================
-Port                    Dir    Type                                    Meaning
-======================  =====  ======================================  ==========================================
-``clk``                 in     ``logic``                               Clock
-``rst_n``               in     ``logic``                               Synchronized global reset, active low
-``psel``, ``penable``,  in     ``logic``                               APB4 transfer control
-``pwrite``
-``paddr``               in     ``logic [11:0]``                        APB4 address
-``pwdata``              in     ``logic [31:0]``                        APB4 write data
-``pstrb``               in     ``logic [3:0]``                         APB4 write strobes
-``pprot``               in     ``logic [2:0]``                         APB4 protection, ignored
-``prdata``              out    ``logic [31:0]``                        APB4 read data
-``pready``              out    ``logic``                               APB4 ready
-``pslverr``             out    ``logic``                               APB4 error
-``irq``                 out    ``logic``                               Interrupt
-``ch_in_reset``         in     ``logic [NUM_CHANNELS-1:0]``            Channel in reset, from its reset flop
-``ch_boundary``         in     ``logic [NUM_CHANNELS-1:0]``            Last clock of a block at the channel
-``ch_soft_reset``       out    ``logic [NUM_CHANNELS-1:0]``            ``CTRL.SOFT_RESET``
-``ch_cfg``              out    ``ch_cfg_t [NUM_CHANNELS-1:0]``         Active configuration set
-``ch_apply``            out    ``logic [NUM_CHANNELS-1:0]``            APPLY pulse
-``ch_disp``             out    ``logic signed [NUM_CHANNELS-1:0]       Clamped dispersion for the APPLY
-                               [17:0]``
-``ch_mimo_reinit``      out    ``logic [NUM_CHANNELS-1:0]``            MIMO reinit pulse
-``ch_sweep_start``      out    ``logic [NUM_CHANNELS-1:0]``            Sweep start pulse to the estimator
-``ch_evt``              in     ``ch_evt_t [NUM_CHANNELS-1:0]``         Events of the clock, counted and flagged
-``ch_stat``             in     ``ch_stat_t [NUM_CHANNELS-1:0]``        Status and estimator results, read live
-======================  =====  ======================================  ==========================================
+==================  =====  =========================================  ========================================
+Port                Dir    Type                                       Meaning
+==================  =====  =========================================  ========================================
+``clk``             in     ``logic``                                  Clock
+``rst_n``           in     ``logic``                                  Synchronized global reset, active low
+``psel``            in     ``logic``                                  APB4 select
+``penable``         in     ``logic``                                  APB4 enable
+``pwrite``          in     ``logic``                                  APB4 write
+``paddr``           in     ``logic [11:0]``                           APB4 address
+``pwdata``          in     ``logic [31:0]``                           APB4 write data
+``pstrb``           in     ``logic [3:0]``                            APB4 write strobes
+``pprot``           in     ``logic [2:0]``                            APB4 protection, ignored
+``prdata``          out    ``logic [31:0]``                           APB4 read data
+``pready``          out    ``logic``                                  APB4 ready
+``pslverr``         out    ``logic``                                  APB4 error
+``irq``             out    ``logic``                                  Interrupt
+``ch_in_reset``     in     ``logic [NUM_CHANNELS-1:0]``               Channel in reset, from its reset flop
+``ch_boundary``     in     ``logic [NUM_CHANNELS-1:0]``               Last clock of a block at the channel
+``ch_soft_reset``   out    ``logic [NUM_CHANNELS-1:0]``               ``CTRL.SOFT_RESET``
+``ch_cfg``          out    ``ch_cfg_t [NUM_CHANNELS-1:0]``            Active configuration set
+``ch_apply``        out    ``logic [NUM_CHANNELS-1:0]``               APPLY pulse
+``ch_disp``         out    ``logic signed [NUM_CHANNELS-1:0][17:0]``  Clamped dispersion for the APPLY
+``ch_mimo_reinit``  out    ``logic [NUM_CHANNELS-1:0]``               MIMO reinit pulse
+``ch_sweep_start``  out    ``logic [NUM_CHANNELS-1:0]``               Sweep start pulse to the estimator
+``ch_evt``          in     ``ch_evt_t [NUM_CHANNELS-1:0]``            Events of the clock, counted and flagged
+``ch_stat``         in     ``ch_stat_t [NUM_CHANNELS-1:0]``           Status and estimator results, read live
+==================  =====  =========================================  ========================================
 
 Every output towards a channel (``ch_cfg``, ``ch_apply``, ``ch_disp``, ``ch_mimo_reinit``,
 ``ch_sweep_start``, ``ch_soft_reset``) comes straight from a flop, so no APB input reaches the
@@ -211,29 +211,28 @@ a SystemVerilog include, which the testbench uses for every address, reset value
 The unit testbench (``dv/unit/regs``) is class based. A model written from the interface
 specification steps once per clock from the sampled inputs and checks every output of the block in
 every clock: ``ch_cfg``, ``ch_disp``, ``ch_apply``, ``ch_mimo_reinit``, ``ch_sweep_start``,
-``ch_soft_reset``, ``irq``, ``pready`` in every access phase, and ``pslverr`` and read data of
-every transfer. The agents emulate
-the channel reset flop (pin request or ``CTRL.SOFT_RESET``), a block counter for ``ch_boundary`` with
-a period of four or one clock, random or fixed events and random status. The directed tests cover
-reset values, access types and byte strobes, every word address of the map, each command and status
-read during a channel reset, accesses in the first clock after a channel reset and after ``rst_n``,
-held COMMITs at every block phase, COMMIT pending or held as the channel enters reset, SNAPSHOT with
-and without CLEAR against an event in every clock, saturation, and the interrupt. An estimator
-stand-in in the agents (busy from a start to its result, an error for a start while busy, each one
-clock after the pulse it answers) drives the estimator test: ``BUSY`` and ``START_ERROR`` on the
-transfer right after each ``SWEEP_START``, event 7 and the four results, a ``START_ERROR`` clear
-meeting an error in its access phase only, ``SWEEP_START`` and ``EST_STATUS`` writes refused during a
-channel reset, ``START_ERROR`` kept through a channel reset, errors and event 7 ignored during one,
-and ``START_ERROR`` cleared by ``rst_n``. A second estimator test runs five sweeps per channel
-with set saturation counts (one count zero, the other zero, both at the extremes, random, and
-both zero) and reads ``EST_OVF`` and ``EST_STATUS`` after each, the previous values while the
-next sweep runs, both after a write of ones, and both kept through a channel reset, with
-``EST_OVF`` refused during one. ``SWEEP_START`` and the ``EST_STATUS`` and ``EST_DISP``
-reads are also among the accesses in the first clock after a channel reset. Saturation is
-reached by forcing every counter to ``0xFFFFFFFC`` from the testbench and then presenting full-rate
-events. A random sequence of 3000 transfers with channel resets, soft resets and global resets in
-mid-transfer follows. ``run.sh`` runs three seeds in each build. Error responses
-include the map scan and the refused accesses to channels in reset.
+``ch_soft_reset``, ``irq``, ``pready`` in every access phase, and ``pslverr`` and read data of every
+transfer. The agents emulate the channel reset flop (pin request or ``CTRL.SOFT_RESET``), a block
+counter for ``ch_boundary`` with a period of four or one clock, random or fixed events and random
+status. The directed tests cover reset values, access types and byte strobes, every word address of
+the map, each command and status read during a channel reset, accesses in the first clock after a
+channel reset and after ``rst_n``, held COMMITs at every block phase, COMMIT pending or held as the
+channel enters reset, SNAPSHOT with and without CLEAR against an event in every clock, saturation,
+and the interrupt. An estimator stand-in in the agents (busy from a start to its result, an error
+for a start while busy, each one clock after the pulse it answers) drives the estimator test:
+``BUSY`` and ``START_ERROR`` on the transfer right after each ``SWEEP_START``, event 7 and the four
+results, a ``START_ERROR`` clear meeting an error in its access phase only, ``SWEEP_START`` and
+``EST_STATUS`` writes refused during a channel reset, ``START_ERROR`` kept through a channel reset,
+errors and event 7 ignored during one, and ``START_ERROR`` cleared by ``rst_n``. A second estimator
+test runs five sweeps per channel with set saturation counts (one count zero, the other zero, both
+at the extremes, random, and both zero) and reads ``EST_OVF`` and ``EST_STATUS`` after each, the
+previous values while the next sweep runs, both after a write of ones, and both kept through a
+channel reset, with ``EST_OVF`` refused during one. ``SWEEP_START`` and the ``EST_STATUS`` and
+``EST_DISP`` reads are also among the accesses in the first clock after a channel reset. Saturation
+is reached by forcing every counter to ``0xFFFFFFFC`` from the testbench and then presenting
+full-rate events. A random sequence of 3000 transfers with channel resets, soft resets and global
+resets in mid-transfer follows. ``run.sh`` runs three seeds in each build. Error responses include
+the map scan and the refused accesses to channels in reset.
 
 The following table gives the results of ``dv/unit/regs/run.sh``, which ``make unit-regs`` runs as
 part of ``make test``. The header check runs there too, as the check ``regs-header``.
@@ -249,13 +248,12 @@ Small         2       210,020      6,282      3,592            0              Pa
 Small         3       209,749      6,285      3,556            0              Pass
 ============  ======  ===========  =========  ===============  =============  ======
 
-The same testbench passes in the second simulator of the flow (Bermejo-CDE tool set), also with
-a random two-state start of the block's flops. With the estimator registers it was run there for the
-large build, seed 1, and for the small build, seed 2, with a random two-state start, and both
-passed with the same counts as above. A run there with ``+burst=8405100`` presents 511
-saturated soft components per clock on every channel for 8,405,100 clocks and reads ``FEC_SATS`` as
-``0xFFFFFFFF`` with no preload. That run is not part of ``run.sh`` because it takes about two
-minutes in Verilator.
+The same testbench passes in the second simulator of the flow (Bermejo-CDE tool set), also with a
+random two-state start of the block's flops. With the estimator registers it was run there for the
+large build, seed 1, and for the small build, seed 2, with a random two-state start, and both passed
+with the same counts as above. A run there with ``+burst=8405100`` presents 511 saturated soft
+components per clock on every channel for 8,405,100 clocks and reads ``FEC_SATS`` as ``0xFFFFFFFF``
+with no preload. That run is not part of ``run.sh`` because it takes about two minutes in Verilator.
 
 Eighteen one-line faults were put into a copy of the RTL (snapshot timing, saturation,
 clear, interrupt clear priority and strobes, pending set at reset entry, hold condition, status error
