@@ -83,7 +83,10 @@ Port             Dir    Type                             Meaning
 Multiplier
 ----------
 
-The following table lists the ports of ``bmj_cd_mult``. The parameter is ``POINTS``.
+The following table lists the ports of ``bmj_cd_mult``. The parameters are ``POINTS`` and
+``BIN_LANES``, the bins per clock word (default ``FFT_LANES``, 256). The shipped builds keep the
+default, and a smaller value serves layout at reduced size only, where a block takes
+``POINTS / BIN_LANES`` clock words. The port widths below are those of the default.
 
 =====================  =====  ===============================  ===================================================
 Port                   Dir    Type                             Meaning
@@ -172,12 +175,12 @@ Accuracy
 ========
 
 The error of a coefficient has three parts: the rounding of the phase to 12 bits (at most 2^-13
-turn), the rounding of ``beta`` and of ``BETA_SCALE`` (at most 1.2e-5 turn at the last entry of
-the large build) and the rounding of the table (at most 7e-6 turn and 4.4e-5 in magnitude). The
-following table gives the limits of the unit and what was measured. The fixed-point sweep is the
-model of section 3 evaluated for every integer ``D`` in range at the reset band edge. The test
-figures come from the banks and products the design produced in the unit testbench, over every
-setting of its list.
+turn), the rounding of ``beta`` and of ``BETA_SCALE`` (at most 1.2e-5 turn at the last entry of the
+large build) and the rounding of the table (at most 7e-6 turn and 4.4e-5 in magnitude). The
+following table gives the limits of the unit and what was measured (``make unit-cd``, part of ``make
+test``). The fixed-point sweep is the model of section 3 evaluated for every integer ``D`` in range
+at the reset band edge. The test figures come from the banks and products the design produced in the
+unit testbench, over every setting of its list.
 
 =============================================  ===========  ================  ================
 Figure                                         Limit        Small build       Large build
@@ -199,14 +202,13 @@ the design produced in the test equals the fixed-point model bit for bit.
 Filter response inside the band edge
 ------------------------------------
 
-A tone inside the band edge must leave the overlap-save filter within the unity round trip's
-limit of the ideal compensation ``exp(-j * pi * lambda^2 * D * f^2 / c)`` at its own frequency,
-which is 47 dB SQNR (FFT unit specification, Quantization). The check applies the banks that the
+A tone inside the band edge must leave the overlap-save filter within the unity round trip's limit
+of the ideal compensation ``exp(-j * pi * lambda^2 * D * f^2 / c)`` at its own frequency, which is
+47 dB SQNR (FFT, overlap-save framer and discard, section 6). The check applies the banks that the
 design produced at ``+-DISP_MAX`` to complex tones in a floating-point overlap-save filter of the
 build's size with 50 % overlap, and takes the SQNR over 24 kept half blocks. The 96 tones lie 0.37
 of a bin off the bin grid, from 0.01 ``Fs`` to the last bin below the edge, at both signs of
-frequency. The transforms' own quantization is not included, and is bounded by the FFT unit's
-tests.
+frequency. The transforms' own quantization is not included, and is bounded by the FFT unit's tests.
 
 The following table gives the worst tone of each bank. The full-band rows use ``EDGE = 512``,
 which is the coefficient without a band edge, on the same tones.
@@ -222,10 +224,10 @@ Reset edge, highest tone within 47 dB    none         0.259 Fs     0.300 Fs
 The small build misses the limit above 0.26 ``Fs``. The group delay at its edge is 52.7 samples
 against a 64-sample quarter block, and the chirp's impulse response spreads by about 13 samples
 beyond the delay of its last bin, so tones near the edge still lose part of their response to
-the discard. A phase that continues linearly past the edge were tried in a floating-point model, and so were steeper falls than the chosen one. Each left
-those tones below the limit. A
-lower edge would cut the signal's roll-off. The small build meets
-the limit up to 0.25 ``Fs``, the band of the symbol rate for which the requirements size its FFT.
+the discard. A phase that continues linearly past the edge was tried in a floating-point model,
+and so were steeper falls than the chosen one. Each left those tones below the limit. A lower
+edge would cut the signal's roll-off. The small build meets the limit up to 0.25 ``Fs``, the band
+of the symbol rate for which the requirements size its FFT.
 
 Bank swap and APPLY
 ===================
@@ -291,21 +293,21 @@ starts the same generation with its own value.
 Verification
 ============
 
-The unit testbench drives the two modules together in each build, with blocks back to back, a
-valid mark that is low on one word in ten, a unit input on ``in_x`` (so ``out_x`` shows the
-coefficients) and random samples on ``in_y``. A NumPy model written from section 1 gives the
-exact coefficient of every entry for a fixed list of settings: 0, ``+-DISP_MAX`` and +-1 at the
-reset band edge, ``+-DISP_MAX`` over the full band, and twelve random values with random edges
-from 64 to 699, which include edges beyond both limits. A reference model of the rules in section 5 predicts the bank of every block.
-The testbench checks every output word against it: exact pass-through for an invalid bank,
-``|c - H|`` within the limit on ``out_x``, the product on ``out_y`` within
-``|y| * 9.0e-4 + 0.75`` LSB, the valid and first marks, ``out_bank_swap``, ``out_bank_valid`` and
-``out_disp_active``. It also checks that no other value applied in the same scenario explains
-the word. The zero value and pass-through cannot be told apart, nor two edges at one dispersion in
-a word that holds no entry between them, so those pairs are not compared. After each scenario the
-last value applied must be active. The first block of every new bank is dumped,
-and a script compares it bit for bit with the fixed-point model, measures phase error and SQNR
-against the exact formula, and fails if any listed value was never installed.
+The unit testbench drives the two modules together in each build, with blocks back to back, a valid
+mark that is low on one word in ten, a unit input on ``in_x`` (so ``out_x`` shows the coefficients)
+and random samples on ``in_y``. A NumPy model written from section 1 gives the exact coefficient of
+every entry for a fixed list of settings: 0, ``+-DISP_MAX`` and +-1 at the reset band edge,
+``+-DISP_MAX`` over the full band, and twelve random values with random edges from 64 to 699, which
+include edges beyond both limits. A reference model of the rules in section 5 predicts the bank of
+every block. The testbench checks every output word against it: exact pass-through for an invalid
+bank, ``|c - H|`` within the limit on ``out_x``, the product on ``out_y`` within ``|y| * 9.0e-4 +
+0.75`` LSB, the valid and first marks, ``out_bank_swap``, ``out_bank_valid`` and
+``out_disp_active``. It also checks that no other value applied in the same scenario explains the
+word. The zero value and pass-through cannot be told apart, nor two edges at one dispersion in a
+word that holds no entry between them, so those pairs are not compared. After each scenario the last
+value applied must be active. The first block of every new bank is dumped, and a script compares it
+bit for bit with the fixed-point model, measures phase error and SQNR against the exact formula, and
+fails if any listed value was never installed.
 
 The following table lists the scenarios, run in both builds with fixed seeds.
 
@@ -328,26 +330,33 @@ Reset during generation                           Reset at random points of gene
                                                   register value at release
 ================================================  ==============================================================
 
-The bound checker asserts, in simulation, that a swap happens only with ``in_first`` sampled, that
-the active bank changes only there, that every word of a block reads one bank, that a write never
-goes to the bank being read, that no write is made while a complete bank waits, that a complete
-bank stays ready until it is taken, and that the swap pulse leaves with ``out_first``.
+The bound checker asserts, in simulation, that a swap happens only with ``in_first`` sampled and
+always when a first word finds a complete bank waiting, that the active bank changes only there,
+that every word of a block reads one bank, that a write never goes to the bank being read, that no
+write is made while a complete bank waits, that a complete bank stays ready until it is taken, and
+that the swap pulse leaves with ``out_first``. It also asserts that every word leaves 5 clocks
+after it entered with its own marks, that nothing leaves marked in the 5 clocks after a reset, and
+that every sample of a valid word is its input times the coefficient it read (Bermejo-CDE formal
+verification, section 6).
 
-A formal harness of the small build proves from the ports, by unbounded induction
-(property-directed reachability), that ``out_taken`` only follows a sampled ``in_first``, that
-``out_bank_swap`` only comes with ``out_first``, that no write goes to the bank being read (the
-active bank is tracked from ``out_taken``), that no write is made while ``out_ready`` is high,
-and that ``out_ready`` stays high until it is taken. Every input is free, including ``in_first``
-and the reset after the first clock. A cover trace shows a swap being reached. The proof covers
-the small build only.
+Two formal harnesses prove the swap rules (Bermejo-CDE formal verification, sections 3 and 4).
+The first drives the generator and the multiplier of the small build together and proves from
+the ports, by property-directed reachability (unbounded), that ``out_taken`` only follows a
+sampled ``in_first``, that ``out_bank_swap`` only comes with ``out_first``, that no write goes to
+the bank being read (the active bank is tracked from ``out_taken``), that no write is made while
+``out_ready`` is high, and that ``out_ready`` stays high until it is taken. Every input is free,
+including ``in_edge``, ``in_first`` and the reset after the first clock. The second drives the
+multiplier alone at 256 and at 1024 points and proves by k-induction (unbounded, k = 8) that no
+word is dropped, repeated, reordered or delayed across a swap and that every word of a swap
+block reads the new bank, with ``in_valid`` and ``in_first`` free. Cover traces show a swap being
+reached in both.
 
 ``dv/unit/cd/band_check.py`` takes the banks dumped by the unit testbench and measures the filter
 response of section 4.1 in both builds. It runs as the check ``cd-band`` of ``make test`` and
 fails in the small build, as stated there.
 
-The unit testbench and the band check were run in both builds after the band edge was added, and
-so were Verilator ``-Wall`` on the generator and slang on the whole top. The formal harness was
-extended with a free ``in_edge`` input but was not rerun, and ``make lint`` was not run. Not covered: output saturation of the
-multiplier is not driven by the testbench (its inputs stay within ``+-16000``), and blocks that
-are not back to back (``in_first`` at irregular intervals) are covered only by the formal
-harness, not simulated.
+The unit testbench runs in both builds under ``make test``, which also runs the band check, and
+the harnesses run under ``make formal``. Output saturation of the multiplier is not driven by the
+testbench, because its inputs stay within ``+-16000``. Blocks that are not back to back
+(``in_first`` at irregular intervals) are not simulated, and only the word-conservation proof
+takes them.

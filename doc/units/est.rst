@@ -40,8 +40,9 @@ Ports
 The following table lists the ports of ``bmj_est``. Types are those of ``bmj_pkg``. Parameters are
 ``NUM_CHANNELS``, ``FFT_POINTS`` and ``DISP_MAX``. A fourth, ``ENGINE_LANES`` (default
 ``EST_LANES``, 32), sets the points per clock of both transforms and of the coefficient, centroid
-and cost lanes. The shipped builds keep the default, and a smaller value (a power of 2 from 8, with
-at most 32 clocks a block) serves reduced layouts only, where a sweep takes proportionally longer.
+and cost lanes. The shipped builds keep the default. Other values (a power of 2 from 8 to 64, with
+at most 32 clocks a block) serve reduced layouts and one test only, and a narrower engine takes
+proportionally longer for a sweep.
 
 =====================  =====  =================================================  ================================================
 Port                   Dir    Type                                               Meaning
@@ -216,14 +217,15 @@ Verification
 ============
 
 The unit testbench ``dv/unit/est/tb_est.sv`` runs with ``dv/unit/est/run.sh BUILD_DIR`` in the small
-build. A Python channel model (``est_model.py``) makes the snapshots: QPSK or 16QAM at 2 samples per
-symbol with a root-raised-cosine response of roll-off 0.2, dispersion on the optical field, a
-random unitary polarization rotation, a frequency offset with a random phase, white noise at the
-stated Es/N0, and scaling to 1024 rms per component. A floating-point model of the estimator written
-from this section gives the expected offset estimate, the cost of every trial and the result. The
-bound checker ``rtl/chk/bmj_est_chk.sv`` is on throughout.
+build, and ``make unit-est`` runs it as part of ``make test``. A Python channel model
+(``est_model.py``) makes the snapshots: QPSK or 16QAM at 2 samples per symbol with a
+root-raised-cosine response of roll-off 0.2, dispersion on the optical field, a random unitary
+polarization rotation, a frequency offset with a random phase, white noise at the stated Es/N0, and
+scaling to 1024 rms per component. A floating-point model of the estimator written from this section
+gives the expected offset estimate, the cost of every trial and the result. The bound checker
+``rtl/chk/bmj_est_chk.sv`` is on throughout.
 
-The run covers the following.
+The run holds the tests in the following table.
 
 =============================================  ====================================================
 Test                                           Check
@@ -276,15 +278,15 @@ of at most 6 clocks. Requests, channel resets and early sweep ends are free. It 
 a time, a grant only to a requesting channel out of reset, at most ``NUM_CHANNELS - 1`` other grants
 while a channel waits, the clock bound of section 3.2 (which fails when lowered by one), and the
 release of the grant within ``DRAIN_CLOCKS + 1`` clocks of an abort. A cover run reaches a full
-wait and a full drain.
+wait and a full drain (Bermejo-CDE formal verification, section 5).
 
-The following table gives the results that were run. Lint was run with Verilator ``-Wall`` and
+The following table gives the results of the runs. Lint was run with Verilator ``-Wall`` and
 slang in both builds and with the Verible linter on every file of the unit.
 
 ==========================================  ===================================================
 Run                                         Result
 ==========================================  ===================================================
-``run.sh``, small build                     Passed: 8 results of 8 within +-100 ps/nm, every
+``make unit-est``, small build              Passed: 8 results of 8 within +-100 ps/nm, every
                                             result within 40 ps/nm of the model, trial costs
                                             within 0.14 % of the model, 544,768 coefficients
                                             with ``|c - H|`` at most 8.27e-4 and phase error at
@@ -322,11 +324,14 @@ Run                                         Result
 Formal, two and three channels              Proved, cover reached
 ==========================================  ===================================================
 
-Not covered: the large build runs only outside CI (``make test-est-large`` and ``make trials``),
-because its sweep takes about 20 s of simulation per case, and the testbench has not been run in
-the second simulator. ``ENGINE_LANES`` is run at 32 and at 16 only. The whole unit is synthesized and timed at full size (``make synth``). It
-meets setup at the slow corner, with the shared CORDIC and the cost subtractions inside that row,
-and misses hold at the fast corner by 1.4 ps at the capture memories' write-data pins before
-layout (see the known issues). The inverse saturation
+The large build runs only outside CI (``make test-est-large`` and ``make trials``), because its
+sweep takes about 20 s of simulation per case. In the second simulator the testbench has run
+only on the netlist, for one sweep on an earlier tree, so its scheduler, reset and abort checks
+have run on the RTL alone. ``ENGINE_LANES`` is run at 32 and at 16 only. The inverse saturation
 count is checked against bounds, not exactly, because the design's offset estimate may differ
 from the model's by a few units.
+
+The whole unit is synthesized and timed at full size (``make synth``). It meets setup at the slow
+corner with 354.2 ps of slack, with the shared CORDIC and the cost subtractions inside that row.
+Before layout it misses hold at the fast corner by 1.4 ps at the capture memories' write-data
+pins, and meets it by 0.1 ps after the hold repair that layout runs (Bermejo-CDE known issues).
