@@ -5,24 +5,27 @@
 
 module bmj_tb_top_chk #(
     parameter int NUM_CHANNELS = 2,
-    parameter int LATENCY      = 150
+    parameter int LATENCY      = 150,
+    parameter int FEC_BITS     = 1024
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic [NUM_CHANNELS-1:0]       ch_rst_n,
-    input logic [NUM_CHANNELS-1:0][ 3:0] adc_valid,
-    input logic [NUM_CHANNELS-1:0]       fec_frame_valid,
-    input logic [NUM_CHANNELS-1:0][15:0] synth_word,
-    input logic                          psel,
-    input logic                          penable,
-    input logic                          pwrite,
-    input logic [            11:0]       paddr,
-    input logic [            31:0]       pwdata,
-    input logic [             3:0]       pstrb,
-    input logic [            31:0]       prdata,
-    input logic                          pready,
-    input logic                          pslverr,
-    input logic                          irq
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [NUM_CHANNELS-1:0]               ch_rst_n,
+    input logic [NUM_CHANNELS-1:0][         3:0] adc_valid,
+    input logic [NUM_CHANNELS-1:0]               fec_frame_valid,
+    input logic [NUM_CHANNELS-1:0][FEC_BITS-1:0] fec_x,
+    input logic [NUM_CHANNELS-1:0][FEC_BITS-1:0] fec_y,
+    input logic [NUM_CHANNELS-1:0][        15:0] synth_word,
+    input logic                                  psel,
+    input logic                                  penable,
+    input logic                                  pwrite,
+    input logic [            11:0]               paddr,
+    input logic [            31:0]               pwdata,
+    input logic [             3:0]               pstrb,
+    input logic [            31:0]               prdata,
+    input logic                                  pready,
+    input logic                                  pslverr,
+    input logic                                  irq
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -129,6 +132,13 @@ module bmj_tb_top_chk #(
 
     always_ff @(posedge clk) accepted_delay <= {accepted_delay[LATENCY-2:0], accepted};
 
+    valid_symbols_known :
+    assert property (@(posedge clk) disable iff (!rst_n) fec_frame_valid[c] |-> !$isunknown(
+        fec_x[c]
+    ) && !$isunknown(
+        fec_y[c]
+    ));
+
     valid_from_accepted :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fec_frame_valid[c] |-> accepted_delay[LATENCY-1]);
@@ -171,13 +181,16 @@ endmodule
 
 bind bmj_cde_top bmj_tb_top_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
-    .LATENCY     (LATENCY)
+    .LATENCY     (LATENCY),
+    .FEC_BITS    ($bits(fec_x) / NUM_CHANNELS)
 ) u_tb_top_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .ch_rst_n       (ch_rst_n),
     .adc_valid      (adc_valid),
     .fec_frame_valid(fec_frame_valid),
+    .fec_x          (fec_x),
+    .fec_y          (fec_y),
     .synth_word     (synth_word),
     .psel           (psel),
     .penable        (penable),
