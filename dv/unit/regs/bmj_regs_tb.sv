@@ -10,7 +10,7 @@ module bmj_regs_tb;
   import bmj_regs_tb_pkg::*;
 
   logic clk;
-  tb_tests env;
+  tb_meet_tests env;
 
   bmj_regs_tb_if #(.NUM_CHANNELS(NC)) tb_if (.clk(clk));
 
@@ -117,6 +117,7 @@ module bmj_regs_tb;
     env.test_reset_values();
     env.test_access_types();
     env.test_unmapped();
+    env.test_zero_strobe_writes();
     env.test_channel_reset_errors(1'b0);
     env.test_channel_reset_errors(1'b1);
     env.test_first_clock_after_channel_reset();
@@ -127,9 +128,13 @@ module bmj_regs_tb;
       env.test_commit_phases();
       env.test_shadow_after_commit();
       env.test_commit_into_reset();
+      env.test_apply_with_commit();
+      env.test_command_before_reset();
+      env.test_transfer_across_global_reset();
     end
     env.test_snapshot_events();
     env.test_irq();
+    env.test_irq_clear_meets_events();
     env.test_apply();
     env.test_estimator();
     env.test_estimator_saturation();
@@ -152,6 +157,7 @@ module bmj_regs_tb;
     if (env.model.live_at_reset == 0) env.check(0, "no pending set met a reset");
     if (env.model.snapshot_meets_event == 0) env.check(0, "no SNAPSHOT met an event");
     if (env.model.clear_meets_event == 0) env.check(0, "no status clear met an event");
+    $display("register block test: %0d checks of requests that meet", env.meet_checks);
     $display("register block test: %0d sweep starts, %0d START_ERROR clears against an error",
              env.model.sweep_starts, env.model.est_clear_meets_error);
     if (env.model.est_clear_meets_error == 0) env.check(0, "no START_ERROR clear met an error");

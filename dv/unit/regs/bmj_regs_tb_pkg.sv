@@ -151,5 +151,6 @@ package bmj_regs_tb_pkg;
   `include "bmj_regs_tb_model.svh"
   `include "bmj_regs_tb_env.svh"
   `include "bmj_regs_tb_tests.svh"
+  `include "bmj_regs_tb_tests_meet.svh"
 
 endpackage
