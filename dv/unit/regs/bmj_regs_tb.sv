@@ -133,8 +133,10 @@ module bmj_regs_tb;
       env.test_transfer_across_global_reset();
     end
     env.test_snapshot_events();
+    env.test_snapshot_every_counter();
     env.test_irq();
     env.test_irq_clear_meets_events();
+    env.test_irq_over_channel_reset();
     env.test_apply();
     env.test_estimator();
     env.test_estimator_saturation();

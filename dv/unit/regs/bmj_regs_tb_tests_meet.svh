@@ -395,4 +395,92 @@ class tb_meet_tests extends tb_tests;
     end
     foreach (evt_mode[i]) evt_mode[i] = EVT_RANDOM;
   endtask
+
+  // ----------------------------------------------------------------------------
+  // SNAPSHOT and CLEAR against an event of every counter, on every channel
+  // ----------------------------------------------------------------------------
+  task automatic test_snapshot_every_counter();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    longint cleared;
+    longint taken;
+    longint unsigned increment[NUM_COUNTERS];
+    foreach (evt_mode[c]) evt_mode[c] = EVT_OFF;
+    evt_constant = '0;
+    evt_constant.bank_swap = 1'b1;
+    evt_constant.fft_ovf = 1'b1;
+    evt_constant.ifft_ovf = 1'b1;
+    evt_constant.farrow_clamp = 1'b1;
+    evt_constant.word_invalid = 1'b1;
+    evt_constant.slips = 8'd7;
+    evt_constant.fec_sats = 9'd300;
+    increment = '{1, 1, 1, 1, 1, 7, 300};
+    idle(2);
+    for (int c = 0; c < NC; c++) begin
+      evt_mode[c] = EVT_CONSTANT;
+      idle(3);
+      transfer(1'b1, ch_addr(c, BMJ_CDE_CH_CMD_OFFSET),
+               BMJ_CDE_CH_CMD_SNAPSHOT_MASK | BMJ_CDE_CH_CMD_CLEAR_MASK, 4'hF, data, error, waits,
+               cleared);
+      idle(1 + rng.below(9));
+      transfer(1'b1, ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), BMJ_CDE_CH_CMD_SNAPSHOT_MASK, 4'hF, data,
+               error, waits, taken);
+      evt_mode[c] = EVT_OFF;
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        read(ch_addr(c, model.counter_offset[i]), data, error);
+        meet_check(
+            !error && longint'(data) == longint'(increment[i]) * (taken - cleared), $sformatf(
+            "ch%0d counter %0d: %0d over %0d clocks of events", c, i, data, taken - cleared));
+      end
+    end
+    foreach (evt_mode[c]) evt_mode[c] = EVT_RANDOM;
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Interrupt status and enable through a channel reset
+  // ----------------------------------------------------------------------------
+  task automatic test_irq_over_channel_reset();
+    logic [31:0] status;
+    logic [31:0] enable;
+    logic [31:0] data;
+    bit error;
+    foreach (evt_mode[c]) evt_mode[c] = EVT_OFF;
+    idle(2);
+    write(BMJ_CDE_IRQ_STATUS_OFFSET, 32'hFFFF_FFFF, error);
+    foreach (evt_mode[c]) evt_mode[c] = EVT_FULL;
+    idle(2);
+    foreach (evt_mode[c]) evt_mode[c] = EVT_OFF;
+    idle(2);
+    enable = rng.word() & model.irq_mask;
+    write(BMJ_CDE_IRQ_ENABLE_OFFSET, enable, error);
+    status = model.irq_mask;
+    for (int c = 0; c < NC; c++) begin
+      // Clear one byte of another channel, so the status is not all ones
+      write(BMJ_CDE_IRQ_STATUS_OFFSET, 32'h1 << (8 * ((c + 1) % NC) + c), error);
+      status = status & ~(32'h1 << (8 * ((c + 1) % NC) + c));
+      set_reset_request(c, 1'b1);
+      wait_in_reset(c, 1'b1);
+      read(BMJ_CDE_IRQ_STATUS_OFFSET, data, error);
+      meet_check(!error && data == status, $sformatf(
+                 "IRQ_STATUS %08h while channel %0d is in reset, expected %08h", data, c, status));
+      idle(4);
+      set_reset_request(c, 1'b0);
+      wait_in_reset(c, 1'b0);
+      read(BMJ_CDE_IRQ_STATUS_OFFSET, data, error);
+      meet_check(!error && data == status, $sformatf(
+                 "IRQ_STATUS %08h after channel %0d reset, expected %08h", data, c, status));
+      read(BMJ_CDE_IRQ_ENABLE_OFFSET, data, error);
+      meet_check(!error && data == enable, $sformatf(
+                 "IRQ_ENABLE %08h after channel %0d reset, expected %08h", data, c, enable));
+      meet_check(vif.irq == ((status & enable) != 0), "irq after a channel reset");
+    end
+    write(BMJ_CDE_IRQ_STATUS_OFFSET, 32'hFFFF_FFFF, error);
+    write(BMJ_CDE_IRQ_ENABLE_OFFSET, 32'h0, error);
+    for (int c = 0; c < NC; c++) begin
+      write(ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), BMJ_CDE_CH_EST_STATUS_START_ERROR_MASK,
+            error);
+    end
+    foreach (evt_mode[c]) evt_mode[c] = EVT_RANDOM;
+  endtask
 endclass
