@@ -101,6 +101,13 @@ undefined bits and sign extension only. The APB agent requires zero wait states 
 transfer except a COMMIT, which may wait two clocks at most in the large build and never in
 the small build.
 
+Requests that meet on a register are timed to the clock in the register unit test
+(``make unit-regs``), against its model of the interface specification. It checks items 1, 2
+and 5 to 7 of the section Requests that meet, the ``START_ERROR`` clear of item 9 and the
+APPLY of item 4 completing without wait, and also zero-strobe writes to every word address, commands completing in the last clock before a channel reset, interrupt
+clears in the clock before, of and after events of every bit, an APPLY written together with a
+COMMIT of a new band edge at every block phase, and transfers that span ``rst_n``.
+
 Committed settings
 ------------------
 
@@ -764,7 +771,8 @@ Planted faults
 The faults below are deliberate test bugs. Each was applied to one line of a copy of ``rtl/``
 in the build folder, never to the product, and the named test was run against that copy to show
 that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, P3 in
-Verilator. The following table lists them and their outcome.
+Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each build)
+in Verilator. The following table lists them and their outcome.
 
 =====  =============================  =============================================  =========  ===================================
 Fault  Line                           Change                                         Test       Outcome
@@ -775,6 +783,15 @@ P2     ``IRQ_STATUS`` update of       A write of one also clears a bit that an  
        ``bmj_apb_regs``               event sets in the same clock                              its clear is lost, ``irq`` low
 P3     Result register load of        ``EST_FREQ`` takes the negated offset          ``sweep``  Failed, 1 error: ``EST_FREQ``
        ``bmj_est``                    estimate                                                  -2,017, model 2,017
+P4     ``IRQ_STATUS`` update of       A write of one clears a bit of channel 0       unit-regs  Failed in all six runs: the clear
+       ``bmj_apb_regs``               also against an event in the same clock                   in the clock of every event left
+                                                                                                channel 0's eight bits clear
+P5     Error decode of the global     A write with zero strobes to a read-only       unit-regs  Failed in all six runs: the
+       page of ``bmj_apb_regs``       global register completes without                         zero-strobe writes to the five
+                                      ``pslverr``                                               constant registers were accepted
+P6     ``DISP`` load at APPLY of      An APPLY written together with COMMIT keeps    unit-regs  Failed in all six runs, first at
+       ``bmj_apb_regs_page``          the previous dispersion                                   the commands in the last clock
+                                                                                                before a channel reset
 =====  =============================  =============================================  =========  ===================================
 
 Not yet checked
@@ -805,6 +822,17 @@ The following items are not covered by the tests above.
   their slips are not predicted. ``FEC_SATS`` is checked only with all or no components
   saturated. ``IFFT_OVF`` is not predicted where the inverse input has no bound.
 * Counter saturation at ``0xFFFFFFFF`` is checked only in the register unit test.
+* After ``rst_n`` the top-level reset model leaves the channel state open for eight clocks, so
+  ``pslverr`` of a channel register is not decided there, and the channel's release at the
+  fifth rising edge after ``rst_n`` rises is not checked. The register unit test checks only
+  that a channel register access in the first clock after the block's own release is refused.
+* With the pin and ``CTRL.SOFT_RESET`` both asserted, no test makes an access between the
+  release of one and the release of the other.
+* A command completing in the last clock before a channel reset is checked for its response and
+  its pulse in the register unit test, and at the top level for the response of a SNAPSHOT only.
+  That the channel then drops it is not checked.
+* That the estimator keeps its result registers through a channel reset is checked only against
+  the estimator stand-in of the register unit test.
 * ``loops_reset`` runs QPSK, so the equalizer goes from CMA straight to decision-directed
   updates, and ``MU_RDE`` and ``RDE_UPDATES`` at their reset values are not exercised. It runs
   in the small build only, so the large build's timing loop (update period 64 clocks, damping
