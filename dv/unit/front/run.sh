@@ -89,6 +89,21 @@ run_ted() {
   check "$here/ted_test.py" check "$dir" "$points"
 }
 
+# Open and closed loop at the nominal bin level and below it
+run_ted_level() {
+  local points=$1
+  local dir="$build/ted_level$points"
+  build_tb "ted_level$points" tb_ted bmj_ted_chk.sv -GPOINTS="$points" || return 1
+  python3 "$here/ted_level_test.py" gen "$dir" "$points"
+  for level in "$dir"/level_*; do
+    sim "$level/sim_open.log" "$dir/obj/tb_ted" +dir="$level" +mode=open || return 1
+    # shellcheck disable=SC2046
+    sim "$level/sim_closed.log" "$dir/obj/tb_ted" +dir="$level" +mode=closed \
+      $(cat "$level/ted_closed_args.txt") || return 1
+  done
+  check "$here/ted_level_test.py" check "$dir" "$points"
+}
+
 run_adc_reset() {
   local dir="$build/adc_reset"
   build_tb adc_reset tb_adc_if bmj_adc_if_chk.sv || return 1
@@ -111,13 +126,13 @@ run_adc_narrow() {
 # ----------------------------------------------------------------------------
 # Parts
 # ----------------------------------------------------------------------------
-# FRONT_PARTS selects parts by name, all of them by default
+# FRONT_PARTS selects parts by name, all but ted_level by default
 parts=${FRONT_PARTS:-farrow adc adc_reset adc16 ted}
 for part in $parts; do
   case $part in
-    farrow | adc | adc_reset | adc16 | ted) ;;
+    farrow | adc | adc_reset | adc16 | ted | ted_level) ;;
     *)
-      echo "FAIL: unknown part $part (farrow, adc, adc_reset, adc16, ted)"
+      echo "FAIL: unknown part $part (farrow, adc, adc_reset, adc16, ted, ted_level)"
       exit 1
       ;;
   esac
@@ -137,6 +152,10 @@ for part in $parts; do
     ted)
       run_ted 1024 || { echo "FAIL: ted N=1024"; status=1; }
       run_ted 256 || { echo "FAIL: ted N=256"; status=1; }
+      ;;
+    ted_level)
+      run_ted_level 1024 || { echo "FAIL: ted level N=1024"; status=1; }
+      run_ted_level 256 || { echo "FAIL: ted level N=256"; status=1; }
       ;;
   esac
 done
