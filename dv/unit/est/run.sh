@@ -6,7 +6,7 @@
 set -euo pipefail
 
 if [ $# -lt 1 ] || [ $# -gt 3 ]; then
-  echo "usage: run.sh BUILD_DIR [large | lanes LANES]" >&2
+  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level]" >&2
   exit 2
 fi
 
@@ -15,11 +15,10 @@ root=$(cd "$here/../../.." && pwd)
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=${JOBS:-2}
 
-# Accuracy cases one after another on one channel, compiled for speed, with
-# the model comparison and the coefficient check
-run_speed() {
-  local label=$1 dir=$2 cases=$3
-  shift 3
+# Testbench compiled for speed
+build_speed() {
+  local label=$1 dir=$2
+  shift 2
   local params=("$@")
   if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -O3 \
@@ -30,6 +29,14 @@ run_speed() {
     echo "$label: FAIL (build)"
     exit 1
   fi
+}
+
+# Accuracy cases one after another on one channel, compiled for speed, with
+# the model comparison and the coefficient check
+run_speed() {
+  local label=$1 dir=$2 cases=$3
+  shift 3
+  build_speed "$label" "$dir" "$@"
   "$dir/obj/tb_est" +dir="$dir" +mode=trials +cases="$cases" > "$dir/sim.log" 2>&1 || true
   grep "^tb_est" "$dir/sim.log"
   if ! grep -q "^tb_est: PASS" "$dir/sim.log"; then
@@ -66,8 +73,32 @@ if [ "${2:-}" = "lanes" ]; then
   run_speed "unit est lanes $lanes" "$dir" 1 -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000 \
     -GENGINE_LANES="$lanes"
 fi
+
+# Two snapshots at the nominal tap level and at 1/2 to 1/64 of it, a sweep
+# each in the small build, against the model
+if [ "${2:-}" = "level" ]; then
+  dir="$build/level"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  python3 "$here/est_level_test.py" gen --dir "$dir" --points 256 --disp-max 12000
+  build_speed "unit est level" "$dir" -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000
+  cases=$(find "$dir" -maxdepth 1 -name 'case_*.hex' | wc -l)
+  "$dir/obj/tb_est" +dir="$dir" +mode=trials +cases="$cases" +no_coef > "$dir/sim.log" 2>&1 || true
+  grep "^tb_est" "$dir/sim.log"
+  if ! grep -q "^tb_est: PASS" "$dir/sim.log"; then
+    tail -20 "$dir/sim.log"
+    echo "unit est level: FAIL (simulation)"
+    exit 1
+  fi
+  if ! python3 "$here/est_level_test.py" check --dir "$dir"; then
+    echo "unit est level: FAIL (check)"
+    exit 1
+  fi
+  echo "unit est level: PASS"
+  exit 0
+fi
 if [ $# -gt 1 ]; then
-  echo "usage: run.sh BUILD_DIR [large | lanes LANES]" >&2
+  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level]" >&2
   exit 2
 fi
 
