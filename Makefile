@@ -155,7 +155,7 @@ $(LONG_TARGETS): long-%: test-top
 # test-long-sim2 and test-large outside it) are in the tool include.
 EST_ENGINE_LANES ?= 16
 
-.PHONY: test-est-lanes
+.PHONY: test-est-lanes test-est-level test-front-level
 
 trials:
 	@BMJ_CHECK_DIRS=$(BUILD)/trials $(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials both || true
@@ -166,6 +166,14 @@ test-est-large:
 test-est-lanes:
 	@BMJ_CHECK_DIRS=$(BUILD)/unit/est $(CHECK) unit-est-lanes bash dv/unit/est/run.sh $(BUILD)/unit/est lanes \
 	  $(EST_ENGINE_LANES) || true
+
+# Input level below nominal, outside CI
+test-est-level:
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/est $(CHECK) unit-est-level bash dv/unit/est/run.sh $(BUILD)/unit/est level || true
+
+test-front-level:
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/front $(CHECK) unit-front-level env FRONT_PARTS=ted_level \
+	  bash dv/unit/front/run.sh $(BUILD)/unit/front || true
 
 # ----------------------------------------------------------------------------
 # Formal proofs and coverage
