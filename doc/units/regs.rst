@@ -232,28 +232,63 @@ channel reset, with ``EST_OVF`` refused during one. ``SWEEP_START`` and the ``ES
 is reached by forcing every counter to ``0xFFFFFFFC`` from the testbench and then presenting
 full-rate events. A random sequence of 3000 transfers with channel resets, soft resets and global
 resets in mid-transfer follows. ``run.sh`` runs three seeds in each build. Error responses include
-the map scan and the refused accesses to channels in reset.
+the map scans and the refused accesses to channels in reset.
 
-The following table gives the results of ``dv/unit/regs/run.sh``, which ``make unit-regs`` runs as
-part of ``make test``. The header check runs there too, as the check ``regs-header``.
+Further directed tests time requests that meet (``bmj_regs_tb_tests_meet.svh``). Each states its
+expected outcome in the test, beside the model's check of every clock, and these checks are
+counted apart. The tests are listed below.
 
-============  ======  ===========  =========  ===============  =============  ======
-Build         Seed    Checks       Transfers  Error responses  Held clocks    Result
-============  ======  ===========  =========  ===============  =============  ======
-Large         1       458,437      7,353      3,504            9              Pass
-Large         2       451,350      7,356      3,527            8              Pass
-Large         3       451,764      7,352      3,537            7              Pass
-Small         1       211,873      6,301      3,640            0              Pass
-Small         2       210,020      6,282      3,592            0              Pass
-Small         3       209,749      6,285      3,556            0              Pass
-============  ======  ===========  =========  ===============  =============  ======
+* A write with all strobes low goes to every word address of the 4 KB space and to 32 addresses
+  off the word grid. It must be refused exactly where the address is unmapped, read-only or off
+  the grid, a ``CMD`` write must issue nothing, and every stored register must read back unchanged.
+* Each command (APPLY beyond the dispersion range, MIMO_REINIT, SWEEP_START, SNAPSHOT with CLEAR,
+  and all four with COMMIT) completes in the last clock before a channel reset, on every channel.
+  It must complete without wait or error, and its pulses must appear for one clock in the first
+  clock of the reset. After the release the clamped ``ch_disp`` is kept, the COMMIT is live with
+  ``COMMIT_PENDING`` low, and the snapshots taken before the reset read zero.
+* A write of ones to ``IRQ_STATUS`` meets events of every bit in its setup phase, which it clears,
+  and in its access phase and the clock after, which it keeps.
+* APPLY and COMMIT of a new ``CD_BAND`` edge in one write, at every block phase, must issue the
+  APPLY with the active edge. An APPLY after ``COMMIT_PENDING`` falls must see the new edge.
+* A COMMIT held when ``rst_n`` asserts must complete with ``pslverr`` and leave the reset
+  configuration. Transfers whose setup phase falls in ``rst_n`` complete in the first clock after
+  it without wait, with an APPLY and a status read refused, because the channels are still in
+  reset, and a configuration read accepted.
+* SNAPSHOT with CLEAR and a SNAPSHOT 1 to 9 clocks later meet constant events on every counter of
+  every channel, and each snapshot must equal the increment times the clocks between the two.
+* ``IRQ_STATUS`` and ``IRQ_ENABLE`` must be kept through a reset of each channel, with ``irq``
+  following them.
+
+The command, band-edge and ``rst_n`` tests run at both block periods. The planted faults that
+these tests catch are listed in the top-level verification plan (Bermejo-CDE top-level
+verification plan, section Planted faults).
+
+The following table gives the results of one run of ``dv/unit/regs/run.sh``, which
+``make unit-regs`` runs as part of ``make test``. The header check runs there too, as the check
+``regs-header``.
+
+============  ======  ===========  ===========  =========  ===============  ===========  ======
+Build         Seed    Checks       Meet checks  Transfers  Error responses  Held clocks  Result
+============  ======  ===========  ===========  =========  ===============  ===========  ======
+Large         1       582,797      1,666        9,503      4,494            6            Pass
+Large         2       582,556      1,666        9,504      4,560            10           Pass
+Large         3       584,971      1,666        9,481      4,636            6            Pass
+Small         1       262,334      1,370        7,922      4,607            0            Pass
+Small         2       262,640      1,370        7,908      4,574            0            Pass
+Small         3       263,746      1,370        7,917      4,564            0            Pass
+============  ======  ===========  ===========  =========  ===============  ===========  ======
+
+The zero-strobe scan refuses 953 of the 1024 word addresses in the large build and 987 in the
+small build.
 
 The same testbench passes in the second simulator of the flow (Bermejo-CDE tool set), also with a
 random two-state start of the block's flops. With the estimator registers it was run there for the
 large build, seed 1, and for the small build, seed 2, with a random two-state start, and both passed
-with the same counts as above. A run there with ``+burst=8405100`` presents 511 saturated soft
-components per clock on every channel for 8,405,100 clocks and reads ``FEC_SATS`` as ``0xFFFFFFFF``
-with no preload. That run is not part of ``run.sh`` because it takes about two minutes in Verilator.
+with the counts of the Verilator runs of that tree. Those runs were made before the tests of
+requests that meet were added, and the testbench has not been run there since. A run there with
+``+burst=8405100`` presents 511 saturated soft components per clock on every channel for 8,405,100
+clocks and reads ``FEC_SATS`` as ``0xFFFFFFFF`` with no preload. That run is not part of
+``run.sh`` because it takes about two minutes in Verilator.
 
 Eighteen one-line faults were put into a copy of the RTL (snapshot timing, saturation,
 clear, interrupt clear priority and strobes, pending set at reset entry, hold condition, status error
@@ -281,5 +316,6 @@ The block is synthesized and timed at the large build's sizes (``make synth``), 
 setup slack at the slow corner and 34.2 ps of hold slack at the fast corner. It is laid out with
 no routing or rule fault and positive slack at both corners, and the routed netlist is proved
 equal to the RTL (``make pnr``). Its netlist passes the unit testbench at three seeds in each
-build and the reset check (``make gls``). The figures are in the tool set document (Bermejo-CDE
-tool set, sections Synthesis and timing, Layout and Netlist simulation).
+build and the reset check (``make gls``), in runs made before the tests of requests that meet were
+added. The figures are in the tool set document (Bermejo-CDE tool set, sections Synthesis and
+timing, Layout and Netlist simulation).
