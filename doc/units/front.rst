@@ -206,7 +206,11 @@ synthesizer word definition in the interface specification. A delay of ``tau`` m
 clocks of window, products and sum, 2 of block and average sums, 18 of CORDIC and 1 of output
 register. The CORDIC is the shared vectoring CORDIC (Carrier recovery and FEC output units,
 section 5) with 17 micro-rotations and four angle guard bits. It keeps every bit of the sum
-(58 bits in the large build), and its angle is within 2 LSB of the exact angle.
+(58 bits in the large build), and its angle is within 2 LSB of the exact angle at the level that
+the default gain target gives (1024 rms per component) and down to 1/64 of that amplitude in the
+large build and 1/32 in the small build (``make test-front-level``). The micro-rotations truncate
+their shifts and keep no guard bits on the sum, so at lower levels the truncation moves the angle
+further, by up to 4 LSB at 1/128 in the large build and at 1/64 in the small build.
 
 3.3 Feed-forward delay
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -371,6 +375,11 @@ Detector closed loop, 256 points    48 blocks of delay: mean ``tau`` 0.0006, ``|
 The closed loop starts from a phase of 0.3 sample with the word at mid-scale. While it acquires
 the offset the phase reaches 0.84 sample in the large build, where the Farrow clamps, before the
 loop settles in about 8,000 blocks.
+
+``make test-front-level`` runs the detector's open-loop and closed-loop tests again in both builds,
+outside CI, with the bins scaled from the nominal level of section 3.2 down to 1/128 of it in
+steps of two. Down to 1/16 every level must pass the detector checks of the table above, and the
+lower levels are run only to report where the detector stops passing them.
 
 ``run.sh`` runs two more parts of the ADC interface test, whose figures are not in the table above.
 The reset part sends accepted words with the loops off and lane skews of 37, 5, 127 and 90 samples,
