@@ -80,6 +80,14 @@ snapshot of 64 words is 8,192 consecutive samples per polarization in a 64 x 409
 to 127. At the nominal tap level of 1024 rms per component this keeps about 32 rms and clips at
 four standard deviations.
 
+The estimator is specified at the nominal tap level. At 1/16 of that amplitude (2 capture codes
+rms, a ``GAIN_TARGET`` of 8) the results still lie within +-100 ps/nm, but the trial costs depart
+from the floating-point model by up to 3.6 %, beyond the 2 % that the unit test allows
+(``make test-est-level``, Bermejo-CDE known issues). The results stay within +-100 ps/nm down to
+1/32 of the level, and at 1/64 one result missed by 150 ps/nm. At every level the trial costs equal
+an integer model of the arithmetic of section 4.2 exactly, so the departure comes from that
+rounding and not from a fault.
+
 A start in a channel that is idle and out of reset is accepted. The controller waits while the
 engine still holds the channel's grant (the drain after an abort, below), then captures the next
 64 consecutive valid tap words. An invalid word restarts the capture at word 0. The controller
@@ -269,8 +277,13 @@ condition of the specification. ``make test-est-large`` runs the five accuracy c
 test in the large build, one sweep at a time, with the model comparison, the coefficient check and
 the sweep time. ``make test-est-lanes`` builds the small build with ``ENGINE_LANES`` set by
 ``EST_ENGINE_LANES`` (16 by default) and runs the midway corner at 16QAM and 14 dB with the same
-checks. These targets are outside CI. Every wait for a result ends the run as failed past
-``NUM_CHANNELS`` sweeps of the specification's limit, scaled by ``32 / ENGINE_LANES``.
+checks. ``make test-est-level`` sweeps two snapshots in the small build, 16QAM at 14 dB midway
+between coarse steps (-1,750 ps/nm, 1.3 GHz) and QPSK at 10 dB at ``-DISP_MAX`` and -2 GHz, each at
+the nominal tap level and at 1/2 to 1/64 of it. Down to 1/16 every sweep must meet the tolerances
+of the unit test, and at every level every trial cost must equal the integer model. The lower
+levels are run only to report where the result leaves the target. These targets are outside CI.
+Every wait for a result ends the run as failed past ``NUM_CHANNELS`` sweeps of the specification's
+limit, scaled by ``32 / ENGINE_LANES``.
 
 A SymbiYosys harness in ``dv/formal/est`` proves the scheduler by unbounded induction
 (property-directed reachability) with two and with three channels, a drain of 4 clocks and sweeps
@@ -304,6 +317,8 @@ Run                                         Result
                                             saturated block (as the model gives), sweep 243,107
                                             clocks (219,107 at the two limits, where the fine
                                             pass is clipped)
+``make test-est-level``                     Fails on the trial costs at 1/16 of the tap level, a
+                                            listed known issue. The figures are in section 3.1
 ``make test-est-lanes``, 16 lanes           Passed: the midway case (16QAM, 14 dB, -1,750
                                             ps/nm, 1.3 GHz) at -1,760 ps/nm, within 40 ps/nm
                                             of the model, trial costs within 0.10 % of the
