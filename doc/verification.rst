@@ -347,6 +347,11 @@ outputs out of reset, ``fec_frame_valid`` only ``L`` clocks after an accepted wo
 assertions start at the third edge, because resets that come from flops act only at the first
 edge in simulation.
 
+The same checker asserts known soft symbols (``fec_x`` and ``fec_y``) on every valid output word
+(``valid_symbols_known``). Verilator is two-state, so this assertion can fail only in the
+event-driven simulator (the four tests of ``make test`` that run there and ``make test-long-sim2``)
+and in the netlist run of the top (``make gls-top``).
+
 Tests
 =====
 
@@ -568,6 +573,14 @@ scenarios in that simulator and ``make test-large`` the large build, both outsid
 
 ``make tb-test-loops`` builds the small top and runs ``loops_reset`` outside CI, because its
 32,768 words take ten to fifteen minutes in Verilator after the build.
+
+Two unit checks of low input levels also run outside CI. ``make test-front-level`` runs the timing
+detector's open and closed loop at the nominal bin level and at 1/2 to 1/128 of it in both
+builds (front-end unit document, section Detector). ``make test-est-level`` sweeps two estimator
+snapshots at the nominal tap level and at 1/2 to 1/64 of it in the small build (estimator unit
+document, section Capture). Each must meet its unit test's tolerances down to 1/16 of the level
+and only reports the lower levels. ``make test-est-level`` fails on its trial costs at 1/16, a
+listed known issue.
 
 The sweep tests run outside CI, from ``dv/tb/tests.mk``. ``tb-test-sweep`` runs ``sweep`` and
 ``sweep_all`` in the small build and records their cover points, ``tb-cover-sweep`` checks every
