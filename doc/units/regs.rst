@@ -245,21 +245,21 @@ counted apart. The tests are listed below.
   and all four with COMMIT) completes in the last clock before a channel reset, on every channel.
   It must complete without wait or error, and its pulses must appear for one clock in the first
   clock of the reset. After the release the clamped ``ch_disp`` is kept, the COMMIT is live with
-  ``COMMIT_PENDING`` low, and the snapshots taken before the reset read zero.
-* A write of ones to ``IRQ_STATUS`` meets events of every bit in its setup phase, which it clears,
-  and in its access phase and the clock after, which it keeps.
+  ``COMMIT_PENDING`` low, and the snapshot registers read zero.
+* A write of ones to ``IRQ_STATUS`` must clear the bits of events in its setup phase and leave set
+  those of events in its access phase or in the clock after it, for every bit.
 * APPLY and COMMIT of a new ``CD_BAND`` edge in one write, at every block phase, must issue the
   APPLY with the active edge. An APPLY after ``COMMIT_PENDING`` falls must see the new edge.
 * A COMMIT held when ``rst_n`` asserts must complete with ``pslverr`` and leave the reset
   configuration. Transfers whose setup phase falls in ``rst_n`` complete in the first clock after
   it without wait, with an APPLY and a status read refused, because the channels are still in
   reset, and a configuration read accepted.
-* SNAPSHOT with CLEAR and a SNAPSHOT 1 to 9 clocks later meet constant events on every counter of
-  every channel, and each snapshot must equal the increment times the clocks between the two.
+* SNAPSHOT with CLEAR and a later SNAPSHOT meet constant events on every counter of every channel,
+  and each snapshot must equal the increment times the clocks between the two.
 * ``IRQ_STATUS`` and ``IRQ_ENABLE`` must be kept through a reset of each channel, with ``irq``
   following them.
 
-The command, band-edge and ``rst_n`` tests run at both block periods. The planted faults that
+The command, band-edge and ``rst_n`` tests run at both block periods. Three planted faults that
 these tests catch are listed in the top-level verification plan (Bermejo-CDE top-level
 verification plan, section Planted faults).
 
