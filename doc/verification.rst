@@ -349,8 +349,8 @@ edge in simulation.
 
 The same checker asserts known soft symbols (``fec_x`` and ``fec_y``) on every valid output word
 (``valid_symbols_known``). Verilator is two-state, so this assertion can fail only in the
-event-driven simulator (the four tests of ``make test`` that run there and ``make test-long-sim2``)
-and in the netlist run of the top (``make gls-top``).
+event-driven simulator (the four tests of ``make test`` that run there, ``make test-long-sim2`` and
+``make test-large``) and in the netlist run of the top (``make gls-top``).
 
 Tests
 =====
