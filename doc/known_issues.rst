@@ -146,13 +146,15 @@ none                                   Signal components past the dispersion ban
                                        model by more than the unit test's 2%: by 3.1% and 3.6% at 1/16 of the level (a
                                        ``GAIN_TARGET`` of 8) on the two signals of ``make test-est-level``, which therefore
                                        fails. The costs equal an integer model of the specified arithmetic exactly at every
-                                       level, so the difference comes from the 8-bit capture and the 12-bit rounding of the
-                                       inverse output. Results stay within ±100 ps/nm down to 1/32 of the level, and at 1/64 one
-                                       missed by 150 ps/nm. No document states a lower input level for the estimator.
-none                                   The vectoring CORDIC truncates its shifts, and the timing detector uses no guard bits. In
-                                       ``make test-front-level`` the detector stays within 2 LSB of its model down to 1/64 of the
-                                       nominal bin level in the large build and 1/32 in the small build, and is off by up to 4
-                                       LSB one level lower. No document states an input level range for the detector.
+                                       level, so the difference comes from the specified fixed-point rounding of the transforms
+                                       and of the 12-bit inverse output. Results stay within ±100 ps/nm down to 1/32 of the
+                                       level, and at 1/64 one missed by 150 ps/nm. No document states a lower input level for the
+                                       estimator.
+none                                   The vectoring CORDIC truncates its shifts, and the timing detector keeps no guard bits on
+                                       its correlation sum. In ``make test-front-level`` the detector stays within 2 LSB of its
+                                       model down to 1/64 of the nominal bin level in the large build and 1/32 in the small
+                                       build, and is off by up to 4 LSB one level lower. No document states an input level range
+                                       for the detector.
 none                                   The first delay commutators of the 1024-point FFT are arrays of about 16,000 bits in
                                        flops, not RAM behind the wrapper. Each delays two words of 256 lanes, and the register-
                                        file macro is 64 rows deep, so a macro version would take 256 macros of which two rows are
