@@ -5,7 +5,8 @@
 
 module bmj_est_chk #(
     parameter int NUM_CHANNELS = 4,
-    parameter int DRAIN_CLOCKS = 128
+    parameter int DRAIN_CLOCKS = 128,
+    parameter int ENGINE_LANES = bmj_est_pkg::EST_LANES
 ) (
     input logic                                                              clk,
     input logic                                                              rst_n,
@@ -39,6 +40,17 @@ module bmj_est_chk #(
 );
 
   localparam int COUNT_W = 4;
+  localparam int SWEEP_LIMIT = 333000;
+
+  // A waiting channel sees at most NUM_CHANNELS - 1 other sweeps. Each holds
+  // the grant for at most SWEEP_CLOCKS, or for fewer and then an abort drain,
+  // and one clock without a grant follows it. The formal harness proves this
+  // form with 6-clock sweeps, and here a sweep takes its limit, counted from
+  // the grant and stretched for an engine narrower than 32 lanes.
+  localparam int SWEEP_CLOCKS = (ENGINE_LANES < bmj_est_pkg::EST_LANES) ?
+      SWEEP_LIMIT * (bmj_est_pkg::EST_LANES / ENGINE_LANES) : SWEEP_LIMIT;
+  localparam int WAIT_BOUND = (NUM_CHANNELS - 1) * (SWEEP_CLOCKS + DRAIN_CLOCKS + 2) + 1;
+  localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
 
   // --------------------------------------------------------------------------
   // One grant at a time
@@ -73,6 +85,9 @@ module bmj_est_chk #(
   abort_releases_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_abort |-> ##[1:DRAIN_CLOCKS+1] (grant == '0));
+
+  drain_only_with_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) draining |-> (grant != '0));
 
   // --------------------------------------------------------------------------
   // Saturation counts of a sweep
@@ -165,13 +180,30 @@ module bmj_est_chk #(
 
     grant_within_bound :
     assert property (@(posedge clk) disable iff (!rst_n) others_q <= COUNT_W'(NUM_CHANNELS - 1));
+
+    // Clocks waited, held at WAIT_BOUND + 1
+    logic [WAIT_W-1:0] wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+      end else if (!request[c] || grant[c] || ch_in_reset[c]) begin
+        wait_q <= '0;
+      end else if (wait_q <= WAIT_W'(WAIT_BOUND)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    wait_clocks_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q <= WAIT_W'(WAIT_BOUND));
   end
 
 endmodule
 
 bind bmj_est bmj_est_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
-    .DRAIN_CLOCKS(DRAIN_CLOCKS)
+    .DRAIN_CLOCKS(DRAIN_CLOCKS),
+    .ENGINE_LANES(ENGINE_LANES)
 ) u_est_chk (
     .clk(clk),
     .rst_n(rst_n),
