@@ -25,7 +25,8 @@ module bmj_cd_chk
     input logic                 active_q,
     input logic                 read_bank_s0,
     input logic                 out_first,
-    input logic                 out_bank_swap
+    input logic                 out_bank_swap,
+    input logic                 out_bank_valid
 );
 
   // --------------------------------------------------------------------------
@@ -139,26 +140,51 @@ module bmj_cd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       settled_q == SETTLE_W'(LAT) && out_valid |-> out_x == expect_word[0] && out_y == expect_word[1]);
 
+  // --------------------------------------------------------------------------
+  // Bank valid mark
+  // --------------------------------------------------------------------------
+  // Low after a reset until the first swap block leaves, so the mark always
+  // describes the word at the output
+  logic           taken_q;
+  logic [LAT-2:0] expect_bank_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q             <= 1'b0;
+      expect_bank_valid_q <= '0;
+    end else begin
+      if (out_taken) begin
+        taken_q <= 1'b1;
+      end
+      expect_bank_valid_q <= {expect_bank_valid_q[LAT-3:0], out_taken || taken_q};
+    end
+  end
+
+  bank_valid_with_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_bank_valid == expect_bank_valid_q[LAT-2]);
+
 endmodule
 
 bind bmj_cd_mult bmj_cd_chk u_cd_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .in_valid     (in_valid),
-    .in_first     (in_first),
-    .in_x         (in_x),
-    .in_y         (in_y),
-    .coef_s1      (coef_s1),
-    .out_valid    (out_valid),
-    .out_x        (out_x),
-    .out_y        (out_y),
-    .in_write     (in_bank.valid),
-    .in_ready     (in_ready),
-    .out_taken    (out_taken),
-    .first_s0     (first_s0),
-    .swap_s0      (swap_s0),
-    .active_q     (active_q),
-    .read_bank_s0 (read_bank_s0),
-    .out_first    (out_first),
-    .out_bank_swap(out_bank_swap)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (in_valid),
+    .in_first      (in_first),
+    .in_x          (in_x),
+    .in_y          (in_y),
+    .coef_s1       (coef_s1),
+    .out_valid     (out_valid),
+    .out_x         (out_x),
+    .out_y         (out_y),
+    .in_write      (in_bank.valid),
+    .in_ready      (in_ready),
+    .out_taken     (out_taken),
+    .first_s0      (first_s0),
+    .swap_s0       (swap_s0),
+    .active_q      (active_q),
+    .read_bank_s0  (read_bank_s0),
+    .out_first     (out_first),
+    .out_bank_swap (out_bank_swap),
+    .out_bank_valid(out_bank_valid)
 );
