@@ -20,8 +20,7 @@ The Yosys front end reads SystemVerilog through its built-in slang reader. Its p
 immediate assertions only, so the harnesses state their properties as immediate assertions on
 registered observers. Every property is checked in every clock out of reset after the first
 clock, which the harnesses spend in reset. Section 6 lists the concurrent SVA in the bound
-checkers of ``rtl/chk`` that carry the same properties in every simulation, and the three
-properties that have none.
+checkers of ``rtl/chk`` that carry the same properties in every simulation.
 
 Every proof task is unbounded, and no task is a bounded model check. PDR is property-directed
 reachability, which ends with an inductive invariant and needs no depth. A k-induction proof
@@ -191,6 +190,8 @@ Assertion (``bmj_cd_chk``)      Property
 ``flight_discarded_at_reset``   No mark and no swap pulse leaves in the 5 clocks after a
                                 reset
 ``swap_leaves_with_block``      ``out_bank_swap`` leaves 4 clocks after ``out_taken``
+``bank_valid_with_block``       ``out_bank_valid`` is low after a reset and rises with the
+                                first swap block, 4 clocks after ``out_taken``
 ``word_samples_kept``           Every sample of every lane of a valid word equals its
                                 input of 5 clocks earlier times the coefficient it read,
                                 rounded and saturated as specified
@@ -213,17 +214,45 @@ Assertion (``bmj_est_chk``)         Property
 ``abort_only_for_granted_reset``    An abort only while the granted channel is in reset
 ``abort_releases_grant``            The grant is low within ``DRAIN_CLOCKS + 1`` clocks of an
                                     abort
+``drain_only_with_grant``           The scheduler drains only while it holds a grant
 ``grant_to_requester``              A new grant only to a channel that requested the clock
                                     before and was not in reset then
 ``grant_within_bound``              A waiting channel sees at most ``NUM_CHANNELS - 1`` other
                                     sweeps start
+``wait_clocks_within_bound``        A waiting channel waits at most ``WAIT_BOUND`` clocks
 ==================================  ===========================================================
 
-Three proved properties have no concurrent assertion: the drain only while a grant is held, the
-waiting-clock bound of the scheduler, which is stated for the harness's short sweeps, and the
-``out_bank_valid`` mark of the word-conservation proof. In simulation the sweep time is measured
-against its limit instead (Blind dispersion estimator, section 5), and ``out_bank_valid`` is
-checked on every word by the unit testbench of the dispersion unit.
+The harness proves the waiting bound for sweeps of at most 6 clocks. The checker states it for
+the specification's sweep limit ``S`` of 333,000 clocks from the grant, as
+``WAIT_BOUND = (NUM_CHANNELS - 1) * (S + DRAIN_CLOCKS + 2) + 1``. This is 333,064 clocks in the
+small build and 999,274 in the large build. For an engine narrower than 32 lanes ``S`` is
+multiplied by ``32 / ENGINE_LANES``, because its sweep takes proportionally longer. A channel
+waits while its request is high, it holds no grant and it is out of reset, as in the harness.
+
+The assertions ``bank_valid_with_block``, ``drain_only_with_grant`` and
+``wait_clocks_within_bound`` were run with no failure in the unit testbenches of both units in
+Verilator (``make unit-est`` and ``make unit-cd``) and in the second simulator, and in the four
+top-level tests of ``make test-sim2``. In the second simulator the unit testbenches were started
+from the command line, because no make target runs them there. They ran every case of the
+estimator's small build, the five accuracy corners of its large build, its 16-lane case and both
+builds of the dispersion unit, and the units' model checks passed on their results.
+
+Each of the three was also shown to fail on a fault planted in a copy of the RTL, in both
+simulators. These are deliberate test bugs, and none is in the product. The following table
+lists them with the first assertion that fired.
+
+===============================  ===========================================  =====================================
+Fault (copy of the RTL)          Change                                       First to fire
+===============================  ===========================================  =====================================
+Bank valid mark one clock early  ``bmj_cd_mult`` sets its bank valid flag     ``bank_valid_with_block`` in both
+                                 from ``swap_s2`` instead of ``swap_s3``      builds, in the clock in which the
+                                                                              testbench's own check also fails
+Drain never left                 ``bmj_est_sched`` stays in its drain state   ``drain_only_with_grant``, in the
+                                 after it releases the grant                  first clock with the grant low
+Grant held after the sweep       ``bmj_est_sched`` ignores the end of a       ``wait_clocks_within_bound`` of
+                                 sweep, so the grant is never released        channel 1, after 333,065 clocks of
+                                                                              waiting
+===============================  ===========================================  =====================================
 
 Results
 =======
