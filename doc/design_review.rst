@@ -9,45 +9,58 @@ Findings
 
 The plan was reviewed before design work by reviewers who had no part in it, and a second set of
 cases was found later by reading the plan against the requirements. A code review of the landed
-design found a third set. Each finding below was fixed
-in the plan or in the design, and each names the checks that cover it, by the names that the
-summary of ``make ci`` prints. ``est-trials`` is the 200-trial run of ``make trials`` in each
-build, ``top-latency_large`` is a run of ``make test-large``, and ``carrier-quarter-step`` and
-``cd-band`` are listed known issues. The scenarios ``qpsk_fo_0``, ``qpsk_fo_p1``, ``qpsk_fo_m1``,
-``qpsk_fo_p2``, ``disp_max_pos`` and ``timing_drift_neg`` run outside CI under
-``make test-long-extra``.
+design found a third set. Each finding below was fixed in the plan or in the design, and each
+names the checks that cover it, by the names that the summary of ``make ci`` prints. Checks
+outside CI are named as follows. ``est-trials`` is the 200-trial run of ``make trials`` in each
+build, ``top-latency_large`` is a run of ``make test-large``, ``random_large`` is a run of
+``make tb-test-large``, ``unit-est-large`` is ``make test-est-large`` and ``loops_reset`` is
+``make tb-test-loops``. The scenarios ``qpsk_fo_0``, ``qpsk_fo_p1``, ``qpsk_fo_m1``,
+``qpsk_fo_p2``, ``disp_max_pos`` and ``timing_drift_neg`` run under ``make test-long-extra``. A
+scenario marked "penalty only" checks the soft symbols against the model's SNR penalty and reads
+no loop state. ``carrier-quarter-step`` and ``cd-band`` are listed known issues.
 
 The following table lists the findings of the first review.
 
 =====  ==============================================================  ========  ====================================================  ==============================================
 ID     Failing case                                                    Severity  Fix                                                   Covered by
 =====  ==============================================================  ========  ====================================================  ==============================================
-R1     The timing detector sits before the Farrow, and an               High      The averaged detector angle is the timing phase.      ``unit-front`` closed loop and Farrow clamp; ``top-timing_drift``, ``top-timing_drift_neg``
-       integral-only synthesizer word closed the only loop. Two                   The Farrow applies its negative feed-forward, and a
-       integrators and no zero leave the loop unstable, so the delay              proportional-integral filter drives the synthesizer
-       ends at its clamp under clock drift.                                       word as a type-2 loop.
+R1     The timing detector sits before the Farrow, and an               High      The averaged detector angle is the timing phase.     ``unit-front`` ted closed loop (tau settles, the
+       integral-only synthesizer word closed the only loop. Two                   The Farrow applies its negative feed-forward, and a  word stays unsaturated) and farrow clamp flag
+       integrators and no zero leave the loop unstable, so the delay              proportional-integral filter drives the synthesizer  and word count; ``top-small`` (stats) clamp
+       ends at its clamp under clock drift.                                       word as a type-2 loop.                               counter; ``top-timing_drift``,
+                                                                                                                                       ``top-timing_drift_neg`` (penalty only);
+                                                                                                                                       ``loops_reset`` timing lock
 R2     One derotation phase for all 64 symbols of a word is off by     High      Symbol ``i`` gets the word phase plus ``i`` times     ``unit-carrier`` capture at 0, ±1, ±2 GHz; ``top-qpsk_fo_*``, ``top-qam16_fo_p2``
        thousands of degrees at 2 GHz.                                             the step, the same for both polarizations.
 R3     A DD error of ``d*exp(-j*theta) - y`` drives the taps to zero    High      The DD error is ``d*exp(+j*theta) - y`` with theta    ``unit-mimo`` forced DD with a fixed phase; ``top-qam16_fo_p2``, ``top-qpsk_fo_p2``
        under a phase offset.                                                      defined once in the package.
 R4     A second-order accumulator cannot step through the digit-        High      The estimator forms each lane's phase from a bin      ``unit-est`` coefficient check; ``est-trials``  
        ordered bins of the estimator, so the trial phases scramble.               index table and pipelined multiplies.
-R5     A bank select attached at the framer let a second APPLY          High      The multiplier, the only reader, swaps at its own     ``unit-cd`` APPLY at every block phase; ``formal`` (cd, cd_swap); ``top-small`` (random_a), ``top-small`` (random_b)
-       rewrite a bank that blocks in flight still needed.                         block boundary. An APPLY during generation restarts
-                                                                                  it, and one while a bank waits is held until the
-                                                                                  swap.
-R6     Commands to a channel in reset completed OK and were lost.       High      Commands and status reads of a channel in reset       ``unit-regs``; ``top-small`` (channel_reset_a), ``top-small`` (channel_reset_b)
-                                                                                  complete with an error, decided from the channel's
-                                                                                  synchronized reset.
-R7     A shadow write after COMMIT and before the boundary slipped     Medium    COMMIT copies the shadows into a pending set, and a   ``unit-regs`` COMMIT at every block phase; ``top-small`` (random_a), ``top-small`` (random_b)
-       into the committed set in the large build.                                 second COMMIT waits with ``pready`` low.
+R5     A bank select attached at the framer let a second APPLY          High      The multiplier, the only reader, swaps at its own    ``unit-cd`` APPLY pairs one clock apart at every
+       rewrite a bank that blocks in flight still needed.                         block boundary. An APPLY during generation restarts  block phase; ``formal`` (cd, cd_swap);
+                                                                                  it, and one while a bank waits is held until the     ``top-small`` (apply_blocks) every multiplier
+                                                                                  swap.                                                block against the coefficient model;
+                                                                                                                                       ``top-small`` (random_a), ``top-small``
+                                                                                                                                       (random_b) APPLY storms under the bound bank
+                                                                                                                                       assertions
+R6     Commands to a channel in reset completed OK and were lost.       High      Commands and status reads of a channel in reset      ``unit-regs`` every command bit in reset and
+                                                                                  complete with an error, decided from the channel's   each command in the first clock after it;
+                                                                                  synchronized reset.                                  ``top-small`` (channel_reset_a),
+                                                                                                                                       ``top-small`` (channel_reset_b), ``top-small``
+                                                                                                                                       (apply_blocks) SWEEP_START
+R7     A shadow write after COMMIT and before the boundary slipped     Medium    COMMIT copies the shadows into a pending set, and a   ``unit-regs`` COMMIT at every block phase;
+       into the committed set in the large build.                                 second COMMIT waits with ``pready`` low.             ``random_large`` (``make tb-test-large``)
 R8     A frequency offset biased the estimator's cost minimum.          High      The trial filters are centred on the power-spectrum   ``est-trials`` (offsets to ±2 GHz)          
                                                                                   centroid.
-R9     The estimator's blocks did not overlap, so half the snapshot    Medium    Blocks overlap by 50%.                                ``unit-est`` sweep clocks; ``est-trials``     
-       never reached the cost.
-R10    Every unwrap correction was counted as a cycle slip.             Medium    A slip is an unwrap on a jump above a threshold.     ``unit-carrier`` 50 degree step and phase noise; ``top-phase_noise``; ``carrier-quarter-step`` (known issue)
-R11    A joint X/Y phase search could start DD with 45 degrees          Medium    Each polarization has its own phase search.           ``unit-carrier`` per polarization; ``top-qam16_cd``, ``top-adc_impair``
-       between the polarizations.
+R9     The estimator's blocks did not overlap, so half the snapshot    Medium    Blocks overlap by 50%.                                ``unit-est`` trial costs against the model and
+       never reached the cost.                                                                                                         sweep clocks; ``unit-est-large`` sweep clocks;
+                                                                                                                                       ``est-trials``
+R10    Every unwrap correction was counted as a cycle slip.             Medium    A slip is an unwrap on a jump above a threshold.     ``unit-carrier`` 50 degree step and phase noise;
+                                                                                                                                       ``top-phase_noise``; ``top-small``
+                                                                                                                                       (slip_pattern); ``carrier-quarter-step`` (known
+                                                                                                                                       issue)
+R11    A joint X/Y phase search could start DD with 45 degrees          Medium    Each polarization has its own phase search.          ``unit-carrier`` forced_slip (a step on X
+       between the polarizations.                                                                                                      alone); ``top-qam16_cd``, ``top-adc_impair``
 =====  ==============================================================  ========  ====================================================  ==============================================
 
 The following table lists the cases of the second review.
