@@ -178,4 +178,18 @@ none                                   Below 128 samples per clock, the ADC inte
                                        statistics can include zeros of an earlier rejected word. This was found by reading the
                                        code and is not tested. At 16 samples per clock only the deskew phase with the loops off
                                        is tested (``make unit-front``, part ``adc16``). The shipped builds are not affected.
+none                                   At the top level the timing-drift scenarios check only the soft symbols' SNR penalty. The
+                                       timing phase and the synthesizer word are checked against limits only by the timing
+                                       detector's unit test and by ``loops_reset`` (``make tb-test-loops``, outside CI). The
+                                       testbench's synthesizer model records the lowest and highest word, but nothing checks
+                                       them.
+none                                   The top-level check of a shadow write after COMMIT runs only in the large build
+                                       (``random_large``, ``make tb-test-large``, outside CI), because a small-build block is one
+                                       clock. In CI only the register unit test covers it.
+none                                   ``apply_blocks`` runs in the small build only, so APPLYs at block phases 1 to 3 are
+                                       checked only in the dispersion unit test. Values sit on a 200 ps/nm grid, and bins near DC
+                                       or of small magnitude cannot tell neighbouring values apart, so a mix confined to those
+                                       bins would pass.
+none                                   No top-level scenario sets a controlled X/Y phase offset at the start of decision-directed
+                                       mode. The 16QAM scenarios rely on the random rotation.
 =====================================  ==========================================================================================

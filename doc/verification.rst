@@ -393,6 +393,11 @@ stats              small   33    Counters predicted from the stimulus with and w
 slip_pattern       small   39    Test ``slips`` on the model's ``slip_pattern`` scenario: slips of exact
                                  zero symbols, carrier steps with ``CYCLE_SLIPS`` and ``FEC_SATS`` to the
                                  count, event 4 set, masked, cleared, and cleared in the clock of its event
+apply_blocks       small   40    Channel 1: every command in reset refused, SWEEP_START in the last clock
+                                 of reset refused with no sweep, and in the first clock after release
+                                 accepted with ``BUSY`` set. Channel 0: 30 rounds of APPLY storms, every
+                                 multiplier block checked against the coefficient model for exactly one
+                                 applied value, never an older one, and the last value at the end
 latency_large      large   1     Tagged traffic, latency measurement against 200 clocks
 random_large       large   34    ``random`` over 600 clocks, for the block phases and held COMMITs
 random_large_long  large   36    ``random`` over 4,000 clocks
