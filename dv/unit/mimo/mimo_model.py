@@ -45,6 +45,16 @@ PATH_OUT = (0, 0, 1, 1)
 PATH_IN = (0, 1, 0, 1)
 
 
+def grad_symbols(update_symbols=GRAD_SYMS):
+    """Outputs of a word that feed the gradient at a gradient width."""
+    return np.arange(update_symbols) * (SYMS // update_symbols)
+
+
+def grad_entries(update_symbols=GRAD_SYMS):
+    """Carrier return entries that a gradient width reads."""
+    return np.arange(update_symbols) * (GRAD_SYMS // update_symbols)
+
+
 def spike_taps():
     taps = np.zeros((4, TAPS), dtype=complex)
     taps[0, CENTER] = TAP_INIT / 2**TAP_FRAC
@@ -166,7 +176,7 @@ def float_errors(y, mode, modulation, dec, theta):
     return y * (radius - power)
 
 
-def run_float(words, ctrl, records, plan, guard=True):
+def run_float(words, ctrl, records, plan, guard=True, update_symbols=GRAD_SYMS):
     """Floating-point equalizer. words (cycles, 2, 128) complex inputs,
     records per input clock (dec (2,4) complex, theta (2,4)). Returns the
     output symbols per output clock (cycles + LAT_MIMO, 2, 64)."""
@@ -177,7 +187,8 @@ def run_float(words, ctrl, records, plan, guard=True):
     pending = [(0, latest.copy())]
     period_by_last = {p["t_last"]: p for p in plan["periods"]}
     restart_set = set(plan["restarts"])
-    grad_index = np.arange(GRAD_SYMS) * GRAD_STRIDE
+    grad_index = grad_symbols(update_symbols)
+    entries = grad_entries(update_symbols)
     store = {}
     for t in range(LAT_MIMO, total):
         c_in = t - LAT_MIMO
@@ -200,7 +211,8 @@ def run_float(words, ctrl, records, plan, guard=True):
             y_g, win_g = store.pop(w)
             dec, theta = records[w]
             for o in range(2):
-                e = float_errors(y_g[o], period["mode"], ctrl["modulation"][w], dec[o], theta[o])
+                e = float_errors(y_g[o], period["mode"], ctrl["modulation"][w], dec[o][entries],
+                                 theta[o][entries])
                 for path in range(4):
                     if PATH_OUT[path] == o:
                         total_grad[path] += e @ np.conj(win_g[PATH_IN[path]])

@@ -47,6 +47,25 @@ SCENARIOS = {
         seed=14, modulation=m.QPSK, esn0_db=14.0, phase=0.3, cycles=4000, gap_rate=0.0,
         events=[(0, "cma_updates", 5000)], snr_words=0,
         rotation=(1.001, -1.446, -2.884)),
+    # The first sequence with one gradient symbol a clock, each step mu two
+    # lower to give back the step per update
+    "qam16_grad1": dict(
+        seed=11, modulation=m.QAM16, esn0_db=18.0, phase=0.6, cycles=16000, gap_rate=0.002,
+        events=[(0, "mu_cma", 4), (0, "mu_rde", 5), (0, "mu_dd", 4)], snr_words=3000,
+        update_symbols=1),
+    # The second sequence with two gradient symbols a clock, each step one lower
+    "qpsk_grad2": dict(
+        seed=12, modulation=m.QPSK, esn0_db=12.0, phase=-1.1, cycles=9000, gap_rate=0.002,
+        events=[(0, "mu_cma", 5), (0, "mu_rde", 6), (0, "mu_dd", 5)], snr_words=2500,
+        update_symbols=2),
+}
+
+
+# Scenario sets of run.sh in their run order. The short ones go first, so a
+# failure shows early, and the two slots of the unit set end together.
+SETS = {
+    "unit": ("guard", "qpsk_sequence", "qam16_sequence", "controls"),
+    "reduced": ("qam16_grad1", "qpsk_grad2"),
 }
 
 
@@ -340,7 +359,9 @@ def check(name, data, out, changes, check):
         spike_re = np.zeros((4, m.TAPS), np.int64)
         spike_re[0, m.CENTER] = spike_re[3, m.CENTER] = m.TAP_INIT << 13
         expected[r - 5] = ("reinit", spike_re, np.zeros((4, m.TAPS), np.int64))
-    grad_index = np.arange(m.GRAD_SYMS) * m.GRAD_STRIDE
+    width = scenario.get("update_symbols", m.GRAD_SYMS)
+    grad_index = m.grad_symbols(width)
+    entries = m.grad_entries(width)
     for period in plan["periods"]:
         if not period["apply"] or period["cancelled"]:
             continue
@@ -352,12 +373,12 @@ def check(name, data, out, changes, check):
         for w in period["words"]:
             t = w + m.LAT_MIMO
             win_re, win_im = int_windows(data, w)
-            dec = data["dec_int"][w]
+            dec = data["dec_int"][w][:, entries]
             for o in range(2):
                 e_re, e_im = m.fixed_errors(out["re"][t, o, grad_index], out["im"][t, o, grad_index],
                                             period["mode"], ctrl["modulation"][w],
                                             dec[o].real.astype(np.int64), dec[o].imag.astype(np.int64),
-                                            np.full(m.GRAD_SYMS, data["theta"]), True)
+                                            np.full(width, data["theta"]), True)
                 for path in range(4):
                     if m.PATH_OUT[path] != o:
                         continue
@@ -389,7 +410,7 @@ def check(name, data, out, changes, check):
                % (len(expected), n_guard, len(plan["restarts"])))
 
     # Floating-point model
-    float_out = m.run_float(data["words"], ctrl, data["records"], plan)
+    float_out = m.run_float(data["words"], ctrl, data["records"], plan, update_symbols=width)
     results = {}
     if scenario["snr_words"]:
         end = scenario.get("snr_end", cycles)
@@ -455,9 +476,16 @@ def main():
     parser.add_argument("action", choices=["gen", "check", "list"])
     parser.add_argument("--scenario")
     parser.add_argument("--dir", default=".")
+    parser.add_argument("--set", choices=sorted(SETS))
     args = parser.parse_args()
+    if args.action == "list" and args.set:
+        print(" ".join("%s:%d" % (name, SCENARIOS[name].get("update_symbols", m.GRAD_SYMS))
+                       for name in SETS[args.set]))
+        return 0
+    # The plain list keeps the package's own width, the one a netlist has
     if args.action == "list":
-        print(" ".join(SCENARIOS))
+        print(" ".join(name for name, scenario in SCENARIOS.items()
+                       if scenario.get("update_symbols", m.GRAD_SYMS) == m.GRAD_SYMS))
         return 0
     folder = pathlib.Path(args.dir)
     data = build(args.scenario)

@@ -3,10 +3,12 @@
 // Equalizer unit testbench, file-driven with a carrier return model
 // ============================================================================
 
-module tb_mimo;
-
+module tb_mimo
   import bmj_pkg::*;
   import bmj_mimo_pkg::*;
+#(
+    parameter int UPDATE_SYMBOLS = GRAD_SYMS
+);
 
   localparam int CTRL_W = 64;
   localparam int WORD_W = LANES * $bits(cpx_t);
@@ -48,7 +50,9 @@ module tb_mimo;
   eq_mode_e              out_mode;
   logic      [     15:0] out_updates;
 
-  bmj_mimo u_dut (
+  bmj_mimo #(
+      .UPDATE_SYMBOLS(UPDATE_SYMBOLS)
+  ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
