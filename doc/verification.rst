@@ -763,8 +763,8 @@ Planted faults
 
 The faults below are deliberate test bugs. Each was applied to one line of a copy of ``rtl/``
 in the build folder, never to the product, and the named test was run against that copy to show
-that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, P3 in
-Verilator. The following table lists them and their outcome.
+that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, P3 and
+P4 in Verilator. The following table lists them and their outcome.
 
 =====  =============================  =============================================  =========  ===================================
 Fault  Line                           Change                                         Test       Outcome
@@ -775,7 +775,26 @@ P2     ``IRQ_STATUS`` update of       A write of one also clears a bit that an  
        ``bmj_apb_regs``               event sets in the same clock                              its clear is lost, ``irq`` low
 P3     Result register load of        ``EST_FREQ`` takes the negated offset          ``sweep``  Failed, 1 error: ``EST_FREQ``
        ``bmj_est``                    estimate                                                  -2,017, model 2,017
+P4     Mode after CMA in              QPSK leaves CMA for RDE and 16QAM for DD       unit-mimo  Failed in ``qpsk_sequence``:
+       ``bmj_mimo_ctrl``, the change                                                            ``out_mode`` wrong at 1,602
+       of M19                                                                                   clocks, 100 tap writes wrong
 =====  =============================  =============================================  =========  ===================================
+
+P4 also shows that the MIMO unit test ends at its first failed scenario. It prints that
+scenario's checks and ``TB CHECK FAILED`` as soon as the scenario is checked, and stops the
+scenarios and builds still running, so a fault that an early scenario catches does not cost the
+whole run. The scenarios run two at a time, the short ones first. The following table gives the times
+of a clean run and of the P4 run with the test command of the MIMO rows of the mutant table
+(``bash dv/unit/mimo/run.sh``, without coverage), as ``make mutants`` runs it. Other jobs held
+the machine at a load average of 12 to 19, so the times vary between runs.
+
+===========  =========  =========  ==============================================================
+Run          Wall (s)   CPU (s)    Scenarios
+===========  =========  =========  ==============================================================
+Clean        337        461        All four passed
+P4           116        158        ``guard`` passed, ``qpsk_sequence`` failed, ``qam16_sequence``
+                                   stopped, ``controls`` not started
+===========  =========  =========  ==============================================================
 
 Not yet checked
 ===============
