@@ -155,7 +155,7 @@ $(LONG_TARGETS): long-%: test-top
 # test-long-sim2 and test-large outside it) are in the tool include.
 EST_ENGINE_LANES ?= 16
 
-.PHONY: test-est-lanes test-est-level test-front-level
+.PHONY: test-est-lanes test-est-level test-front-level test-mimo-reduced
 
 trials:
 	@BMJ_CHECK_DIRS=$(BUILD)/trials $(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials both || true
@@ -174,6 +174,11 @@ test-est-level:
 test-front-level:
 	@BMJ_CHECK_DIRS=$(BUILD)/unit/front $(CHECK) unit-front-level env FRONT_PARTS=ted_level \
 	  bash dv/unit/front/run.sh $(BUILD)/unit/front || true
+
+# The equalizer at one and two gradient symbols, outside CI
+test-mimo-reduced:
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/mimo-reduced $(CHECK) unit-mimo-reduced bash dv/unit/mimo/run.sh \
+	  $(BUILD)/unit/mimo-reduced reduced || true
 
 # ----------------------------------------------------------------------------
 # Formal proofs and coverage

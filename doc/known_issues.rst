@@ -85,9 +85,12 @@ none                                   The glue layouts time only the parent's o
                                        times the filter slice's tap, window and output pins only through port delays, and the
                                        slice's own paths are timed in ``mimo_slice_s1`` at one output symbol.
 none                                   The MIMO at fewer than four gradient symbols (``UPDATE_SYMBOLS``), a layout size only, is
-                                       checked by the gradient-delay testbench, lint and layout. Its convergence has not been
-                                       simulated, because the unit testbench and its model run at 64 symbols and 4 gradient
-                                       symbols.
+                                       simulated outside CI (``make test-mimo-reduced``, about 5.5 CPU minutes) in two scenarios,
+                                       16QAM through CMA, RDE and DD at one gradient symbol and QPSK through CMA and DD at two,
+                                       with each step lowered by log2(4 / ``UPDATE_SYMBOLS``). Both match the model bit for bit
+                                       and converge (DD SNR 17.14 dB and 11.74 dB). The control and guard scenarios and the
+                                       default steps are not run at a reduced width, and CI checks the reduced width only with
+                                       the gradient-delay testbench and lint.
 none                                   The estimator testbench runs a narrower engine in one small-build case only (``make test-
                                        est-lanes``, 16 lanes, sweep 203,783 clocks). At 8 lanes, from a modified copy, every
                                        sweep took 407,447 clocks, over the 333,000 limit, because the sweep time grows as the

@@ -100,8 +100,8 @@ same steps each update moves the taps by about ``UPDATE_SYMBOLS``/4 of the full-
 a noisier gradient. The expected gradient differs only in scale, so the equalizer aims at the
 same taps and gets there more slowly. The update delay, the periods and the mode sequencing are
 unchanged. Lowering each step ``mu`` by log2(4 / ``UPDATE_SYMBOLS``) gives back the step size per
-update. The convergence of a reduced
-width has not been simulated, because the unit testbench and its model run at 64 symbols a clock.
+update. The unit test runs a reduced width outside CI (``make test-mimo-reduced``) at one and at two
+gradient symbols, with each step lowered so, and both converge to the model's taps bit for bit.
 
 3. Formats
 ----------
@@ -287,11 +287,17 @@ controls          Forced DD from the start (phase 2.2 rad), freeze, forced     D
                   third reinit three clocks ahead of a pending tap write
 guard             QPSK, CMA only, rotation near 45 degrees, guard at update 32 Both outputs
                                                                                separated
+qam16_grad1       ``qam16_sequence`` at one gradient symbol, mu 4, 5 and 4     DD SNR 17.14 dB,
+                  (``make test-mimo-reduced``)                                 model 17.14 dB
+qpsk_grad2        ``qpsk_sequence`` at two gradient symbols, mu 5, 6 and 5     DD SNR 11.74 dB,
+                  (``make test-mimo-reduced``)                                 model 11.74 dB
 ================= ============================================================ =================
 
 The 0.3 dB penalty limit of the specification is checked on each DD scenario, and the penalty
-measured is below 0.01 dB in all three. The test builds and runs in about 80 seconds on two cores
-(about 140 seconds while other jobs share them). It has not been run in the second simulator. Forced
+measured is below 0.01 dB in all three, and in the two reduced-width scenarios, which match the
+model in every output word and tap write. The test of ``make unit-mimo`` took 337 to 346 s and 444
+to 461 CPU seconds on a machine shared with other jobs, and ends at its first failed scenario. It
+has not been run in the second simulator. Forced
 DD from centre spikes converges only with the sign of theta stated in section 5.2, so the controls
 scenario also checks that sign. No stimulus was found in which CMA without the guard converged both
 outputs to one polarization (36 random lossless, differential-delay and lossy channels were tried in
