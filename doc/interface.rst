@@ -80,7 +80,8 @@ Soft symbols
 
 ``fec_x[c][i]`` and ``fec_y[c][i]`` are symbol ``i`` (0 earliest) of the word, each an 8-bit signed
 I and Q (``soft_t``, I in the upper byte). ``fec_frame_valid[c]`` is high for exactly the clock
-words that come from accepted input words.
+words that come from accepted input words. The soft symbols of a word with ``fec_frame_valid[c]``
+low are undefined.
 
 Synthesizer word
 ----------------
@@ -125,6 +126,12 @@ Dispersion coefficients change only at a block boundary of the dispersion multip
 never takes effect in mid-block, so every output block is processed with exactly one dispersion
 value. After a channel reset the coefficient bank is invalid and the multiplier passes data
 unchanged until the first bank, generated from the last applied value, has been swapped in.
+
+The last applied value is the clamped ``DISP`` taken by the last APPLY that completed without
+``pslverr``. This includes an APPLY that completed in the last clock before the channel entered
+reset, whose command never reached the generator. A ``DISP`` written after that APPLY is not used
+until the next APPLY. No APPLY is needed after release, and the generator starts its first bank
+in the first clock out of reset.
 
 Unity filter
 ------------
@@ -283,6 +290,16 @@ the flop, so after a global reset a channel whose pin is high leaves reset at th
 edge after the block's own reset has ended, which is the fifth after ``rst_n`` rises. Because the channel's reset always comes
 from a flop, shared logic never sees an edge that its timing was not checked for.
 
+An APB transfer whose access phase is under way when ``rst_n`` asserts, or that starts while the
+block is in reset, is held with ``pready`` low and completes at the third edge after ``rst_n``
+rises, against the reset state. The channels are then still in reset, so the rules of section
+4.2 apply. A transfer to a channel's ``CMD``, status, counter or estimator registers that
+completes at the third, fourth or fifth edge after ``rst_n`` rises completes with ``pslverr`` and
+has no effect. This includes a COMMIT that was held behind a pending set, because ``rst_n`` has
+cleared that set. From the sixth edge on, such a transfer is accepted if the channel's pin stays
+high. The global registers and the channels' configuration registers accept a transfer from the
+third edge on, and a write there changes the reset value.
+
 A channel reset clears the channel's datapath control state, its valid marks in flight, its
 statistics counters and their snapshot, its coefficient bank valid flag and its adaptive loop
 states. It keeps the channel's configuration registers. Words in flight when the reset asserts are
@@ -438,7 +455,8 @@ a sweep of the channel (section 5.4).
 ``CMD`` issues its commands one clock after it completes, so ``APPLY``, ``MIMO_REINIT`` and
 ``SWEEP_START`` reach the channel and the estimator in the next clock. A command written in the
 last clock before the channel enters reset therefore completes without error but reaches logic
-that is in reset, and is dropped with the rest of the channel's state.
+that is in reset, and is dropped with the rest of the channel's state. An APPLY dropped this way
+still sets the value from which the first bank after release is generated (section 3.2).
 
 Statistics counters are 32 bits wide and saturate at ``0xFFFFFFFF``. Only their snapshots are
 readable. A word's cycle slips are added to ``CYCLE_SLIPS`` at the edge that samples that word at
@@ -478,12 +496,28 @@ channel's reset. Their outcomes are fixed as follows.
    set.
 7. Channel reset with a COMMIT pending. The pending set becomes the active set (section 4.2).
 8. ``CTRL.SOFT_RESET`` and the pin together. The channel is in reset while either asks for it.
-9. ``SWEEP_START`` while the channel's sweep is pending. It is ignored and sets
-   ``EST_STATUS.START_ERROR``. A write of one to ``START_ERROR`` in the clock that a new error sets
-   it leaves it set.
+9. ``SWEEP_START`` while ``EST_STATUS.BUSY`` is one. The command is judged in the clock it reaches
+   the estimator, one clock after its write completes. If ``BUSY`` is one in that clock, the
+   command is ignored and sets ``EST_STATUS.START_ERROR``. ``BUSY`` is one from the clock after
+   an accepted ``SWEEP_START`` reaches the estimator up to the edge at which it falls
+   (section 5.4), so a ``SWEEP_START`` whose write completes at the edge that writes the results
+   is refused, and one that completes at the next edge or later is accepted. A write of one to
+   ``START_ERROR`` in the clock that a new error sets it leaves it set.
 10. Several channels request the estimator. The scheduler grants them in round-robin order from
-    the channel after the last one granted. A channel reset while others wait changes no other
-    channel's place.
+    the channel after the last one granted. After ``rst_n`` the order starts at channel 0, so
+    channel 0 is granted first when several channels request in the same clock. A channel reset
+    while others wait changes no other channel's place.
+11. ``MIMO_REINIT`` against the equalizer's updates and modes. With the write completing at edge
+    ``E``, the first word filtered with the initial taps leaves the equalizer in the clock that
+    ends at ``E + 7``. A read that completes at that edge or later shows ``STATUS.MIMO_MODE`` CMA
+    and ``MIMO_COUNT`` counting from zero, and an earlier read shows the values from before the
+    command. Every tap update gathered from words that left before that clock is discarded,
+    whether its period had ended or not. The first update after the command is gathered from the
+    first 16 valid words that leave from that clock on, and ``MIMO_COUNT`` reads zero until it
+    lands 60 clocks after the last of them leaves (MIMO equalizer document, section 5.3). The
+    mode restarts in CMA whatever ``MIMO_CTRL`` holds. A forced mode, including one committed by
+    the same write or in the same block, takes over at the end of that first update period, so
+    ``STATUS.MIMO_MODE`` reads CMA for its 16 words.
 
 Dispersion estimator
 --------------------
@@ -516,12 +550,15 @@ whose result the other result registers hold. A sweep that saturated still write
 which software should treat as unreliable. A sweep has at most 12,726 blocks in the small build
 and 7,590 in the large build, so the 16-bit counts never wrap.
 
-A ``SWEEP_START`` while ``BUSY`` is one is ignored and sets ``EST_STATUS.START_ERROR``, which stays
-set until software writes one to it. A channel reset drops the channel's capture and request. If
-the channel holds the grant, the sweep is aborted, writes no result, and the engine passes the
-grant on within 63 clocks in the small build and 91 in the large build. The result registers,
-including ``EST_OVF`` and the two saturation bits of ``EST_STATUS``, keep the last completed sweep
-through a channel reset and are cleared by ``rst_n``.
+A ``SWEEP_START`` while ``BUSY`` is one is refused as section 5.3, item 9 states, and
+``START_ERROR`` stays set until software writes one to it. A channel reset drops the channel's
+capture and request. If the channel holds the grant, the sweep is aborted, writes no result, and
+the engine passes the grant on within 63 clocks in the small build and 91 in the large build. A
+channel that enters reset at the edge that writes the results still gets them, and they can be
+read after release. Its event 7 then falls in its first clock in reset and sets no ``IRQ_STATUS``
+bit (section 4.2). A channel that entered reset at an earlier edge gets no result. The result
+registers, including ``EST_OVF`` and the two saturation bits of ``EST_STATUS``, keep the last
+completed sweep through a channel reset and are cleared by ``rst_n``.
 
 Block sideband
 ==============
