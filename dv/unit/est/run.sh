@@ -6,7 +6,7 @@
 set -euo pipefail
 
 if [ $# -lt 1 ] || [ $# -gt 3 ]; then
-  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level]" >&2
+  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level | meet]" >&2
   exit 2
 fi
 
@@ -97,8 +97,32 @@ if [ "${2:-}" = "level" ]; then
   echo "unit est level: PASS"
   exit 0
 fi
+# Requests that meet in the small build: the first grant after rst_n, a
+# SWEEP_START in the clock BUSY falls, and channel resets at and just before
+# the result edge, over four sweeps
+if [ "${2:-}" = "meet" ]; then
+  dir="$build/meet"
+  mkdir -p "$dir"
+  if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+    -O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+    -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000 --top-module tb_est_meet -Mdir "$dir/obj" \
+    -o tb_est_meet -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est_meet.sv) > "$dir/build.log" 2>&1; then
+    tail -40 "$dir/build.log"
+    echo "unit est meet: FAIL (build)"
+    exit 1
+  fi
+  "$dir/obj/tb_est_meet" +seed=1 > "$dir/sim.log" 2>&1 || true
+  grep "^tb_est_meet" "$dir/sim.log"
+  if ! grep -q "^tb_est_meet: PASS" "$dir/sim.log"; then
+    tail -20 "$dir/sim.log"
+    echo "unit est meet: FAIL (simulation)"
+    exit 1
+  fi
+  echo "unit est meet: PASS"
+  exit 0
+fi
 if [ $# -gt 1 ]; then
-  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level]" >&2
+  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level | meet]" >&2
   exit 2
 fi
 
