@@ -29,4 +29,5 @@ package bmj_tb_pkg;
   `include "bmj_tb_tests_cover.svh"
   `include "bmj_tb_tests_stats.svh"
   `include "bmj_tb_tests_est.svh"
+  `include "bmj_tb_tests_gaps.svh"
 endpackage

@@ -43,6 +43,7 @@ tests=(
   "idle_reset       small idle_reset     28 -        -"
   "stats            small stats          33 -        -"
   "slip_pattern     small slips          39 slip_pattern -"
+  "gaps             small gaps           40 -        -"
   "latency_large    large latency        1  -        +CLOCKS=260"
   "random_large     large random         34 -        +CLOCKS=600"
   "apb_regs_large   large apb_regs       2  -        -"
