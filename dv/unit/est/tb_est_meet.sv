@@ -220,6 +220,8 @@ module tb_est_meet;
     repeat (3) @(negedge clk);
     pulse_start(0);
     play(2'b11, 0);
+    while (granted() < 0 && cycle < request_rose[0] + 1000) @(negedge clk);
+    check(granted() == 0, $sformatf("first grant to channel %0d, expected 0", granted()));
     wait_grant(0, grant_at);
     check(request_rose[0] == request_rose[1], $sformatf(
           "requests rose at clocks %0d and %0d", request_rose[0], request_rose[1]));
