@@ -30,4 +30,5 @@ package bmj_tb_pkg;
   `include "bmj_tb_tests_stats.svh"
   `include "bmj_tb_tests_est.svh"
   `include "bmj_tb_tests_review.svh"
+  `include "bmj_tb_tests_gaps.svh"
 endpackage
