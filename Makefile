@@ -104,7 +104,7 @@ test: test-units test-header test-top test-long test-sim2
 UNIT_TARGETS := $(addprefix unit-,$(UNITS))
 .PHONY: $(UNIT_TARGETS)
 
-test-units: $(UNIT_TARGETS) carrier-quarter-step cd-band
+test-units: $(UNIT_TARGETS) carrier-quarter-step cd-band unit-est-meet
 
 $(UNIT_TARGETS): unit-%:
 	@BMJ_COVERAGE=$(abspath $(BUILD))/coverage/data/$* BMJ_CHECK_DIRS=$(BUILD)/unit/$* \
@@ -113,6 +113,12 @@ $(UNIT_TARGETS): unit-%:
 carrier-quarter-step: unit-carrier
 	@$(CHECK) carrier-quarter-step env BPS_CASES=quarter_step_one_slip \
 	  python3 dv/unit/carrier/test_bps.py $(abspath $(BUILD))/unit/carrier || true
+
+# Estimator requests that meet a reset, a falling BUSY or each other
+.PHONY: unit-est-meet
+unit-est-meet:
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/est-meet $(CHECK) unit-est-meet bash dv/unit/est/run.sh $(BUILD)/unit/est-meet \
+	  meet || true
 
 # Tone response inside the band edge, from the banks that the unit run dumped
 cd-band: unit-cd

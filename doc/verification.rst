@@ -398,6 +398,13 @@ apply_blocks       small   40    Channel 1: every command in reset refused, SWEE
                                  accepted with ``BUSY`` set. Channel 0: 30 rounds of APPLY storms, every
                                  multiplier block checked against the coefficient model for exactly one
                                  applied value, never an older one, and the last value at the end
+gaps               small   40    Requests that meet, against the rules of the interface specification: an
+                                 access of six kinds in each of the first seven clocks after ``rst_n``
+                                 rises and transfers caught by it, the first bank after a channel reset
+                                 from the last APPLY that completed (one dropped at the last edge, one
+                                 refused at the first, a ``DISP`` write without APPLY), MIMO_REINIT timed
+                                 against ``MIMO_COUNT`` and ``MIMO_MODE`` reads, and with a COMMIT of a
+                                 forced mode in the same write
 latency_large      large   1     Tagged traffic, latency measurement against 200 clocks
 random_large       large   34    ``random`` over 600 clocks, for the block phases and held COMMITs
 random_large_long  large   36    ``random`` over 4,000 clocks
@@ -789,8 +796,10 @@ Planted faults
 The faults below are deliberate test bugs. Each was applied to one line of a copy of ``rtl/``
 in the build folder, never to the product, and the named test was run against that copy to show
 that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, and P3
-to P7 in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
-build). The following table lists them and their outcome.
+to P14 in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
+build), and P12 to P14 the estimator's meet testbench (``make unit-est-meet``). P8 to P11 were
+built as one copy with each fault behind its own plusarg, so that copy is not a pure one-line
+change. The following table lists them and their outcome.
 
 =====  =============================  =============================================  =========  ===================================
 Fault  Line                           Change                                         Test       Outcome
@@ -813,6 +822,20 @@ P6     ``DISP`` load at APPLY of      An APPLY written together with COMMIT keep
 P7     Mode after CMA in              QPSK leaves CMA for RDE and 16QAM for DD       unit-mimo  Failed in ``qpsk_sequence``:
        ``bmj_mimo_ctrl``, the change                                                            ``out_mode`` wrong at 1,602
        of M19                                                                                   clocks, 100 tap writes wrong
+P8     APPLY value load of            The value is taken when the command reaches a  ``gaps``   Failed, 8 errors: first bank after
+       ``bmj_apb_regs_page``          channel out of reset                                      release -6,991 expected, 5,782 seen
+P9     Output of ``bmj_ch_reset``     The channel reset is taken before its flop     ``gaps``   Failed: accesses at edge 5 after
+                                                                                                ``rst_n`` got no ``pslverr``
+P10    ``taps_hold`` of ``bmj_mimo``  Taps held only in the reinit clock             ``gaps``   Failed, 183 errors: ``MIMO_COUNT``
+                                                                                                1 nine edges after the reinit
+P11    Restart mode of                A restart takes the next mode, not CMA         ``gaps``   Failed, 112 errors: DD read seven
+       ``bmj_mimo_ctrl``                                                                        edges after the reinit
+P12    ``result_write`` of            The channel reset does not mask the result     meet       Failed: result written and flagged
+       ``bmj_est``                                                                              for a channel already in reset
+P13    SWEEP state of                 A start is taken as the grant ends             meet       Failed: start accepted as ``BUSY``
+       ``bmj_est_capture``                                                                      fell
+P14    Pointer reset of               The round robin starts at the last channel     meet       Failed: first grant to channel 1,
+       ``bmj_est_sched``                                                                        expected 0
 =====  =============================  =============================================  =========  ===================================
 
 P7 also shows that the MIMO unit test ends at its first failed scenario. It prints that
