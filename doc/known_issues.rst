@@ -30,11 +30,6 @@ Check                                  Issue and reason
                                        samples against a 64-sample discard, so the impulse response spreads past it. The large
                                        build meets the bound at ±50,000 ps/nm (48.5 dB). The floating-point model has the same
                                        coefficient, so the penalty check is unaffected.
-``pnr-fec_framer``                     The FEC framer, the multiplier at 8 bin lanes, the frequency estimator at 8 symbols and
-                                       the estimator's rest as glue (``pnr-cd_mult_b8``, ``pnr-foe_s8``, ``pnr-est_rest_glue``)
-                                       were not laid out on this tree for want of time on a host loaded by other jobs, so ``make
-                                       pnr`` lists them as missing. Their layouts on the tree before passed with no fault and
-                                       positive slack at both corners and were proved equal. The other 20 rows pass on this tree.
 none                                   Registers that drive RAM macro pins miss hold before layout, because the macro's hold time
                                        (50 ps) exceeds a flip-flop's clock-to-output time at the fast corner: the estimator by
                                        1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest``,
@@ -96,11 +91,6 @@ none                                   The estimator testbench runs a narrower e
                                        sweep took 407,447 clocks, over the 333,000 limit, because the sweep time grows as the
                                        lane count falls. The estimator's scheduler does not elaborate at ``NUM_CHANNELS=1``,
                                        which no build uses.
-none                                   The large build's 200 trials on the current trial set have not run to the end. A run was
-                                       stopped after 96 trials (0 to 31, 66 to 97 and 133 to 164, the corners among them), all
-                                       within ±100 ps/nm, largest error 81 ps/nm, on a machine loaded to about six times its
-                                       cores. The set takes about 75 processor minutes of simulation. The last complete large-
-                                       build run, on the earlier trial set, passed 200 of 200.
 none                                   The discard still carries about 104,000 hold-repair buffers after the port hold delay,
                                        from skew across its own clock tree, and its 25% utilization was set for the older hold
                                        load.
@@ -142,9 +132,7 @@ none                                   Signal components past the dispersion ban
                                        moves the roll-off of a 21.33 GBd signal with 0.2 roll-off past the reset edge by up to 2
                                        GHz. ``qam16_fo_p2_large`` and ``qam16_fo_m2_large`` (``make tb-test-large``) run 16QAM at
                                        ±2 GHz and 50,000 ps/nm with a 0.01 dB penalty and no slips, but they are scored against a
-                                       model with the same band edge, about 0.5 dB below zero offset. They ran on the RTL before
-                                       the MIMO's gradient-symbol width and the ADC interface's input register change, not on the
-                                       release tree.
+                                       model with the same band edge, about 0.5 dB below zero offset.
 ``unit-est-level``                     Below the nominal tap level the estimator's trial costs depart from the floating-point
                                        model by more than the unit test's 2%: by 3.1% and 3.6% at 1/16 of the level (a
                                        ``GAIN_TARGET`` of 8) on the two signals of ``make test-est-level``, which therefore
