@@ -111,16 +111,14 @@ none                                   On netlists, the checkers of the ADC inte
                                        reset-from-X check of the FEC framer, the overlap-save framer and discard and the Farrow
                                        interpolator (both sizes) passes even without a reset, because zero inputs flush their
                                        control pipelines, so for these it does not show that reset clears their control state.
-none                                   Dispersion sweeps run to their result only outside CI (``make tb-test-sweep``, 46 and 78
-                                       minutes on a loaded machine), because a small-build sweep takes about 102,000 clocks. CI
-                                       checks a sweep's start, its refusal while pending and its drop by a channel reset. No
-                                       large-build sweep has run to its result. One takes about 243,000 clocks, about 100 minutes
-                                       at the 42 clocks a second of the large build in Verilator. A run on a loaded machine was
-                                       stopped after about 46,000 clocks, and a second one compiled for 62 minutes and was
-                                       stopped early in its simulation, when it had about 15% of a core. ``sweep_all_large`` takes about 1,000,000 clocks.
-                                       The large-build cover bins (wait states, block phases 1 to 3, held COMMITs) are enforced
-                                       only outside CI (``make tb-cover-large``), because the large build takes about 25 minutes
-                                       to compile without the compiler cache.
+none                                   Dispersion sweeps run to their result only outside CI (``make tb-test-sweep``, 24 and 34
+                                       minutes on a loaded machine, and ``make tb-test-sweep-large``, 87 minutes), because a
+                                       small-build sweep takes about 102,000 clocks and a large-build one 243,107. CI checks a
+                                       sweep's start, its refusal while pending and its drop by a channel reset.
+                                       ``sweep_all_large`` takes about 1,000,000 clocks and has not been run. The large-build
+                                       cover bins (wait states, block phases 1 to 3, held COMMITs) are enforced only outside CI
+                                       (``make tb-cover-large``), because the large build takes about 25 minutes to compile
+                                       without the compiler cache.
 none                                   The sweep tests check ``EST_DISP``, ``BUSY`` and event 7 on every poll read, but a read
                                        lands on the exact edge where they change only by chance. ``CYCLE_SLIPS`` and ``FEC_SATS``
                                        are predicted to the count only in ``slip_pattern``, which is noise-free, uses a one-

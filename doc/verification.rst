@@ -643,12 +643,12 @@ sweep                  Verilator   pass     Result 4,260 ps/nm for 4,250 applied
                                             2,017, model 2,017; cost within 0.05 % of the model;
                                             ``EST_CYCLES`` 101,951 (passes alone 101,808, limit 333,000);
                                             51,022 poll reads against the result edge; latency exact on
-                                            82,452 and 82,385 words; result applied (46 minutes)
+                                            82,440 and 82,376 words; result applied (24 minutes)
 sweep_all              Verilator   pass     Channel 1 reset while waiting, request dropped, started again;
                                             results 4,260 ps/nm on both channels equal to the model, offsets
                                             2,052 and 2,137 equal to the model; 101,951 clocks each;
-                                            channel 1 waited for one sweep, result 203,621 clocks after its
-                                            capture against a bound of 203,982 (78 minutes)
+                                            channel 1 waited for one sweep, result 203,620 clocks after its
+                                            capture against a bound of 203,982 (34 minutes)
 latency_large          simulator   pass     ``L`` = 123 on all four channels, target 200
 qam16_cd_large         simulator   pass     0 slips in words 4000 to 5988 on all four channels, penalty
                                             0.01 dB (17.25 dB against 17.26 dB)
@@ -680,16 +680,18 @@ loops_reset            Verilator   pass     Locked from word (stated): DC 2,048 
                                             words; timing after 18,944 (24,576), MIMO mode after 4,096 (4,352),
                                             frequency after 8,192 (12,416), reads every 256 words; channel 1
                                             within 6 words of channel 0; penalty 0.00 dB in both windows
-                                            (13.31 and 13.52 dB), 0 slips (``make tb-test-loops``, 599 s)
-sweep_large            Verilator   stopped  Stopped by hand after 35 minutes on the loaded machine, with
-                                            1,046 CPU seconds or about 46,000 clocks run of the 243,000
-                                            that the sweep takes; no result
+                                            (13.31 and 13.52 dB), 0 slips (``make tb-test-loops``, 998 s)
+sweep_large            Verilator   pass     Result -31,260 ps/nm for -31,250 applied, model -31,260;
+                                            ``EST_FREQ`` -3,195, model -3,195; ``EST_CYCLES`` 243,107;
+                                            121,600 poll reads against the result edge; latency 123 on
+                                            every channel over about 195,000 words each
+                                            (``make tb-test-sweep-large``, 87 minutes)
 sweep_all_large        Verilator   not run  About 1,000,000 clocks, about seven hours at 42 clocks a second
 =====================  ==========  =======  ==============================================================
 
 The other large-build rows in Verilator come from one run of ``make tb-test-large`` (all eleven
 tests that the large group then had, in 12.6 minutes, the build included), apart from
-``sweep_large``, which ran alone from ``run.sh``. ``qam16_fo_p2_large`` and ``qam16_fo_m2_large``
+``sweep_large``, which ran alone (``make tb-test-sweep-large``). ``qam16_fo_p2_large`` and ``qam16_fo_m2_large``
 were added to the group later and ran alone from ``run.sh``, with the options and cover points of
 ``make tb-test-large``, on the RTL before the last change of the MIMO gradient width and of the
 ADC interface, so they have not run on this tree. Their build took 50 minutes at two jobs on a
@@ -705,12 +707,13 @@ channels 2 and 3, which carried no traffic. The test now waits one block before 
 drives random traffic on channels 2 and 3, and ``stats`` still passes in the small build.
 
 The rows of ``stats``, ``slip_pattern``, ``sweep``, ``sweep_all`` and ``loops_reset`` come from single
-runs of those tests on a loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios, and the other six
-(``make test-long-extra``) were not run on this tree. The simulator row of ``qam16_cd_large``
+runs of those tests on a loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios. The other six
+(``make test-long-extra``) passed on this tree with penalties of 0.00 dB and no slips on both
+channels: ``disp_max_pos`` (13.51 dB against 13.51 dB), ``qpsk_fo_0`` (11.74 dB), ``qpsk_fo_p1``
+(11.65 dB), ``qpsk_fo_m1`` (11.64 dB), ``qpsk_fo_p2`` (11.64 dB) and ``timing_drift_neg``
+(17.28 dB against 17.29 dB). The simulator row of ``qam16_cd_large``
 comes from a run before the dispersion band edge and the MIMO input pad were changed, and its
-Verilator row from this tree. ``sweep_all`` ran on a build made before the result edge was
-taken two clocks before the rise of ``irq`` rather than one, so its edges and its window check
-were one clock lenient.
+Verilator row from this tree.
 
 The Verilator build of the small top takes three to four minutes on a loaded machine with the
 options of ``run.sh`` (loops kept, modules not inlined, ``-O1``). A short test runs for 5 to 40 seconds and a
