@@ -89,8 +89,10 @@ def run_eqy(name, wanted, row, new, params, work, jobs):
         verdict = "refuted"
     else:
         verdict = "error"
+    # A refuted control's killed solvers can still be closing their status
+    # files while the folder is removed, which is no part of the verdict
     if verdict == wanted:
-        shutil.rmtree(tree / "eqy")
+        shutil.rmtree(tree / "eqy", ignore_errors=True)
     return verdict, seconds
 
 
