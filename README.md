@@ -64,11 +64,13 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
 | `make tb-test-sweep`, `make tb-cover-sweep` | Small-build dispersion sweeps to their result under traffic, and the cover points with the sweep bins (outside CI, about an hour) |
 | `make tb-test-large`, `make tb-cover-large` | The large-build top-level tests in Verilator, and the cover bins that only the large build reaches (outside CI, about 13 minutes with a warm compiler cache) |
-| `make tb-test-sweep-large` | A large-build dispersion sweep to its result (outside CI, about 100 minutes, not yet completed) |
+| `make tb-test-sweep-large` | A large-build dispersion sweep to its result (outside CI, about 90 minutes) |
 | `make tb-test-loops` | The scenario with every loop gain at its reset value, checked against the lock times of the specification (outside CI, about 10 minutes) |
 | `make trials` | The estimator's 200 seeded accuracy trials in each build (outside CI) |
 | `make test-est-large` | The estimator's accuracy corners and sweep time in the large build (outside CI) |
 | `make test-est-lanes` | One small-build estimator case with a narrower engine (`EST_ENGINE_LANES`, 16 by default) (outside CI) |
+| `make test-est-level`, `make test-front-level` | The estimator and the timing detector at input levels below nominal (outside CI) |
+| `make test-mimo-reduced` | The equalizer at one and two gradient symbols (outside CI) |
 | `make synth` | Full-size synthesis and timing of every unit, part and glue row (outside CI) |
 | `make pnr` | Layout of the units of `tools/README.rst`, some at reduced widths or in parts (outside CI) |
 | `make gls`, `make gls-routed` | Synthesized netlists of every unit from unknown state against a reset check and their unit testbenches, a small-build top-level test with the units that fit in memory as netlists, and routed netlists (outside CI) |
@@ -90,11 +92,11 @@ it.
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels | `make tb-test-large` |
 | Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,944 (24,576), MIMO mode 4,096 (4,352), equalizer 10,240 (12,288), frequency 8,192 (12,416) | `make tb-test-loops` |
-| SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.83 dB against 16.84 dB) and at -2 GHz (16.74 dB against 16.75 dB), on the RTL before the last MIMO and ADC interface change | `make tb-test-large` |
-| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 10 CI scenarios, on both channels | `make test` |
-| Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm); large build 96 of 96 before the run was stopped (largest error 81 ps/nm, listed) | `make trials` |
+| SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.83 dB against 16.84 dB) and at -2 GHz (16.74 dB against 16.75 dB) | `make tb-test-large` |
+| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 10 CI scenarios, on both channels; 0.00 dB in the other six | `make test`, `make test-long-extra` |
+| Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks | `make test` |
-| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks | `make test-est-large` |
+| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks, in the unit test and in a top-level sweep under traffic (result -31,260 ps/nm for -31,250 applied, equal to the model) | `make test-est-large`, `make tb-test-sweep-large` |
 | Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks | `make test-est-lanes` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more | `make test` |
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
@@ -104,7 +106,7 @@ it.
 | Cover points of the test plan, top-level runs | all hit | 91 of 91 enforced bins (small build); 15 bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived (M17 and M21 from a run of those two rows after their lines moved) | `make mutants` |
+| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 46.1 minutes on a shared 8-core machine with 5 jobs, and about 190 CPU minutes, so about 95 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
@@ -117,15 +119,31 @@ their rows are timed after the hold repair that layout runs (known issues). `mak
 
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, and the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). On this tree 20 of its 24 rows ran, each with no routing or rule fault,
-positive setup and hold slack at both corners, and the routed netlist proved equal to its RTL.
-The FEC framer, the multiplier at 8 bin lanes, the frequency estimator at 8 symbols and the rest
-of the estimator were not laid out on this tree for want of time, and their last layouts are of
-an earlier tree (known issues).
+`tools/README.rst`). On this tree all 24 rows pass, each with every net routed, no routing or rule
+fault, positive setup and hold slack at both corners, and the routed netlist proved equal to its
+RTL. The worst setup slack is 183.0 ps (ADC interface at 16 samples) and the worst hold slack
+6.3 ps (capture controller).
 
-This tree is not yet marked as release 1.0. `make synth` passes on it, but `make pnr` misses
-four rows, `make gls` ran in part and without its top-level test, and the large build's 200
-estimator trials did not run to the end (known issues).
+`make gls` simulates the synthesized netlists from unknown state. On this tree every unit's reset
+check passes (25 rows, some at reduced widths), as do the register, FEC, RAM, dispersion, ADC,
+timing-detector, frequency-estimator, Farrow and estimator testbenches with their units as
+netlists, and the
+small-build top-level test `latency` with 11.3 million netlist cells in place of every channel
+unit but the FFTs, the MIMO and the phase search, with the register block and the estimator
+(`make gls-top`, 141 s, 14.6 GB). `make gls-routed` passes its reset checks and testbenches on the
+routed register block, coefficient generator and FEC framer.
+
+## Release 1.0
+
+This tree is release 1.0, and its `VERSION` register reads 0x00010000 (`MAJOR` 1, `MINOR` 0).
+`make ci`, `make synth`, `make pnr`, `make gls` and `make trials` passed on it. Their runs took
+the same design RTL, and the commits between them changed testbenches, checkers, scripts and
+documents only (`tools/README.rst` gives the commit of each run). The known issues hold no data
+corruption or hang. They list what still misses: the small build's band-edge tones against the
+round-trip bound (`cd-band`), a literal quarter-turn carrier step that is not counted as a slip
+(`carrier-quarter-step`), the estimator's cost against the floating-point model below the nominal
+input level (`unit-est-level`), the CI time on two cores, and the checks that run only at reduced
+widths, in parts or outside CI.
 
 ## Known issues
 
