@@ -114,10 +114,13 @@ none                                   On netlists, the checkers of the ADC inte
 none                                   Dispersion sweeps run to their result only outside CI (``make tb-test-sweep``, 24 and 34
                                        minutes on a loaded machine, and ``make tb-test-sweep-large``, 87 minutes), because a
                                        small-build sweep takes about 102,000 clocks and a large-build one 243,107. CI checks a
-                                       sweep's start, its refusal while pending and its drop by a channel reset.
-                                       ``sweep_all_large`` takes about 1,000,000 clocks and has not been run. The large-build
+                                       sweep's start, its refusal while pending and its drop by a channel reset. ``sweep_large``
+                                       ran on the commit before the estimator checker gained its drain and waiting-clock
+                                       assertions, with the same design RTL, so those assertions have not run in a large-build
+                                       sweep. ``sweep_all_large``, which checks the grant order and the wait bound over four
+                                       channels, takes about 1,000,000 clocks, about six hours, and has not run. The large-build
                                        cover bins (wait states, block phases 1 to 3, held COMMITs) are enforced only outside CI
-                                       (``make tb-cover-large``), because the large build takes about 25 minutes to compile
+                                       (``make tb-cover-large``), because the large build takes 20 to 30 minutes to compile
                                        without the compiler cache.
 none                                   The sweep tests check ``EST_DISP``, ``BUSY`` and event 7 on every poll read, but a read
                                        lands on the exact edge where they change only by chance. ``CYCLE_SLIPS`` and ``FEC_SATS``

@@ -684,19 +684,17 @@ loops_reset            Verilator   pass     Locked from word (stated): DC 2,048 
 sweep_large            Verilator   pass     Result -31,260 ps/nm for -31,250 applied, model -31,260;
                                             ``EST_FREQ`` -3,195, model -3,195; ``EST_CYCLES`` 243,107;
                                             121,600 poll reads against the result edge; latency 123 on
-                                            every channel over about 195,000 words each
-                                            (``make tb-test-sweep-large``, 87 minutes)
+                                            every channel over 195,336 to 195,547 words each, cost within
+                                            0.004 % of the model (``make tb-test-sweep-large``, 87 minutes)
 sweep_all_large        Verilator   not run  About 1,000,000 clocks, about seven hours at 42 clocks a second
 =====================  ==========  =======  ==============================================================
 
-The other large-build rows in Verilator come from one run of ``make tb-test-large`` (all eleven
-tests that the large group then had, in 12.6 minutes, the build included), apart from
-``sweep_large``, which ran alone (``make tb-test-sweep-large``). ``qam16_fo_p2_large`` and ``qam16_fo_m2_large``
-were added to the group later and ran alone from ``run.sh``, with the options and cover points of
-``make tb-test-large``, on the RTL before the last change of the MIMO gradient width and of the
-ADC interface, so they have not run on this tree. Their build took 50 minutes at two jobs on a
-loaded machine. ``slip_pattern``, ``stats`` and ``pattern`` passed before and after that change,
-``slip_pattern`` with the same counts. At 2 GHz the roll-off of the signal lies up to 2 GHz past the dispersion band edge,
+The other large-build rows in Verilator come from ``make tb-test-large``, which ran all thirteen
+tests of the large group twice on this tree with the same figures, in 35 and 44 minutes with a
+cold compiler cache, the build included. The times in the table are those of an earlier run of
+the same tests. ``sweep_large`` ran alone (``make tb-test-sweep-large``).
+
+At 2 GHz the roll-off of the signal lies up to 2 GHz past the dispersion band edge,
 and the model, which has the same coefficients, loses about 0.5 dB against ``qam16_cd_large`` at
 zero offset (17.32 dB). The penalty check therefore measures the design against that model, not
 against a compensator of the whole band. A copy of the ``-2 GHz`` folder whose model symbols were

@@ -63,8 +63,8 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator (outside CI) |
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
 | `make tb-test-sweep`, `make tb-cover-sweep` | Small-build dispersion sweeps to their result under traffic, and the cover points with the sweep bins (outside CI, about an hour) |
-| `make tb-test-large`, `make tb-cover-large` | The large-build top-level tests in Verilator, and the cover bins that only the large build reaches (outside CI, about 13 minutes with a warm compiler cache) |
-| `make tb-test-sweep-large` | A large-build dispersion sweep to its result (outside CI, about 90 minutes) |
+| `make tb-test-large`, `make tb-cover-large` | The large-build top-level tests in Verilator, and the cover bins that only the large build reaches (outside CI, 35 to 45 minutes, of which 20 to 30 compile the large build) |
+| `make tb-test-sweep-large` | A large-build dispersion sweep to its result (outside CI, about 90 minutes; `sweep_all_large`, about six hours, has not run) |
 | `make tb-test-loops` | The scenario with every loop gain at its reset value, checked against the lock times of the specification (outside CI, about 10 minutes) |
 | `make trials` | The estimator's 200 seeded accuracy trials in each build (outside CI) |
 | `make test-est-large` | The estimator's accuracy corners and sweep time in the large build (outside CI) |
@@ -88,7 +88,7 @@ it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, small build | 150 clocks or fewer | 107 clocks, on every word of every test | `make test` |
-| Latency, large build | 200 clocks or fewer | 123 clocks, on every word of the eleven large-build tests | `make tb-test-large` |
+| Latency, large build | 200 clocks or fewer | 123 clocks, on every word of the thirteen large-build tests and the large-build sweep | `make tb-test-large`, `make tb-test-sweep-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels | `make tb-test-large` |
 | Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,944 (24,576), MIMO mode 4,096 (4,352), equalizer 10,240 (12,288), frequency 8,192 (12,416) | `make tb-test-loops` |
