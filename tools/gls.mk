@@ -13,7 +13,7 @@ GLS_UNITS       ?= $(shell awk '!/^\#/ && NF && $$0 !~ /: *skip /{print $$1}' to
 # GLS_EST_MODE=trials cuts it to GLS_EST_CASES sweeps (tools/gls_tb.sh).
 GLS_TESTBENCHES ?= regs fec cd ram est adc ted foe farrow
 GLS_TOP_TESTS   ?= latency
-# The largest set that one shared host has run, which peaked at 16 GB. The
+# The largest set that one shared host has run, which peaked at 14.6 GB. The
 # FFTs stay RTL (tools/README.rst, netlist simulation).
 GLS_TOP_MODULES ?= bmj_apb_regs bmj_cd_coef bmj_fec_framer bmj_os_framer bmj_os_discard bmj_est \
                    bmj_ted bmj_foe bmj_adc_if bmj_cd_mult bmj_farrow
