@@ -51,7 +51,7 @@ all: lint test elab
 CI_CHECKS  = top-small $(addprefix top-,$(LONG_TESTS)) mutants $(addprefix unit-,$(UNITS)) \
              carrier-quarter-step cd-band regs-header $(addprefix sim2-,$(SIM2_TESTS)) formal \
              lint-verilator-small lint-verilator-large lint-slang-small lint-slang-large \
-             elab-small elab-large coverage cover-points
+             elab-small elab-large coverage cover-points unit-est-meet
 DISK_PEAK  := $(BUILD)/disk_peak.txt
 SUMMARY    = python3 dv/summary.py $(RESULTS) doc/known_issues.rst --peak $(DISK_PEAK) \
              --expect "$(CI_CHECKS)"

@@ -17,7 +17,8 @@ build, ``top-latency_large`` is a run of ``make test-large``, ``random_large`` i
 ``make tb-test-loops``. The scenarios ``qpsk_fo_0``, ``qpsk_fo_p1``, ``qpsk_fo_m1``,
 ``qpsk_fo_p2``, ``disp_max_pos`` and ``timing_drift_neg`` run under ``make test-long-extra``. A
 scenario marked "penalty only" checks the soft symbols against the model's SNR penalty and reads
-no loop state. ``carrier-quarter-step`` and ``cd-band`` are listed known issues.
+no loop state. ``carrier-quarter-step`` and ``cd-band`` are listed known issues. C10 is covered
+by lint runs made once by hand, which no make target repeats.
 
 The following table lists the findings of the first review.
 
@@ -68,7 +69,7 @@ The following table lists the cases of the second review.
 =====  ==============================================================  ========  ====================================================  ==============================================
 ID     Failing case                                                    Severity  Fix                                                   Covered by
 =====  ==============================================================  ========  ====================================================  ==============================================
-S1     A channel reset pin that cleared the channel's request flops    High      The pin is synchronized on both edges, and the        ``top-small`` (channel_reset_a), ``top-small`` (channel_reset_b); ``unit-est`` reset while all request
+S1     A channel reset pin that cleared the channel's request flops    High      The pin is synchronized on both edges, and the        ``top-small`` (channel_reset_a), ``top-small`` (channel_reset_b); ``unit-est`` reset while all channels request
        asynchronously fed untimed edges into shared logic, and the               channel's reset comes from one flop, which every
        error response was decided from the same raw pin.                         shared decision uses.
 S2     One invalid word in the phase search's window made the best     High      Invalid symbols are left out of the window sums.      ``unit-carrier`` invalid-word gap case

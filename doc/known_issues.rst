@@ -10,7 +10,7 @@ Open issues
 Every failing test, missed target and feature not yet built stands in the table below, with its
 reason. A row whose first column names a check is a test that stays in the suite and fails as
 listed. The CI summary reports such a check as a known issue and does not count it as failed.
-Checks named ``synth-``, ``pnr-`` and ``gls-`` run outside CI.
+``unit-est-level`` runs outside CI (``make test-est-level``).
 
 The following table lists the open issues.
 
@@ -35,9 +35,9 @@ none                                   Registers that drive RAM macro pins miss 
                                        1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest``,
                                        ``mimo_s4``, ``mimo_s4_g1`` and ``mimo_s4_g1_glue``). ``make synth`` reports hold after
                                        layout's own hold repair on a copy of the netlist, with the slack before the repair beside
-                                       it. The routed capture controller meets hold by 6.3 ps, the routed window RAM by 59.7 ps
+                                       it. The routed capture controller meets hold by 6.3 ps, the routed window RAM by 32.7 ps
                                        and the routed MIMO glue by 10.4 ps.
-none                                   The reset-gain scenario (``make tb-test-loops``, outside CI, 10 to 15 minutes) runs QPSK
+none                                   The reset-gain scenario (``make tb-test-loops``, outside CI, about 17 minutes) runs QPSK
                                        in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
                                        and the specification states no lock times for the large build.
@@ -56,7 +56,7 @@ none                                   Mutant M16 is proved equivalent at 4 samp
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of
                                        the mutant step.
-none                                   The MIMO and the phase search do not fit whole in the machine's 24 GB. They are timed in
+none                                   The MIMO and the phase search do not fit whole in the host's 23 GB. They are timed in
                                        parts registered at their boundaries (filter slice, filter with slices as boxes, the rest
                                        of the MIMO, one window phase, the rest of the phase search), and paths between parts and
                                        units are checked from the port slacks of each row. In a row with boxes, paths to and from
@@ -94,17 +94,12 @@ none                                   The estimator testbench runs a narrower e
 none                                   The discard still carries about 104,000 hold-repair buffers after the port hold delay,
                                        from skew across its own clock tree, and its 25% utilization was set for the older hold
                                        load.
-none                                   No netlist of the whole top exists. On this tree ``make gls-top`` did not run: the host
-                                       had no room for it beside the layouts, and a run with 4.1 million cells of netlists was
-                                       stopped by the host's memory guard. The largest set that has passed (11.3 million cells,
-                                       16.1 GB, every channel unit but the FFTs, MIMO and phase search, with the register block
-                                       and estimator) ran on an earlier tree. The FFT unit testbench (20 transforms) was not run
-                                       on netlists. Netlists run without delays. The estimator testbench has passed one sweep
-                                       (``GLS_EST_MODE=trials``) on an earlier tree, so its scheduler, reset and abort checks
-                                       have run on the RTL alone. On this tree the Farrow and estimator netlist testbenches, nine
-                                       reset checks (``os_discard``, ``fft_fwd``, ``fft_inv``, ``cd_mult_b8``, ``fft_fwd16``,
-                                       ``fft_inv16``, ``foe_s8``, ``bps_s8``, ``bps_s16``) and the routed FEC framer were not
-                                       run, for want of time.
+none                                   No netlist of the whole top exists. ``make gls-top`` runs the small-build test ``latency``
+                                       with 11.3 million cells of unit netlists (every channel unit but the FFTs, the MIMO and
+                                       the phase search, with the register block and the estimator) at a peak of 14.6 GB of the
+                                       23 GB host. The channel's and the top's own cells stay RTL there, the FFT unit testbench
+                                       (20 transforms) and the MIMO and phase-search testbenches are not run on netlists, and
+                                       netlists run without delays.
 none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, FFT and MIMO are
                                        left out, and the estimator's in the top-level runs, because they connect names inside
                                        their units. The estimator's checker runs on its netlist in the unit test. The
@@ -184,4 +179,8 @@ none                                   ``apply_blocks`` runs in the small build 
                                        bins would pass.
 none                                   No top-level scenario sets a controlled X/Y phase offset at the start of decision-directed
                                        mode. The 16QAM scenarios rely on the random rotation.
+none                                   The estimator's grant bound (no channel waits for more than three other sweeps) is proved
+                                       at two and three channels and simulated at two. The large build's four channels are
+                                       checked only by ``sweep_all_large``, which has not run, so the bound is neither proved nor
+                                       simulated at four channels.
 =====================================  ==========================================================================================

@@ -576,9 +576,9 @@ With ``BMJ_TB_REUSE`` set, the Verilator binary already in the build folder is r
 fails when there is none. With ``BMJ_TB_COVERAGE`` set to a folder, the cover points are
 recorded there.
 
-``make test`` builds the small top once in Verilator and runs the ten short tests,
-``idle_reset``, ``stats``, ``slip_pattern`` and the 16 long scenarios on that binary, several at
-a time, then four short tests
+``make test`` builds the small top once in Verilator and runs the fifteen tests of the small list
+(the ten short tests, ``idle_reset``, ``stats``, ``slip_pattern``, ``apply_blocks`` and ``gaps``) and
+the ten long scenarios of CI on that binary, several at a time, then four short tests
 (``latency``, ``random_a``, ``channel_reset_a`` and ``idle_reset``) in the event-driven simulator
 of the tool flow, which also runs every bound checker. ``make test-long-sim2`` runs the long
 scenarios in that simulator and ``make test-large`` the large build, both outside CI.
@@ -686,7 +686,7 @@ sweep_large            Verilator   pass     Result -31,260 ps/nm for -31,250 app
                                             121,600 poll reads against the result edge; latency 123 on
                                             every channel over 195,336 to 195,547 words each, cost within
                                             0.004 % of the model (``make tb-test-sweep-large``, 87 minutes)
-sweep_all_large        Verilator   not run  About 1,000,000 clocks, about seven hours at 42 clocks a second
+sweep_all_large        Verilator   not run  About 1,000,000 clocks, about six hours at 47 clocks a second
 =====================  ==========  =======  ==============================================================
 
 The other large-build rows in Verilator come from ``make tb-test-large``, which ran all thirteen
@@ -862,13 +862,14 @@ The following items are not covered by the tests above.
 
 * Back-to-back APPLY commands one clock apart cannot be made on one APB, because consecutive
   transfers complete two clocks apart. The storms use consecutive transfers.
-* The large build runs outside CI only. No large-build sweep has run to its result. One sweep
-  takes about 243,000 clocks, which is about 100 minutes at 42 clocks a second, and
-  ``sweep_all_large`` takes about 1,000,000 clocks, about seven hours.
+* The large build runs outside CI only. One large-build sweep (``sweep_large``) has run to its
+  result. ``sweep_all_large`` takes about 1,000,000 clocks, about six hours, and has not run.
 * A COMMIT pending while its channel enters reset is covered only where a channel reset meets a
   pending set by chance at the top level. The register unit test times it directly.
 * The sweeps to their result run outside CI, because one small-build sweep takes about 102,000
-  clocks. In CI only ``idle_reset`` starts a sweep, and it drops it with a channel reset.
+  clocks. In CI, ``idle_reset`` starts a sweep and drops it with a channel reset, and
+  ``apply_blocks`` starts one in the first clock after a channel release. No CI test runs a sweep
+  to its result.
 * The sweep tests check the result edge on every poll read, but a read lands on the exact edge
   where the result appears, or where ``BUSY`` falls, only by chance, because a read takes two
   clocks and three registers are polled in turn.
@@ -884,14 +885,15 @@ The following items are not covered by the tests above.
   saturated. ``IFFT_OVF`` is not predicted where the inverse input has no bound.
 * Counter saturation at ``0xFFFFFFFF`` is checked only in the register unit test.
 * After ``rst_n`` the top-level reset model leaves the channel state open for eight clocks, so
-  ``pslverr`` of a channel register is not decided there, and the channel's release at the
-  fifth rising edge after ``rst_n`` rises is not checked. The register unit test checks only
-  that a channel register access in the first clock after the block's own release is refused.
+  ``pslverr`` of a channel register is not decided there, except in ``gaps``, which times
+  accesses in each of the first seven clocks after ``rst_n`` rises, the channel's release at the
+  fifth edge included.
 * With the pin and ``CTRL.SOFT_RESET`` both asserted, no test makes an access between the
   release of one and the release of the other.
 * A command completing in the last clock before a channel reset is checked for its response and
   its pulse in the register unit test, and at the top level for the response of a SNAPSHOT only.
-  That the channel then drops it is not checked.
+  ``gaps`` checks that an APPLY completing at that edge is dropped and still sets the value of
+  the first bank. That the channel drops the other commands is not checked.
 * That the estimator keeps its result registers through a channel reset is checked only against
   the estimator stand-in of the register unit test.
 * ``loops_reset`` runs QPSK, so the equalizer goes from CMA straight to decision-directed

@@ -329,20 +329,18 @@ Run                                         Result
                                             largest error 67 ps/nm, mean error 0.1 ps/nm, the
                                             ten corners within 40 ps/nm, sweep 101,951 clocks
                                             (76,751 with the fine pass clipped at a limit)
-``make trials``, large build                Not finished: stopped after 96 of the 200 trials
-                                            (trials 0 to 31, 66 to 97 and 133 to 164, the ten
-                                            corners among them), 96 of 96 within +-100 ps/nm,
-                                            no miss, largest error 81 ps/nm, the ten corners
-                                            within 60 ps/nm, sweep 243,107 clocks (219,107 with
-                                            the fine pass clipped at a limit). A run takes about
-                                            75 processor minutes of simulation
+``make trials``, large build                Passed: 200 of 200 within +-100 ps/nm, no miss,
+                                            largest error 81 ps/nm, mean error 1.0 ps/nm, the
+                                            ten corners within 60 ps/nm, sweep 243,107 clocks
+                                            (219,107 with the fine pass clipped at a limit),
+                                            about 75 processor minutes of simulation
 Formal, two and three channels              Proved, cover reached
 ==========================================  ===================================================
 
 The large build runs only outside CI (``make test-est-large`` and ``make trials``), because its
 sweep takes about 20 s of simulation per case. In the second simulator the testbench has run
-only on the netlist, for one sweep on an earlier tree, so its scheduler, reset and abort checks
-have run on the RTL alone. ``ENGINE_LANES`` is run at 32 and at 16 only. The inverse saturation
+its whole sequence on the RTL and on the netlist, with its checker bound (Bermejo-CDE tool set,
+section Netlist simulation). ``ENGINE_LANES`` is run at 32 and at 16 only. The inverse saturation
 count is checked against bounds, not exactly, because the design's offset estimate may differ
 from the model's by a few units.
 

@@ -285,7 +285,8 @@ The same testbench passes in the second simulator of the flow (Bermejo-CDE tool 
 random two-state start of the block's flops. With the estimator registers it was run there for the
 large build, seed 1, and for the small build, seed 2, with a random two-state start, and both passed
 with the counts of the Verilator runs of that tree. Those runs were made before the tests of
-requests that meet were added, and the testbench has not been run there since. A run there with
+requests that meet were added. Since then it has run there only with the register block as a
+netlist, and passed (Bermejo-CDE tool set, section Netlist simulation). A run there with
 ``+burst=8405100`` presents 511 saturated soft components per clock on every channel for 8,405,100
 clocks and reads ``FEC_SATS`` as ``0xFFFFFFFF`` with no preload. That run is not part of
 ``run.sh`` because it takes about two minutes in Verilator.

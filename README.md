@@ -65,7 +65,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make tb-test-sweep`, `make tb-cover-sweep` | Small-build dispersion sweeps to their result under traffic, and the cover points with the sweep bins (outside CI, about an hour) |
 | `make tb-test-large`, `make tb-cover-large` | The large-build top-level tests in Verilator, and the cover bins that only the large build reaches (outside CI, 35 to 45 minutes, of which 20 to 30 compile the large build) |
 | `make tb-test-sweep-large` | A large-build dispersion sweep to its result (outside CI, about 90 minutes; `sweep_all_large`, about six hours, has not run) |
-| `make tb-test-loops` | The scenario with every loop gain at its reset value, checked against the lock times of the specification (outside CI, about 10 minutes) |
+| `make tb-test-loops` | The scenario with every loop gain at its reset value, checked against the lock times of the specification (outside CI, about 17 minutes after the build) |
 | `make trials` | The estimator's 200 seeded accuracy trials in each build (outside CI) |
 | `make test-est-large` | The estimator's accuracy corners and sweep time in the large build (outside CI) |
 | `make test-est-lanes` | One small-build estimator case with a narrower engine (`EST_ENGINE_LANES`, 16 by default) (outside CI) |
@@ -98,7 +98,7 @@ it.
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks | `make test` |
 | Estimator sweep, large build | within 333,000 clocks | 243,107 clocks, in the unit test and in a top-level sweep under traffic (result -31,260 ps/nm for -31,250 applied, equal to the model) | `make test-est-large`, `make tb-test-sweep-large` |
 | Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks | `make test-est-lanes` |
-| FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more | `make test` |
+| FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more in the unit test, 57.9 dB or more at the top level | `make test` |
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
