@@ -165,33 +165,28 @@ module tb_est_meet;
     start[c] = 1'b0;
   endtask
 
+  // One clock of a wait, ending the run past the watchdog
+  task automatic wait_clock(ref longint waited, input string what);
+    @(negedge clk);
+    waited++;
+    if (waited > WATCHDOG_CLOCKS) begin
+      check(0, $sformatf("watchdog: %s", what));
+      $display("tb_est_meet: FAIL (%0d errors)", errors);
+      $finish;
+    end
+  endtask
+
   task automatic wait_grant(int c, output longint at);
     longint waited;
     waited = 0;
-    while (granted() != c) begin
-      @(negedge clk);
-      waited++;
-      if (waited > WATCHDOG_CLOCKS) begin
-        check(0, $sformatf("watchdog: channel %0d never granted", c));
-        $display("tb_est_meet: FAIL (%0d errors)", errors);
-        $finish;
-      end
-    end
+    while (granted() != c) wait_clock(waited, $sformatf("channel %0d never granted", c));
     at = cycle;
   endtask
 
   task automatic wait_done(int c, output longint at);
     longint waited;
     waited = 0;
-    while (!done[c]) begin
-      @(negedge clk);
-      waited++;
-      if (waited > WATCHDOG_CLOCKS) begin
-        check(0, $sformatf("watchdog: no result on channel %0d", c));
-        $display("tb_est_meet: FAIL (%0d errors)", errors);
-        $finish;
-      end
-    end
+    while (!done[c]) wait_clock(waited, $sformatf("no result on channel %0d", c));
     at = cycle;
   endtask
 
