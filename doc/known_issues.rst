@@ -43,15 +43,13 @@ none                                   The reset-gain scenario (``make tb-test-l
                                        and the specification states no lock times for the large build.
 none                                   A CI run on two cores takes over the 60-minute aim. Checks run side by side under a job
                                        limit from cores and memory, with cached builds and 10 of the 16 scenarios (the other six
-                                       run under ``make test-long-extra``). The last full run in a fresh clone took 46.1 minutes
-                                       with its job limit set to 5 by hand, because the free memory at its start would have set
-                                       it to 1, on an 8-core machine where synthesis jobs ran beside it. Its checks took 173 CPU
-                                       minutes, and about 190 with the two mutant rows that did not run in it (M17 and M21), so
-                                       about 95 minutes on two cores, estimated from CPU minutes. The mutant step, with the clean
-                                       run of every test and the equivalence proofs and their controls (32 CPU minutes of
-                                       proofs), takes about 110 of them. On a loaded machine the M11 proof took 32 minutes of
-                                       wall time, so a proof and its controls have a wall-clock limit of an hour of their own. No
-                                       two-core run has finished. The build folder peaked at 2.85 GB.
+                                       run under ``make test-long-extra``). The last full run in a fresh clone took 25.4 minutes
+                                       on an 8-core machine with its job limit set to 5, and its checks took about 152 CPU
+                                       minutes, so about 76 minutes on two cores, estimated from CPU minutes. The mutant step,
+                                       with the clean run of every test and the equivalence proofs and their controls (39 CPU
+                                       minutes of proofs), takes about 80 of them. On a loaded machine the M11 proof took 32
+                                       minutes of wall time, so a proof and its controls have a wall-clock limit of an hour of
+                                       their own. No two-core run has finished. The build folder peaked at 2.55 GB.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of

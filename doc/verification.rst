@@ -514,8 +514,8 @@ data hold a bin of a plan group that the plan does not list, and when it finds n
 Result
 ------
 
-The following table gives the result of ``cover_points.py --build small`` in one CI run, over the
-27 coverage files of the small list, ``idle_reset`` and the 16 long scenarios.
+The following table gives the result of ``cover_points.py --build small`` in the last CI run, over
+the 25 coverage files of the fifteen tests of the small list and the ten long scenarios of CI.
 
 ==============  ========  ========  ===========
 Group           Enforced  Hit       Left out
@@ -524,6 +524,10 @@ Group           Enforced  Hit       Left out
 ``command_cg``  11        11        9
 ``reset_cg``    14        14        0
 ``word_cg``     11        11        0
+``counter_cg``  14        14        0
+``stats_cg``    3         3         0
+``irq_cg``      8         8         1
+``sweep_cg``    1         1         4
 ``port_chk``    2         2         0
 ==============  ========  ========  ===========
 
@@ -531,20 +535,8 @@ Without ``idle_reset`` the small list leaves six bins without a hit: an unmapped
 channel is in reset, MIMO_REINIT and SWEEP_START issued, and a reset by pin, soft-reset bit and
 both on a channel with no traffic. ``idle_reset`` covers each of them at least once. Block phases 1 to 3
 and wait states occur only in the large build, which CI does not run, and are checked by
-``make tb-cover-large`` as given below.
-
-The groups ``counter_cg``, ``stats_cg``, ``irq_cg`` and ``sweep_cg`` were added after that run.
-The following table gives their result over the coverage files of ``stats`` and ``idle_reset``
-alone. No CI run with them has been made.
-
-==============  ========  ========  ===========
-Group           Enforced  Hit       Left out
-==============  ========  ========  ===========
-``counter_cg``  14        14        0
-``stats_cg``    3         3         0
-``irq_cg``      8         8         1
-``sweep_cg``    1         1         4
-==============  ========  ========  ===========
+``make tb-cover-large`` as given below. The bins of sweeps to their result are left out in CI,
+because a sweep takes about 102,000 clocks.
 
 The following table gives the result of ``make tb-cover-large`` (``cover_points.py --build large
 --large-only``) over the coverage files of ``latency_large`` and ``random_large``. It enforces the
@@ -639,6 +631,12 @@ slip_pattern           Verilator   pass     2 slips on the zero words, window co
                                             equal to the model, 256 saturations a word, event 4 kept by the
                                             clear at its edge and cleared one clock later; 30 counter and
                                             status checks, 13 ``irq`` reads (13 s)
+apply_blocks           Verilator   pass     1,970 multiplier blocks each equal to exactly one applied value,
+                                            none older than the block before, 37 setting changes;
+                                            SWEEP_START refused in the last clock of reset and accepted in
+                                            the first after release (26 to 54 s)
+gaps                   Verilator   pass     892 checks and 1,005 transfers against the register model
+                                            (67 to 86 s)
 sweep                  Verilator   pass     Result 4,260 ps/nm for 4,250 applied, model 4,260; ``EST_FREQ``
                                             2,017, model 2,017; cost within 0.05 % of the model;
                                             ``EST_CYCLES`` 101,951 (passes alone 101,808, limit 333,000);
@@ -704,8 +702,8 @@ set two clocks after its clear, which needs an event in every clock, and latency
 channels 2 and 3, which carried no traffic. The test now waits one block before that read and
 drives random traffic on channels 2 and 3, and ``stats`` still passes in the small build.
 
-The rows of ``stats``, ``slip_pattern``, ``sweep``, ``sweep_all`` and ``loops_reset`` come from single
-runs of those tests on a loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios. The other six
+The rows of ``stats``, ``slip_pattern``, ``apply_blocks``, ``gaps``, ``sweep``, ``sweep_all`` and
+``loops_reset`` come from single runs of those tests on a loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios. The other six
 (``make test-long-extra``) passed on this tree with penalties of 0.00 dB and no slips on both
 channels: ``disp_max_pos`` (13.51 dB against 13.51 dB), ``qpsk_fo_0`` (11.74 dB), ``qpsk_fo_p1``
 (11.65 dB), ``qpsk_fo_m1`` (11.64 dB), ``qpsk_fo_p2`` (11.64 dB) and ``timing_drift_neg``
@@ -778,8 +776,7 @@ Every proof is paired with a control run, in which an edit that exposes the diff
 and which must be refuted, so a setup that proves everything cannot pass. An eqy control ends at
 its first partition found not equivalent.
 
-The following table gives the outcome of the last run of all 30 rows, with M16 from its own run
-(``run_mutants.py --only M16``) after its proof was added.
+The following table gives the outcome of the last CI run of all 30 rows.
 
 ==================  =====  =======================================================================
 Outcome             Rows   Mutants

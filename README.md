@@ -107,7 +107,7 @@ it.
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
-| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 46.1 minutes on a shared 8-core machine with 5 jobs, and about 190 CPU minutes, so about 95 minutes on 2, estimated (listed) | `make ci` |
+| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 25.4 minutes on 8 cores with a job limit of 5, and about 152 CPU minutes, so about 76 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
 boundaries, the estimator, the channel glue and the top-level glue are synthesized and timed at
@@ -138,7 +138,10 @@ routed register block, coefficient generator and FEC framer.
 This tree is release 1.0, and its `VERSION` register reads 0x00010000 (`MAJOR` 1, `MINOR` 0).
 `make ci`, `make synth`, `make pnr`, `make gls` and `make trials` passed on it. Their runs took
 the same design RTL, and the commits between them changed testbenches, checkers, scripts and
-documents only (`tools/README.rst` gives the commit of each run). The known issues hold no data
+documents only (`tools/README.rst` gives the commit of each synthesis, layout and netlist run).
+The last `make ci` ran in a fresh clone at the commit before the estimator meet testbench's two
+waits were joined, a change that its own run passed again, and before the figures of this README
+and the test plan were added. The known issues hold no data
 corruption or hang. They list what still misses: the small build's band-edge tones against the
 round-trip bound (`cd-band`), a literal quarter-turn carrier step that is not counted as a slip
 (`carrier-quarter-step`), the estimator's cost against the floating-point model below the nominal
