@@ -15,16 +15,16 @@ root=$(cd "$here/../../.." && pwd)
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=${JOBS:-2}
 
-# Testbench compiled for speed
+# Testbench TOP (dv/unit/est/TOP.sv) compiled for speed
 build_speed() {
-  local label=$1 dir=$2
-  shift 2
+  local label=$1 dir=$2 top=$3
+  shift 3
   local params=("$@")
   if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -O3 \
     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
-    "${params[@]}" --top-module tb_est -Mdir "$dir/obj" -o tb_est \
-    -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est.sv) > "$dir/build.log" 2>&1; then
+    "${params[@]}" --top-module "$top" -Mdir "$dir/obj" -o "$top" \
+    -f rtl/est.f rtl/chk/bmj_est_chk.sv "dv/unit/est/$top.sv") > "$dir/build.log" 2>&1; then
     tail -40 "$dir/build.log"
     echo "$label: FAIL (build)"
     exit 1
@@ -36,7 +36,7 @@ build_speed() {
 run_speed() {
   local label=$1 dir=$2 cases=$3
   shift 3
-  build_speed "$label" "$dir" "$@"
+  build_speed "$label" "$dir" tb_est "$@"
   "$dir/obj/tb_est" +dir="$dir" +mode=trials +cases="$cases" > "$dir/sim.log" 2>&1 || true
   grep "^tb_est" "$dir/sim.log"
   if ! grep -q "^tb_est: PASS" "$dir/sim.log"; then
@@ -81,7 +81,7 @@ if [ "${2:-}" = "level" ]; then
   rm -rf "$dir"
   mkdir -p "$dir"
   python3 "$here/est_level_test.py" gen --dir "$dir" --points 256 --disp-max 12000
-  build_speed "unit est level" "$dir" -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000
+  build_speed "unit est level" "$dir" tb_est -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000
   cases=$(find "$dir" -maxdepth 1 -name 'case_*.hex' | wc -l)
   "$dir/obj/tb_est" +dir="$dir" +mode=trials +cases="$cases" +no_coef > "$dir/sim.log" 2>&1 || true
   grep "^tb_est" "$dir/sim.log"
@@ -103,14 +103,7 @@ fi
 if [ "${2:-}" = "meet" ]; then
   dir="$build/meet"
   mkdir -p "$dir"
-  if ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-    -O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
-    -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000 --top-module tb_est_meet -Mdir "$dir/obj" \
-    -o tb_est_meet -f rtl/est.f rtl/chk/bmj_est_chk.sv dv/unit/est/tb_est_meet.sv) > "$dir/build.log" 2>&1; then
-    tail -40 "$dir/build.log"
-    echo "unit est meet: FAIL (build)"
-    exit 1
-  fi
+  build_speed "unit est meet" "$dir" tb_est_meet -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000
   "$dir/obj/tb_est_meet" +seed=1 > "$dir/sim.log" 2>&1 || true
   grep "^tb_est_meet" "$dir/sim.log"
   if ! grep -q "^tb_est_meet: PASS" "$dir/sim.log"; then
