@@ -108,6 +108,55 @@ module bmj_est_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ifft_word_current && !draining |-> ifft_word_live);
 
+  // --------------------------------------------------------------------------
+  // Round-robin order
+  // --------------------------------------------------------------------------
+  // next_q is the channel after the last one granted, channel 0 after rst_n.
+  // A new grant is out of order when a channel met before it, going round
+  // from next_q, was requesting and out of reset in the decision clock.
+  localparam int INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  logic [     INDEX_W-1:0] next_q;
+  logic [NUM_CHANNELS-1:0] grant_q;
+  logic [NUM_CHANNELS-1:0] eligible_q;
+  logic [NUM_CHANNELS-1:0] passed_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_q     <= '0;
+      grant_q    <= '0;
+      eligible_q <= '0;
+    end else begin
+      grant_q    <= grant;
+      eligible_q <= request & ~ch_in_reset;
+      for (int g = 0; g < NUM_CHANNELS; g++) begin
+        if (grant[g] && !grant_q[g]) begin
+          next_q <= (g == NUM_CHANNELS - 1) ? '0 : INDEX_W'(g + 1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    int grant_distance;
+    int other_distance;
+    grant_distance = 0;
+    other_distance = 0;
+    passed_over = '0;
+    for (int g = 0; g < NUM_CHANNELS; g++) begin
+      if (grant[g] && !grant_q[g]) begin
+        grant_distance = (g + NUM_CHANNELS - int'(next_q)) % NUM_CHANNELS;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          other_distance = (c + NUM_CHANNELS - int'(next_q)) % NUM_CHANNELS;
+          passed_over[c] = (other_distance < grant_distance) && eligible_q[c];
+        end
+      end
+    end
+  end
+
+  grant_in_round_robin_order :
+  assert property (@(posedge clk) disable iff (!rst_n) passed_over == '0);
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     // ------------------------------------------------------------------------
     // Capture and request handshakes
