@@ -51,7 +51,10 @@ cd_swap     cover256    A swap block right behind a checked word    256 points  
 cd_swap     cover1024   The same                                    1024 points  Cover, depth 72 (``smtbmc yices``)
 est         prove2      Scheduler grant bound                       2 channels   Unbounded (PDR, ``abc pdr``)
 est         prove3      Scheduler grant bound                       3 channels   Unbounded (PDR, ``abc pdr``)
-est         cover       A full wait and a full drain are reached    3 channels   Cover, depth 40 (``smtbmc``)
+est         prove4      Scheduler grant bound                       4 channels   Unbounded (PDR, ``abc pdr``)
+est         cover       A full wait, a full drain and a grant       3 channels   Cover, depth 40 (``smtbmc``)
+                        after every other channel are reached
+est         cover4      The same                                    4 channels   Cover, depth 50 (``smtbmc``)
 ==========  ==========  ==========================================  ===========  =========================================
 
 Bank swap at a block boundary
@@ -145,11 +148,15 @@ by the unit testbench and by the bound checker in simulation.
 Scheduler grant bound
 =====================
 
-The harness proves ``bmj_est_sched`` with two and with three channels, a drain
-(``DRAIN_CLOCKS``) of 4 clocks and sweeps of at most ``S`` = 6 clocks. A model of the capture
+The harness proves ``bmj_est_sched`` with two, three and four channels, a drain
+(``DRAIN_CLOCKS``) of 4 clocks and sweeps of at most ``S`` = 6 clocks. The four-channel task is the
+channel count of the large build. The sweep is abstracted: a model of the engine ends it at any
+clock from 1 to 6 clocks after its start, chosen freely, so every order of sweep ends and channel
+resets within that length is covered, but the build's sweep of about 102,000 clocks (small) or
+243,000 clocks (large) and its drain of 61 or 89 clocks are not. A model of the capture
 controllers raises a request only out of reset and holds it until the grant or the channel's
-reset, and a model of the engine ends a sweep at most 6 clocks after its start. Requests, channel
-resets and early sweep ends are free. It proves, in every clock out of reset, that:
+reset. Requests, channel resets and early sweep ends are free. It proves, in every clock out of
+reset, that:
 
 * at most one channel holds the grant;
 * an abort comes only while the granted channel is in reset;
@@ -158,13 +165,35 @@ resets and early sweep ends are free. It proves, in every clock out of reset, th
 * a grant is released within ``DRAIN_CLOCKS + 1`` clocks of an abort;
 * a waiting channel sees at most ``NUM_CHANNELS - 1`` other sweeps start;
 * a waiting channel waits at most ``(NUM_CHANNELS - 1) * (S + DRAIN_CLOCKS + 2) + 1`` clocks
-  (13 with two channels, 25 with three);
+  (13 with two channels, 25 with three, 37 with four);
 * a new grant goes only to a channel that requested in the clock before and was not in reset then;
-* a grant never passes from one channel to another without a clock with no grant between them.
+* a grant never passes from one channel to another without a clock with no grant between them;
+* grants follow round-robin order. A reference pointer in the harness holds the channel after the
+  last one granted, channel 0 after ``rst_n``, and a new grant is refused when a channel met
+  before the granted one, going round from that pointer, was requesting and out of reset in the
+  decision clock.
 
-The cover task reaches a channel that waits the whole clock bound and a grant held for the whole
-drain after an abort. The full drain of the builds (61 and 89 clocks), the builds' sweep times
-and four channels are not proved.
+A waiting channel counts the sweeps that start while its request is high, so a sweep that is
+aborted counts as one of its ``NUM_CHANNELS - 1``. The cover tasks reach, with three and with
+four channels, a channel that waits the whole clock bound (at step 31 and 43), a grant held for
+the whole drain after an abort, and a grant to channel 0 after exactly ``NUM_CHANNELS - 1`` other
+sweeps.
+
+Each proof was shown to fail on a fault planted in a copy of the scheduler. These are deliberate
+test bugs, and neither is in the product. The following table lists them with the assertion that
+failed in ``prove2``, ``prove3`` and ``prove4``.
+
+===============================  ============================================  ==================================
+Fault (copy of the RTL)          Change                                        Outcome of each task
+===============================  ============================================  ==================================
+Round robin from channel 0       ``bmj_est_sched`` sets its pointer to 0 at    Failed, round-robin order at step
+                                 every grant                                   7. With the order assertion taken
+                                                                               out of the copy's harness,
+                                                                               ``prove4`` failed on the count of
+                                                                               other sweeps.
+Reset channel picked             ``bmj_est_sched`` leaves the channel's reset  Failed, grant to a channel in
+                                 out of the eligible set                       reset at step 3
+===============================  ============================================  ==================================
 
 Concurrent assertions
 =====================
@@ -219,6 +248,9 @@ Assertion (``bmj_est_chk``)         Property
                                     before and was not in reset then
 ``grant_within_bound``              A waiting channel sees at most ``NUM_CHANNELS - 1`` other
                                     sweeps start
+``grant_in_round_robin_order``      A new grant goes to the first channel, from the one after
+                                    the last granted (channel 0 after ``rst_n``), that
+                                    requested and was out of reset in the clock before
 ``wait_clocks_within_bound``        A waiting channel waits at most ``WAIT_BOUND`` clocks
 ==================================  ===========================================================
 
@@ -264,23 +296,25 @@ the four word-conservation tasks run two at a time.
 ==========  ==========  ======  ==========
 Harness     Task        Result  Time (s)
 ==========  ==========  ======  ==========
-cd          prove       PASS    5
-cd          cover       PASS    13
-cd_swap     prove256    PASS    52
-cd_swap     prove1024   PASS    33
-cd_swap     cover256    PASS    45
-cd_swap     cover1024   PASS    72
-est         prove2      PASS    0
-est         prove3      PASS    14
+cd          prove       PASS    11
+cd          cover       PASS    35
+cd_swap     prove256    PASS    88
+cd_swap     prove1024   PASS    119
+cd_swap     cover256    PASS    162
+cd_swap     cover1024   PASS    235
+est         prove2      PASS    2
+est         prove3      PASS    31
+est         prove4      PASS    16
 est         cover       PASS    1
+est         cover4      PASS    2
 ==========  ==========  ======  ==========
 
-The whole run took 1 min 52 s of wall time and 235 s of task time. A run with the time limit
-set to 15 s reported every unfinished task as a failure and exited with status 1. These times
-are from the run made when the word-conservation harness was added, before the band edge and the
-multiplier's width parameter were added to the RTL and the free band edge to the bank swap
-harness. The last CI run of this tree proved all nine tasks again (``make formal``), and its task
-times are not recorded here.
+The whole run took 5 min 40 s of wall time and 702 s of task time, on a machine that other jobs
+held at a load average of 12 to 18. The four-channel tasks added 18 s of task time. An earlier
+run of the nine other tasks on a quieter machine took 1 min 52 s of wall time and 235 s of task
+time, before the band edge and the multiplier's width parameter were added to the RTL and the
+free band edge to the bank swap harness. A run with the time limit set to 15 s reported every
+unfinished task as a failure and exited with status 1.
 
 The word-conservation proof was checked against faults put into copies of the multiplier. In the
 small build, a swap block that reads the old bank, a cleared valid mark on the

@@ -108,6 +108,7 @@ module bmj_est_formal #(
   logic [     COUNT_W-1:0]              abort_clocks_q;
   logic                                 aborted_q;
   logic                                 past_valid_q;
+  logic [     INDEX_W-1:0]              next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,6 +120,7 @@ module bmj_est_formal #(
       abort_clocks_q   <= '0;
       aborted_q        <= 1'b0;
       past_valid_q     <= 1'b0;
+      next_q           <= '0;
     end else begin
       grant_q          <= grant;
       request_before_q <= request_q;
@@ -135,6 +137,11 @@ module bmj_est_formal #(
           end
         end
       end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (grant[c] && !grant_q[c]) begin
+          next_q <= (c == NUM_CHANNELS - 1) ? '0 : INDEX_W'(c + 1);
+        end
+      end
       if (abort) begin
         aborted_q      <= 1'b1;
         abort_clocks_q <= '0;
@@ -142,6 +149,32 @@ module bmj_est_formal #(
         abort_clocks_q <= abort_clocks_q + 1'b1;
       end else begin
         aborted_q <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Round-robin reference
+  // --------------------------------------------------------------------------
+  // next_q is the channel after the last one granted, channel 0 after rst_n.
+  // A new grant to channel g is in order when no channel met before g, going
+  // round from next_q, was eligible in the decision clock.
+  logic [NUM_CHANNELS-1:0] skipped;
+
+  always_comb begin
+    int distance_grant;
+    int distance_other;
+    distance_grant = 0;
+    distance_other = 0;
+    skipped = '0;
+    for (int g = 0; g < NUM_CHANNELS; g++) begin
+      if (grant[g] && !grant_q[g]) begin
+        distance_grant = (g + NUM_CHANNELS - int'(next_q)) % NUM_CHANNELS;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          distance_other = (c + NUM_CHANNELS - int'(next_q)) % NUM_CHANNELS;
+          skipped[c] = (distance_other < distance_grant) && request_before_q[c] &&
+              !reset_before_q[c];
+        end
       end
     end
   end
@@ -162,15 +195,18 @@ module bmj_est_formal #(
         assert (!(grant[c] && !grant_q[c] && past_valid_q) ||
                 (request_before_q[c] && !reset_before_q[c]));
         assert (!(grant[c] && grant_q[c] == 1'b0 && grant_q != '0));
+        assert (!(skipped[c] && past_valid_q));
       end
     end
   end
 
-  // A grant after an abort, and a channel that waited the whole bound
+  // A grant after an abort, a channel that waited the whole bound, and a
+  // grant after NUM_CHANNELS-1 other sweeps
   always_comb begin
     if (!initial_q && rst_n) begin
       cover (aborted_q && (abort_clocks_q == COUNT_W'(DRAIN_CLOCKS)));
       cover (wait_q[0] == COUNT_W'(WAIT_BOUND));
+      cover (grant[0] && !grant_q[0] && (others_q[0] == COUNT_W'(NUM_CHANNELS - 1)));
     end
   end
 

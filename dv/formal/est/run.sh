@@ -15,7 +15,7 @@ build=$(mkdir -p "$1" && cd "$1" && pwd)
 
 cd "$here"
 status=0
-for task in prove2 prove3 cover; do
+for task in prove2 prove3 prove4 cover cover4; do
   if TMPDIR=/tmp sby -f --prefix "$build/est" est.sby "$task" > "$build/$task.log" 2>&1; then
     echo "formal est $task: PASS"
   else
