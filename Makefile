@@ -51,7 +51,7 @@ all: lint test elab
 CI_CHECKS  = top-small $(addprefix top-,$(LONG_TESTS)) mutants $(addprefix unit-,$(UNITS)) \
              carrier-quarter-step cd-band regs-header $(addprefix sim2-,$(SIM2_TESTS)) formal \
              lint-verilator-small lint-verilator-large lint-slang-small lint-slang-large \
-             elab-small elab-large coverage cover-points unit-est-meet
+             elab-small elab-large coverage cover-points unit-est-meet unit-est-grant
 DISK_PEAK  := $(BUILD)/disk_peak.txt
 SUMMARY    = python3 dv/summary.py $(RESULTS) doc/known_issues.rst --peak $(DISK_PEAK) \
              --expect "$(CI_CHECKS)"
@@ -104,7 +104,7 @@ test: test-units test-header test-top test-long test-sim2
 UNIT_TARGETS := $(addprefix unit-,$(UNITS))
 .PHONY: $(UNIT_TARGETS)
 
-test-units: $(UNIT_TARGETS) carrier-quarter-step cd-band unit-est-meet
+test-units: $(UNIT_TARGETS) carrier-quarter-step cd-band unit-est-meet unit-est-grant
 
 $(UNIT_TARGETS): unit-%:
 	@BMJ_COVERAGE=$(abspath $(BUILD))/coverage/data/$* BMJ_CHECK_DIRS=$(BUILD)/unit/$* \
@@ -119,6 +119,12 @@ carrier-quarter-step: unit-carrier
 unit-est-meet:
 	@BMJ_CHECK_DIRS=$(BUILD)/unit/est-meet $(CHECK) unit-est-meet bash dv/unit/est/run.sh $(BUILD)/unit/est-meet \
 	  meet || true
+
+# Grant order and wait with four channels requesting while one resets
+.PHONY: unit-est-grant
+unit-est-grant:
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/est-grant $(CHECK) unit-est-grant bash dv/unit/est/run.sh $(BUILD)/unit/est-grant \
+	  grant || true
 
 # Tone response inside the band edge, from the banks that the unit run dumped
 cd-band: unit-cd

@@ -285,13 +285,45 @@ levels are run only to report where the result leaves the target. These targets 
 Every wait for a result ends the run as failed past ``NUM_CHANNELS`` sweeps of the specification's
 limit, scaled by ``32 / ENGINE_LANES``.
 
+A second testbench (``tb_est_grant.sv``, ``make unit-est-grant``, in CI) checks the scheduler's
+order and wait with four channels, the large build's count, at 256 points and ``DISP_MAX`` of
+12,000 ps/nm, so every sweep is a whole small-build sweep of 101,951 clocks. All four channels
+start in one clock and capture together, so their requests rise together, three times over. A
+reference written from the rule of section 3.2 knows only what the testbench did: a channel is
+pending from the end of its capture until its grant or its reset, and the next grant goes to the
+first pending channel out of reset at or after the one after the last grant, channel 0 after
+``rst_n``. Every grant is checked against it, and each channel's wait, counted as the grants to
+other channels while it is pending, against ``NUM_CHANNELS - 1``. At the end of each round the
+grant order and the waits must equal the values that the rule gives, written into the testbench,
+and every channel must have exactly one result. The following table lists the rounds.
+
+=====================================================  ================  ================
+Round                                                  Grant order       Other grants
+                                                                         waited
+=====================================================  ================  ================
+After ``rst_n``, waiting channel 2 reset during the    0, 1, 2, 3        0, 1, 1, 3
+first sweep and started again at once
+Granted channel 0 reset in mid-sweep (aborted, grant   0, 1, 2, 3, 0     0, 1, 2, 3, 2
+passed on within 63 clocks), started again during
+the sweep of channel 1
+Channel 2, next in order, reset in the clock in which  1, 3, 0, 2        0, 1, 2, 1
+the grant after channel 1 is decided, started again
+during the sweep of channel 3
+=====================================================  ================  ================
+
+The run also checks every result against the grant that it ends, the longest sweep against the
+limit, and the longest wait in clocks against the bound of section 3.2 for that sweep. A cycle
+watchdog ends the run as failed after five sweeps of the specification's limit per round. The
+bound checker runs throughout, with its round-robin order assertion.
+
 A SymbiYosys harness in ``dv/formal/est`` proves the scheduler by unbounded induction
-(property-directed reachability) with two and with three channels, a drain of 4 clocks and sweeps
+(property-directed reachability) with two, three and four channels, a drain of 4 clocks and sweeps
 of at most 6 clocks. Requests, channel resets and early sweep ends are free. It proves one grant at
-a time, a grant only to a requesting channel out of reset, at most ``NUM_CHANNELS - 1`` other grants
-while a channel waits, the clock bound of section 3.2 (which fails when lowered by one), and the
-release of the grant within ``DRAIN_CLOCKS + 1`` clocks of an abort. A cover run reaches a full
-wait and a full drain (Bermejo-CDE formal verification, section 5).
+a time, a grant only to a requesting channel out of reset, round-robin order from the channel after
+the last grant, at most ``NUM_CHANNELS - 1`` other grants while a channel waits, the clock bound of
+section 3.2 (which fails when lowered by one), and the release of the grant within
+``DRAIN_CLOCKS + 1`` clocks of an abort. Cover runs with three and four channels reach a full wait,
+a full drain and a grant after every other channel (Bermejo-CDE formal verification, section 5).
 
 The following table gives the results of the runs. Lint was run with Verilator ``-Wall`` and
 slang in both builds and with the Verible linter on every file of the unit.
@@ -334,7 +366,12 @@ Run                                         Result
                                             ten corners within 60 ps/nm, sweep 243,107 clocks
                                             (219,107 with the fine pass clipped at a limit),
                                             about 75 processor minutes of simulation
-Formal, two and three channels              Proved, cover reached
+``make unit-est-grant``, four channels      Passed: every grant as the reference, waits of at
+                                            most 3 other grants (3 reached in the first two
+                                            rounds), grant passed on 63 clocks after the reset
+                                            of the granted channel, sweeps of 101,951 clocks,
+                                            longest wait 305,858 clocks against 306,043
+Formal, two, three and four channels        Proved, covers reached
 ==========================================  ===================================================
 
 The large build runs only outside CI (``make test-est-large`` and ``make trials``), because its

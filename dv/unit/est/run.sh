@@ -6,7 +6,7 @@
 set -euo pipefail
 
 if [ $# -lt 1 ] || [ $# -gt 3 ]; then
-  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level | meet]" >&2
+  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level | meet | grant]" >&2
   exit 2
 fi
 
@@ -114,8 +114,25 @@ if [ "${2:-}" = "meet" ]; then
   echo "unit est meet: PASS"
   exit 0
 fi
+# Grant order and wait with four channels at 256 points: all four request
+# together three times, with a waiting channel, the granted channel and the
+# next channel in order reset among them
+if [ "${2:-}" = "grant" ]; then
+  dir="$build/grant"
+  mkdir -p "$dir"
+  build_speed "unit est grant" "$dir" tb_est_grant -GNUM_CHANNELS=4 -GFFT_POINTS=256 -GDISP_MAX=12000
+  "$dir/obj/tb_est_grant" +seed=1 > "$dir/sim.log" 2>&1 || true
+  grep "^tb_est_grant" "$dir/sim.log"
+  if ! grep -q "^tb_est_grant: PASS" "$dir/sim.log"; then
+    tail -20 "$dir/sim.log"
+    echo "unit est grant: FAIL (simulation)"
+    exit 1
+  fi
+  echo "unit est grant: PASS"
+  exit 0
+fi
 if [ $# -gt 1 ]; then
-  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level | meet]" >&2
+  echo "usage: run.sh BUILD_DIR [large | lanes LANES | level | meet | grant]" >&2
   exit 2
 fi
 
