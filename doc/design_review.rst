@@ -69,7 +69,7 @@ The following table lists the cases of the second review.
 =====  ==============================================================  ========  ====================================================  ==============================================
 ID     Failing case                                                    Severity  Fix                                                   Covered by
 =====  ==============================================================  ========  ====================================================  ==============================================
-S1     A channel reset pin that cleared the channel's request flops    High      The pin is synchronized on both edges, and the        ``top-small`` (channel_reset_a), ``top-small`` (channel_reset_b); ``unit-est`` reset while all channels request
+S1     A channel reset pin that cleared the channel's request flops    High      The pin is synchronized on both edges, and the        ``top-small`` (channel_reset_a), ``top-small`` (channel_reset_b); ``unit-est`` reset while all channels request; ``unit-est-grant`` four channels requesting while one resets
        asynchronously fed untimed edges into shared logic, and the               channel's reset comes from one flop, which every
        error response was decided from the same raw pin.                         shared decision uses.
 S2     One invalid word in the phase search's window made the best     High      Invalid symbols are left out of the window sums.      ``unit-carrier`` invalid-word gap case
@@ -118,4 +118,10 @@ C9     The vectoring CORDIC scaled its angle table down only, so an    Low      
 C10    The phase search's minimum search covered 32 test phases, its   Low       Elaboration stops outside the supported sizes (test   Verilator lint runs at unsupported sizes, once,
        unwrap 64 and its window 16 to 64 symbols, with no check at                phases a power of two to 32, window 16 to 64          outside CI
        other sizes.                                                               symbols).
+C11    The requirement that no channel waits for more than three       Medium    The scheduler proof runs with four channels and       ``formal`` (est prove4, cover4);
+       other sweeps is the large build's, with four channels, but it              states round-robin order, and the bound checker       ``unit-est-grant`` three rounds of four channels
+       was proved at two and three channels and simulated at two.                 asserts the order. A four-channel unit test of the    requesting together with a waiting, the granted
+       ``sweep_all_large`` had never run.                                         estimator in CI checks every grant and wait against   and the next channel reset; ``sweep_all_large``
+                                                                                  a reference of the rule. The scheduler needed no      not run
+                                                                                  change.
 =====  ==============================================================  ========  ====================================================  ==============================================

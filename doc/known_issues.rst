@@ -111,10 +111,10 @@ none                                   Dispersion sweeps run to their result onl
                                        ran on the commit before the estimator checker gained its drain and waiting-clock
                                        assertions, with the same design RTL, so those assertions have not run in a large-build
                                        sweep. ``sweep_all_large``, which checks the grant order and the wait bound over four
-                                       channels, takes about 1,000,000 clocks, about six hours, and has not run. The large-build
-                                       cover bins (wait states, block phases 1 to 3, held COMMITs) are enforced only outside CI
-                                       (``make tb-cover-large``), because the large build takes 20 to 30 minutes to compile
-                                       without the compiler cache.
+                                       channels at the top level, takes about 1,000,000 clocks, about six hours, and has not
+                                       run. The large-build cover bins (wait states, block phases 1 to 3, held COMMITs) are
+                                       enforced only outside CI (``make tb-cover-large``), because the large build takes 20 to 30
+                                       minutes to compile without the compiler cache.
 none                                   The sweep tests check ``EST_DISP``, ``BUSY`` and event 7 on every poll read, but a read
                                        lands on the exact edge where they change only by chance. ``CYCLE_SLIPS`` and ``FEC_SATS``
                                        are predicted to the count only in ``slip_pattern``, which is noise-free, uses a one-
@@ -177,8 +177,9 @@ none                                   ``apply_blocks`` runs in the small build 
                                        bins would pass.
 none                                   No top-level scenario sets a controlled X/Y phase offset at the start of decision-directed
                                        mode. The 16QAM scenarios rely on the random rotation.
-none                                   The estimator's grant bound (no channel waits for more than three other sweeps) is proved
-                                       at two and three channels and simulated at two. The large build's four channels are
-                                       checked only by ``sweep_all_large``, which has not run, so the bound is neither proved nor
-                                       simulated at four channels.
+none                                   The estimator's grant bound and order with four channels are proved on the scheduler alone
+                                       with sweeps of at most 6 clocks and a drain of 4 clocks, and simulated in CI on the
+                                       estimator alone at 256 points (``unit-est-grant``). They are not checked at the top level
+                                       or with the large build's sweep and drain, because ``sweep_all_large`` takes about six
+                                       hours and has not run.
 =====================================  ==========================================================================================

@@ -336,6 +336,11 @@ last granted among the channels whose capture had ended, no channel may wait for
 with ``S`` the longest ``EST_CYCLES`` seen. The 16 clocks allow for the request and grant
 handshake, which the specification does not time.
 
+``sweep_all_large`` runs outside CI and has not run. The same order and wait rule is checked in CI
+with four channels on the estimator alone, by its grant testbench (``make unit-est-grant``, Blind
+dispersion estimator, section Verification), and proved on the scheduler with four channels
+(Bermejo-CDE formal verification, section Scheduler grant bound).
+
 Assertions
 ----------
 
@@ -795,7 +800,11 @@ The faults below are deliberate test bugs. Each was applied to one line of a cop
 in the build folder, never to the product, and the named test was run against that copy to show
 that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, and P3
 to P14 in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
-build), and P12 to P14 the estimator's meet testbench (``make unit-est-meet``). P8 to P11 were
+build), P12 to P14 the estimator's meet testbench (``make unit-est-meet``), and P15 and P16 the
+estimator's grant testbench (``make unit-est-grant``), once as it runs and once with the bound
+checker left out of the build, so that the testbench's own reference had to find the fault. The
+same two faults fail the scheduler proofs (Bermejo-CDE formal verification, section Scheduler
+grant bound). P8 to P11 were
 built as one copy with each fault behind its own plusarg, so that copy is not a pure one-line
 change. The following table lists them and their outcome.
 
@@ -834,6 +843,19 @@ P13    SWEEP state of                 A start is taken as the grant ends        
        ``bmj_est_capture``                                                                      fell
 P14    Pointer reset of               The round robin starts at the last channel     meet       Failed: first grant to channel 1,
        ``bmj_est_sched``                                                                        expected 0
+P15    Pointer update at a grant of   The round robin restarts at channel 0 after    grant      Failed: the assertion
+       ``bmj_est_sched``              every grant                                               ``grant_in_round_robin_order`` at
+                                                                                                clock 510,478. Without the
+                                                                                                checker, grant to channel 0 where
+                                                                                                the reference gave 2, channel 3
+                                                                                                granted after 4 other grants, a
+                                                                                                wait of 306,422 clocks against
+                                                                                                306,043, 7 errors
+P16    Eligible set of                A channel in reset stays eligible for the      grant      Failed: ``grant_to_requester`` of
+       ``bmj_est_sched``              grant                                                     channel 2 at clock 918,363.
+                                                                                                Without the checker, grant to
+                                                                                                channel 2 in reset where the
+                                                                                                reference gave 3, 3 errors
 =====  =============================  =============================================  =========  ===================================
 
 P7 also shows that the MIMO unit test ends at its first failed scenario. It prints that
@@ -860,7 +882,9 @@ The following items are not covered by the tests above.
 * Back-to-back APPLY commands one clock apart cannot be made on one APB, because consecutive
   transfers complete two clocks apart. The storms use consecutive transfers.
 * The large build runs outside CI only. One large-build sweep (``sweep_large``) has run to its
-  result. ``sweep_all_large`` takes about 1,000,000 clocks, about six hours, and has not run.
+  result. ``sweep_all_large`` takes about 1,000,000 clocks, about six hours, and has not run. Its
+  grant order and wait with four channels are checked at 256 points on the estimator alone
+  (``make unit-est-grant``), not at the top level or with the large build's 243,107-clock sweep.
 * A COMMIT pending while its channel enters reset is covered only where a channel reset meets a
   pending set by chance at the top level. The register unit test times it directly.
 * The sweeps to their result run outside CI, because one small-build sweep takes about 102,000
