@@ -269,6 +269,12 @@ from the command line, because no make target runs them there. They ran every ca
 estimator's small build, the five accuracy corners of its large build, its 16-lane case and both
 builds of the dispersion unit, and the units' model checks passed on their results.
 
+``grant_in_round_robin_order`` ran with no failure in Verilator in ``make unit-est``,
+``make unit-est-meet``, ``make unit-est-grant`` and the fifteen small-build tests of
+``make test-top``, and in the second simulator in the grant testbench, started from the command
+line. In both simulators it fired on the copy of the scheduler whose round robin restarts at
+channel 0 (P15 of the planted faults of the Bermejo-CDE top-level verification plan).
+
 Each of the three was also shown to fail on a fault planted in a copy of the RTL, in both
 simulators. These are deliberate test bugs, and none is in the product. The following table
 lists them with the first assertion that fired.

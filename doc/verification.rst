@@ -796,17 +796,18 @@ Survived            0      none
 Planted faults
 ==============
 
-The faults below are deliberate test bugs. Each was applied to one line of a copy of ``rtl/``
-in the build folder, never to the product, and the named test was run against that copy to show
-that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, and P3
-to P14 in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
-build), P12 to P14 the estimator's meet testbench (``make unit-est-meet``), and P15 and P16 the
-estimator's grant testbench (``make unit-est-grant``), once as it runs and once with the bound
-checker left out of the build, so that the testbench's own reference had to find the fault. The
-same two faults fail the scheduler proofs (Bermejo-CDE formal verification, section Scheduler
-grant bound). P8 to P11 were
-built as one copy with each fault behind its own plusarg, so that copy is not a pure one-line
-change. The following table lists them and their outcome.
+The faults below are deliberate test bugs. Each was applied to one line of a copy of ``rtl/`` in
+the build folder, never to the product, and the named test was run against that copy to show that
+it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, and P3 to P16
+in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each build),
+P12 to P14 the estimator's meet testbench (``make unit-est-meet``), and P15 and P16 the estimator's
+grant testbench (``make unit-est-grant``), once as it runs and once with the bound checker left out
+of the build, so that the testbench's own reference had to find the fault. P15 and P16 also ran in
+the second simulator, with the checker, where the testbench reported the same errors as without it
+and the first assertion to fire was the one that stopped the Verilator run. The same two faults
+fail the scheduler proofs (Bermejo-CDE formal verification, section Scheduler grant bound). P8 to
+P11 were built as one copy with each fault behind its own plusarg, so that copy is not a pure
+one-line change. The following table lists them and their outcome.
 
 =====  =============================  =============================================  =========  ===================================
 Fault  Line                           Change                                         Test       Outcome
