@@ -253,7 +253,9 @@ Small    16 clocks       2^-8         2^-14         0.25      26 kHz
 ======== =============== ============ ============= ========= =========================
 
 Both bandwidths lie far below the inverse of the loop delay, which is about 180 ns in both
-builds (5.6 MHz). In the small build a ``kp_shift`` of 3 gives a damping of 0.5.
+builds (5.6 MHz). In the small build a ``kp_shift`` of 3 gives a damping of 0.5. The interface
+specification, section Timing loop under clock drift, states what the word and ``tau`` meet at
+faster gains under a clock offset.
 
 4. Farrow interpolator
 ----------------------

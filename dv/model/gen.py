@@ -74,6 +74,12 @@ def build(definition, folder, write_vectors=True):
             results["windows"].append({"first": first, "last": last, "snr_db": float(snr),
                                        "slips": slips, "align": detail})
 
+    if p["drift"]:
+        figures, failures = scn.check_drift(p, res["synth"], res["tau"])
+        results["drift"] = figures
+        if failures:
+            raise RuntimeError("the model misses its own timing loop limits: " + ", ".join(failures))
+
     if write_vectors:
         os.makedirs(folder, exist_ok=True)
         with open(os.path.join(folder, "config.txt"), "w") as f:
@@ -111,6 +117,11 @@ def describe(results):
     parts = ["%-16s" % results["name"]]
     for w in results["windows"]:
         parts.append("words %d-%d %.2f dB, %d slips" % (w["first"], w["last"], w["snr_db"], w["slips"]))
+    if "drift" in results:
+        d = results["drift"]
+        parts.append("word 0x%04X to 0x%04X, settled within %d (means %.0f), tau within %.0f (mean %.0f)"
+                     % (d["lowest"], d["highest"], d["word_worst"], d["mean_worst"], d["tau_worst"],
+                        d["tau_mean"]))
     if "pattern_mismatches" in results:
         parts.append("pattern mismatches %d" % results["pattern_mismatches"])
     parts.append("slips in run %d" % results["slips"])

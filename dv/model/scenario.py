@@ -71,6 +71,7 @@ DEFAULTS = {
     "pattern_steps": [],
     "registers": {},
     "lock": None,
+    "drift": None,
 }
 
 # Lock checks at the reset settings, definition field to config key and scale
@@ -89,6 +90,17 @@ LOCK_FIELDS = [
     ("mimo_word",       "lock_mimo_word",       1),
     ("foe_word",        "lock_foe_word",        1),
     ("output_word",     "lock_output_word",     1),
+]
+
+# Timing loop checks under clock drift, definition field to config key and scale
+DRIFT_FIELDS = [
+    ("settle_word",       "drift_settle_word",     1),
+    ("word_limit",        "drift_word_limit",      1),
+    ("mean_words",        "drift_mean_words",      1),
+    ("mean_limit",        "drift_mean_limit",      1),
+    ("poll_words",        "drift_poll_words",      1),
+    ("tau_limit",         "drift_tau_limit",       2 ** 15),
+    ("tau_mean_limit",    "drift_tau_mean_limit",  2 ** 15),
 ]
 
 MODULATIONS = {"qpsk": ch.MOD_QPSK, "16qam": ch.MOD_16QAM}
@@ -178,6 +190,8 @@ def resolve(definition):
     p["phi_init_q30"] = int(round(float(p["phi_init"]) * 2 ** 30))
     if p["lock"]:
         p["lock_keys"] = lock_keys(p)
+    if p["drift"]:
+        p["drift_keys"] = drift_keys(p)
     return p
 
 
@@ -191,7 +205,7 @@ def lock_keys(p):
     rows = [(key, int(round(float(lock[name]) * scale))) for name, key, scale in LOCK_FIELDS]
     need = p["clock_ppm"] * 1e-6 * 2 ** 30
     rows += [
-        ("lock_synth_need", int(round(need))),
+        ("lock_synth_need", synth_need(p)),
         ("lock_synth_limit", int(round(abs(need) * float(lock["synth_limit"])))),
         ("lock_tau_limit", int(round(float(lock["tau_limit_samples"]) * 2 ** 15))),
         ("lock_foe_step", int(round(p["freq_offset_hz"] / ch.RS * 2 ** 16))),
@@ -199,6 +213,54 @@ def lock_keys(p):
         ("lock_snr_mdb", int(round((p["esn0_db"] - float(lock["snr_margin_db"])) * 1000))),
     ]
     return rows
+
+
+def synth_need(p):
+    """Synthesizer word above 0x8000 that the clock offset needs."""
+    return int(round(p["clock_ppm"] * 1e-6 * 2 ** 30))
+
+
+def drift_keys(p):
+    """Timing loop check keys. Tau limits are in samples, the word limits in word LSB."""
+    if not p["adc_source"]:
+        raise ValueError("the timing loop checks need the synthesizer loop (adc_source 1)")
+    drift = p["drift"]
+    rows = [(key, int(round(float(drift[name]) * scale))) for name, key, scale in DRIFT_FIELDS]
+    rows.append(("drift_synth_need", synth_need(p)))
+    return rows
+
+
+def check_drift(p, synth, tau):
+    """The model's own synthesizer words (one per word) and timing phases (in samples, one per
+    update) against the drift keys, as the testbench applies them to the design. Returns the
+    figures and the list of failures."""
+    keys = dict(p["drift_keys"])
+    settle = keys["drift_settle_word"]
+    need = 0x8000 + keys["drift_synth_need"]
+    deviation = synth[settle:].astype(np.int64) - need
+    span = keys["drift_mean_words"]
+    means = [float(np.mean(deviation[i:i + span])) for i in range(0, deviation.size - span + 1, span)]
+    updates = tau.size
+    settled_tau = tau[int(np.ceil(settle * updates / synth.size)):] * 2 ** 15
+    figures = {
+        "lowest": int(synth.min()), "highest": int(synth.max()),
+        "word_worst": int(np.max(np.abs(deviation))),
+        "mean_worst": float(np.max(np.abs(means))),
+        "tau_worst": float(np.max(np.abs(settled_tau))),
+        "tau_mean": float(np.mean(settled_tau)),
+    }
+    failures = []
+    if figures["lowest"] == 0 or figures["highest"] == 0xFFFF:
+        failures.append("word saturated")
+    if figures["word_worst"] > keys["drift_word_limit"]:
+        failures.append("word %d from the need" % figures["word_worst"])
+    if figures["mean_worst"] > keys["drift_mean_limit"]:
+        failures.append("mean word %.0f from the need" % figures["mean_worst"])
+    if figures["tau_worst"] > keys["drift_tau_limit"]:
+        failures.append("tau %.0f" % figures["tau_worst"])
+    if abs(figures["tau_mean"]) > keys["drift_tau_mean_limit"]:
+        failures.append("mean tau %.0f" % figures["tau_mean"])
+    return figures, failures
 
 
 def load(path):
@@ -230,6 +292,7 @@ def config_lines(p, wave_points, expect_slips, run_slips):
     rows.append(("expect_slips_run", int(run_slips)))
     rows.append(("pattern", int(bool(p["pattern"]))))
     rows += p.get("lock_keys", [])
+    rows += p.get("drift_keys", [])
     rows += [("reg_" + name, to_signed32(p["regs"][name])) for name in REGISTER_ORDER]
     return ["%s %d" % (k, v) for k, v in rows]
 

@@ -40,6 +40,7 @@ class bmj_tb_synth_model;
   longint        phi_init_q30;
   bit     [15:0] word_min;
   bit     [15:0] word_max;
+  bit     [15:0] history          [$];
   int            words;
 
   function void start(longint phi_init_q30);
@@ -49,6 +50,7 @@ class bmj_tb_synth_model;
     word_min          = 16'hFFFF;
     word_max          = 16'h0000;
     words             = 0;
+    history.delete();
   endfunction
 
   // synth_word at the edge that sampled the word just presented
@@ -57,6 +59,7 @@ class bmj_tb_synth_model;
     phi_q30          = phi_q30 - 128 * (longint'(word) - 32768);
     if (word < word_min) word_min = word;
     if (word > word_max) word_max = word;
+    history.push_back(word);
     words++;
   endfunction
 endclass

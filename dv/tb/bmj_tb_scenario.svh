@@ -63,6 +63,7 @@ class bmj_tb_scenario;
     if (key.len() > 11 && key.substr(0, 10) == "score_last_") return 1;
     if (key.len() > 13 && key.substr(0, 12) == "expect_slips_") return 1;
     if (key.len() > 5 && key.substr(0, 4) == "lock_") return 1;
+    if (key.len() > 6 && key.substr(0, 5) == "drift_") return 1;
     foreach (reg_names[i]) if (reg_names[i] == key) return 1;
     return 0;
   endfunction

@@ -1,6 +1,6 @@
 // ============================================================================
 // bmj_tb_scoreboard.svh
-// Word conservation, exact latency, pattern and loop lock checks
+// Word conservation, exact latency, pattern and loop checks
 // ============================================================================
 
 // ----------------------------------------------------------------------------
@@ -448,6 +448,210 @@ class bmj_tb_lock_check;
   endfunction
 endclass
 
+
+// ----------------------------------------------------------------------------
+// Timing loop under clock drift
+// ----------------------------------------------------------------------------
+class bmj_tb_drift_check;
+  bmj_tb_cfg         cfg;
+  bmj_tb_scenario    scenario;
+  bmj_tb_apb_agent   apb;
+  bmj_tb_synth_model synth       [NUM_CHANNELS_MAX];
+  longint            stream_start[NUM_CHANNELS_MAX];
+  int                words;
+  int                settle_word;
+  int                poll_words;
+  int                next_poll   [NUM_CHANNELS_MAX];
+
+  // TED_TAU reads from the settling word on
+  int                tau_reads   [NUM_CHANNELS_MAX];
+  longint            tau_sum     [NUM_CHANNELS_MAX];
+  int                tau_worst   [NUM_CHANNELS_MAX];
+
+  localparam int POLL_CLOCKS = 8;
+
+  function new(bmj_tb_cfg cfg, bmj_tb_scenario scenario, bmj_tb_apb_agent apb,
+               bmj_tb_synth_model synth[NUM_CHANNELS_MAX], longint stream_start[NUM_CHANNELS_MAX]);
+    this.cfg          = cfg;
+    this.scenario     = scenario;
+    this.apb          = apb;
+    this.synth        = synth;
+    this.stream_start = stream_start;
+    words             = scenario.get("clocks");
+    settle_word       = scenario.get("drift_settle_word");
+    poll_words        = scenario.get("drift_poll_words");
+    if (poll_words < 16) tb_error("drift check: reads must be 16 words or more apart");
+    if (scenario.get("adc_source") != 1)
+      tb_error("drift check: the scenario does not drive the synthesizer model");
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      next_poll[c] = settle_word;
+      tau_reads[c] = 0;
+      tau_sum[c]   = 0;
+      tau_worst[c] = 0;
+    end
+  endfunction
+
+  // Reads between the scenario's timed commands, as the lock check does
+  task poll_until(longint limit);
+    forever begin
+      int     c;
+      longint due;
+      c   = 0;
+      due = -1;
+      for (int k = 0; k < cfg.num_channels; k++) begin
+        longint at;
+        at = stream_start[k] + longint'(next_poll[k]);
+        if (next_poll[k] < words && (due < 0 || at < due)) begin
+          c   = k;
+          due = at;
+        end
+      end
+      if (due < 0) return;
+      if (limit >= 0 && (due > limit - longint'(POLL_CLOCKS)
+          || edge_now() > limit - longint'(POLL_CLOCKS)))
+        return;
+      while (edge_now() < due) @(apb.vif.cb);
+      read_tau(c);
+      next_poll[c] += poll_words;
+    end
+  endtask
+
+  task read_tau(int c);
+    bit [31:0] value;
+    int        tau;
+    int        limit;
+    apb.read(ch_addr(c, CH_TED_TAU), value);
+    tau   = int'($signed(value[15:0]));
+    limit = scenario.get("drift_tau_limit");
+    tau_reads[c]++;
+    tau_sum[c] += longint'(tau);
+    if (abs_int(tau) > tau_worst[c]) tau_worst[c] = abs_int(tau);
+    if (abs_int(tau) > limit)
+      tb_error($sformatf(
+               "channel %0d: TED_TAU %0d at word %0d, limit %0d from word %0d on",
+               c,
+               tau,
+               int'(edge_now() - stream_start[c]),
+               limit,
+               settle_word
+               ));
+  endtask
+
+  static function int abs_int(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Word at the port over the run against the word the clock offset needs
+  function void check_words(int c);
+    int  need;
+    int  word_limit;
+    int  mean_words;
+    int  mean_limit;
+    int  worst;
+    real mean_worst;
+    need       = 32'h8000 + scenario.get("drift_synth_need");
+    word_limit = scenario.get("drift_word_limit");
+    mean_words = scenario.get("drift_mean_words");
+    mean_limit = scenario.get("drift_mean_limit");
+    worst      = 0;
+    mean_worst = 0.0;
+    if (synth[c].history.size() != words) begin
+      tb_error($sformatf(
+               "channel %0d: %0d synthesizer words recorded, scenario has %0d",
+               c,
+               synth[c].history.size(),
+               words
+               ));
+      return;
+    end
+    if (synth[c].word_min == 16'h0000 || synth[c].word_max == 16'hFFFF)
+      tb_error($sformatf(
+               "channel %0d: synthesizer word saturated (lowest 0x%04h, highest 0x%04h)",
+               c,
+               synth[c].word_min,
+               synth[c].word_max
+               ));
+    for (int w = settle_word; w < words; w++) begin
+      int deviation;
+      deviation = int'(synth[c].history[w]) - need;
+      if (abs_int(deviation) > worst) worst = abs_int(deviation);
+      if (abs_int(deviation) > word_limit)
+        tb_error($sformatf(
+                 "channel %0d: synth_word 0x%04h at word %0d, need 0x%04h within %0d",
+                 c,
+                 synth[c].history[w],
+                 w,
+                 need,
+                 word_limit
+                 ));
+    end
+    for (int first = settle_word; first + mean_words <= words; first += mean_words) begin
+      longint sum;
+      real    mean;
+      sum = 0;
+      for (int w = first; w < first + mean_words; w++) sum += longint'(synth[c].history[w]) - need;
+      mean = real'(sum) / real'(mean_words);
+      if ((mean < 0.0 ? -mean : mean) > mean_worst) mean_worst = mean < 0.0 ? -mean : mean;
+      if ((mean < 0.0 ? -mean : mean) > real'(mean_limit))
+        tb_error($sformatf(
+                 "channel %0d: mean synth_word of words %0d to %0d is %0.1f from the need 0x%04h, limit %0d",
+                 c,
+                 first,
+                 first + mean_words - 1,
+                 mean,
+                 need,
+                 mean_limit
+                 ));
+    end
+    tb_info($sformatf(
+            "channel %0d: synth_word 0x%04h to 0x%04h over the run, need 0x%04h; from word %0d at most %0d from it (limit %0d), means of %0d words at most %0.1f (limit %0d)",
+            c,
+            synth[c].word_min,
+            synth[c].word_max,
+            need,
+            settle_word,
+            worst,
+            word_limit,
+            mean_words,
+            mean_worst,
+            mean_limit
+            ));
+  endfunction
+
+  function void report();
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      real mean;
+      int  mean_limit;
+      check_words(c);
+      mean_limit = scenario.get("drift_tau_mean_limit");
+      if (tau_reads[c] == 0) begin
+        tb_error($sformatf("channel %0d: no TED_TAU read after word %0d", c, settle_word));
+        continue;
+      end
+      mean = real'(tau_sum[c]) / real'(tau_reads[c]);
+      tb_info($sformatf(
+              "channel %0d: %0d TED_TAU reads from word %0d, at most %0d (limit %0d), mean %0.1f (limit %0d)",
+              c,
+              tau_reads[c],
+              settle_word,
+              tau_worst[c],
+              scenario.get(
+                  "drift_tau_limit"
+              ),
+              mean,
+              mean_limit
+              ));
+      if ((mean < 0.0 ? -mean : mean) > real'(mean_limit))
+        tb_error($sformatf(
+                 "channel %0d: mean TED_TAU %0.1f from word %0d on, limit %0d",
+                 c,
+                 mean,
+                 settle_word,
+                 mean_limit
+                 ));
+    end
+  endfunction
+endclass
 
 class bmj_tb_scoreboard;
   int        channel;

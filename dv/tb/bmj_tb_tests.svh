@@ -546,15 +546,16 @@ typedef struct {
 } timed_event_t;
 
 class bmj_tb_test_scenario extends bmj_tb_test;
-  bmj_tb_scenario   scenario;
-  string            dump_paths  [NUM_CHANNELS_MAX];
-  int               swaps_before[NUM_CHANNELS_MAX];
-  longint           stream_start[NUM_CHANNELS_MAX];
-  int               trace_count [NUM_CHANNELS_MAX];
-  int               trace_word  [NUM_CHANNELS_MAX];
-  timed_event_t     events      [               $];
-  timed_event_t     unread      [               $];
-  bmj_tb_lock_check lock;
+  bmj_tb_scenario    scenario;
+  string             dump_paths  [NUM_CHANNELS_MAX];
+  int                swaps_before[NUM_CHANNELS_MAX];
+  longint            stream_start[NUM_CHANNELS_MAX];
+  int                trace_count [NUM_CHANNELS_MAX];
+  int                trace_word  [NUM_CHANNELS_MAX];
+  timed_event_t      events      [               $];
+  timed_event_t      unread      [               $];
+  bmj_tb_lock_check  lock;
+  bmj_tb_drift_check drift;
 
   localparam int EVENT_MODE = 0;
   localparam int EVENT_COMMIT = 1;
@@ -653,6 +654,11 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       lock = new(cfg, scenario, env.apb, stream_start);
       for (int c = 0; c < cfg.num_channels; c++) env.scoreboard[c].lock = lock;
     end
+    if (scenario.has("drift_settle_word")) begin
+      bmj_tb_synth_model synth[NUM_CHANNELS_MAX];
+      for (int c = 0; c < cfg.num_channels; c++) synth[c] = env.adc[c].synth;
+      drift = new(cfg, scenario, env.apb, synth, stream_start);
+    end
 
     // Counters are read between the timed writes, never later than the
     // next snapshot of the same channel
@@ -664,6 +670,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     foreach (events[i]) begin
       while (unread.size() > 0 && edge_now() + 4 <= events[i].at) read_snapshot(unread.pop_front());
       if (lock != null) lock.poll_until(events[i].at - 2);
+      if (drift != null) drift.poll_until(events[i].at - 2);
       if (events[i].kind == EVENT_SNAPSHOT) begin
         foreach (unread[j]) begin
           if (unread[j].channel == events[i].channel)
@@ -681,6 +688,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     end
     while (unread.size() > 0) read_snapshot(unread.pop_front());
     if (lock != null) lock.poll_until(-1);
+    if (drift != null) drift.poll_until(-1);
 
     // Bank swaps of the same value during the pattern run
     while (!streams_done()) begin
@@ -840,6 +848,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     if (scenario.get("mod_change_clock") >= 0 && env.modulation_checked == 0)
       tb_error("modulation change not observed");
     if (lock != null) lock.report();
+    if (drift != null) drift.report();
 
     // Counters after the run
     for (int c = 0; c < cfg.num_channels; c++) begin
