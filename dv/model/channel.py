@@ -202,6 +202,10 @@ def generate(p, rng):
         hcd = cd_response(freq, p["disp_ps_nm"], +1.0)
         sig = sfft.ifft(sfft.fft(sig, axis=1) * hcd[None, :], axis=1)
 
+    # Transmitted Y phase against X, which the phase-blind CMA and RDE stages keep
+    if p["tx_y_phase_deg"] != 0:
+        sig[1] = sig[1] * np.exp(1j * np.deg2rad(p["tx_y_phase_deg"]))
+
     # Polarization rotation
     jones = np.array(p["jones"], dtype=complex)
     sig = jones @ sig

@@ -22,6 +22,28 @@ import scenario as scn  # noqa: E402
 import score  # noqa: E402
 
 
+def xy_phase_at_dd(res, chan, span_words=256):
+    """Phase of the Y equalizer output less that of X, against the transmitted symbols, over
+    the span_words words before decision-directed updates start, in degrees folded into the
+    quarter turn of the constellation (-45 to 45). Returns (degrees, first DD word)."""
+    dd = np.nonzero(res["mode_trace"] == rx.EQ_DD)[0]
+    if dd.size == 0:
+        raise RuntimeError("the model never reaches decision-directed mode")
+    start = int(dd[0]) * rx.UPDATE_WORDS
+    first = start - span_words
+    if first < 0:
+        raise RuntimeError("decision-directed mode starts before word %d" % span_words)
+    y = res["y"][:, ch.SYMS * first:ch.SYMS * start]
+    gains = []
+    for pol in range(2):
+        q, delay, _, _ = score.align_polarization(y[pol], ch.SYMS * first, chan["tx"], chan["tx_k0"])
+        lo = ch.SYMS * first - delay - chan["tx_k0"]
+        t = chan["tx"][q, lo:lo + y.shape[1]]
+        gains.append(np.sum((y[pol] * np.conj(t)).reshape(-1, ch.SYMS), axis=1))
+    degrees = float(np.degrees(np.angle(np.sum(gains[1] * np.conj(gains[0])))))
+    return (degrees + 45.0) % 90.0 - 45.0, start
+
+
 def build(definition, folder, write_vectors=True):
     start = time.time()
     p = scn.resolve(definition)
@@ -74,6 +96,15 @@ def build(definition, folder, write_vectors=True):
             results["windows"].append({"first": first, "last": last, "snr_db": float(snr),
                                        "slips": slips, "align": detail})
 
+    if p["xy_phase_dd"]:
+        degrees, dd_word = xy_phase_at_dd(res, chan)
+        results["xy_phase_dd_deg"] = degrees
+        results["dd_word"] = dd_word
+        target = float(p["xy_phase_dd"]["deg"])
+        if abs((degrees - target + 45.0) % 90.0 - 45.0) > float(p["xy_phase_dd"]["limit_deg"]):
+            raise RuntimeError("X/Y phase %.1f degrees at DD start (word %d), stated %.1f within %.1f"
+                               % (degrees, dd_word, target, float(p["xy_phase_dd"]["limit_deg"])))
+
     if p["drift"]:
         figures, failures = scn.check_drift(p, res["synth"], res["tau"])
         results["drift"] = figures
@@ -117,6 +148,9 @@ def describe(results):
     parts = ["%-16s" % results["name"]]
     for w in results["windows"]:
         parts.append("words %d-%d %.2f dB, %d slips" % (w["first"], w["last"], w["snr_db"], w["slips"]))
+    if "xy_phase_dd_deg" in results:
+        parts.append("X/Y phase %.1f deg at DD start (word %d)"
+                     % (results["xy_phase_dd_deg"], results["dd_word"]))
     if "drift" in results:
         d = results["drift"]
         parts.append("word 0x%04X to 0x%04X, settled within %d (means %.0f), tau within %.0f (mean %.0f)"

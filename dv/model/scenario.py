@@ -57,6 +57,8 @@ DEFAULTS = {
     "clock_ppm": 0.0,
     "timing_offset_sym": "random",
     "carrier_phase_rad": "random",
+    "tx_y_phase_deg": 0.0,
+    "xy_phase_dd": None,
     "adc_loading_rms": 32.0,
     "dc_offset_codes": [0.0, 0.0, 0.0, 0.0],
     "iq_gain_db": [0.0, 0.0],

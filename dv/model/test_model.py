@@ -424,6 +424,18 @@ def test_score_end_to_end():
         assert score.main(["score", bad, folder]) == 1
 
 
+def test_xy_phase_at_dd():
+    # Without rotation the equalizer starts at its solution, so the outputs enter DD with the
+    # transmitted phase between them, folded into a quarter turn
+    for applied, expect in ((30.0, 30.0), (-70.0, 20.0)):
+        definition = {"name": "xy", "seed": 63, "clocks": 2000, "modulation": "16qam", "esn0_db": 30.0,
+                      "rotation": "identity", "tx_y_phase_deg": applied,
+                      "xy_phase_dd": {"deg": expect, "limit_deg": 2.0},
+                      "score_windows": [[1700, 1990]], "registers": dict(SCENARIO_REGISTERS)}
+        results, _ = gen.build(definition, None, write_vectors=False)
+        assert abs(results["xy_phase_dd_deg"] - expect) <= 2.0
+
+
 TESTS = [v for k, v in sorted(globals().items()) if k.startswith("test_") and callable(v)]
 
 

@@ -62,6 +62,7 @@ tests=(
   "mod_change       long  scenario       11 mod_change   -"
   "timing_drift     long  scenario       12 timing_drift -"
   "qam16_cd         long  scenario       13 qam16_cd     -"
+  "qam16_xy_phase   long  scenario       41 qam16_xy_phase -"
   "zero_disp        long  scenario       14 zero_disp    -"
   "disp_max_neg     long  scenario       15 disp_max_neg -"
   "disp_max_pos     long  scenario       16 disp_max_pos -"
