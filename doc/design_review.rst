@@ -15,10 +15,9 @@ outside CI are named as follows. ``est-trials`` is the 200-trial run of ``make t
 build, ``top-latency_large`` is a run of ``make test-large``, ``random_large`` is a run of
 ``make tb-test-large``, ``unit-est-large`` is ``make test-est-large`` and ``loops_reset`` is
 ``make tb-test-loops``. The scenarios ``qpsk_fo_0``, ``qpsk_fo_p1``, ``qpsk_fo_m1``,
-``qpsk_fo_p2``, ``disp_max_pos`` and ``timing_drift_neg`` run under ``make test-long-extra``. A
-scenario marked "penalty only" checks the soft symbols against the model's SNR penalty and reads
-no loop state. ``carrier-quarter-step`` and ``cd-band`` are listed known issues. C10 is covered
-by lint runs made once by hand, which no make target repeats.
+``qpsk_fo_p2``, ``disp_max_pos`` and ``timing_drift_neg`` run under ``make test-long-extra``.
+``carrier-quarter-step`` and ``cd-band`` are listed known issues. C10 is covered by lint runs
+made once by hand, which no make target repeats.
 
 The following table lists the findings of the first review.
 
@@ -28,9 +27,11 @@ ID     Failing case                                                    Severity 
 R1     The timing detector sits before the Farrow, and an               High      The averaged detector angle is the timing phase.     ``unit-front`` ted closed loop (tau settles, the
        integral-only synthesizer word closed the only loop. Two                   The Farrow applies its negative feed-forward, and a  word stays unsaturated) and farrow clamp flag
        integrators and no zero leave the loop unstable, so the delay              proportional-integral filter drives the synthesizer  and word count; ``top-small`` (stats) clamp
-       ends at its clamp under clock drift.                                       word as a type-2 loop.                               counter; ``top-timing_drift``,
-                                                                                                                                       ``top-timing_drift_neg`` (penalty only);
-                                                                                                                                       ``loops_reset`` timing lock
+       ends at its clamp under clock drift.                                       word as a type-2 loop.                               counter; ``top-timing_drift`` and
+                                                                                                                                       ``top-timing_drift_neg`` (word and ``TED_TAU``
+                                                                                                                                       within the specification's limits, which a loop
+                                                                                                                                       without its integral fails); ``loops_reset``
+                                                                                                                                       timing lock
 R2     One derotation phase for all 64 symbols of a word is off by     High      Symbol ``i`` gets the word phase plus ``i`` times     ``unit-carrier`` capture at 0, ±1, ±2 GHz; ``top-qpsk_fo_*``, ``top-qam16_fo_p2``
        thousands of degrees at 2 GHz.                                             the step, the same for both polarizations.
 R3     A DD error of ``d*exp(-j*theta) - y`` drives the taps to zero    High      The DD error is ``d*exp(+j*theta) - y`` with theta    ``unit-mimo`` forced DD with a fixed phase; ``top-qam16_fo_p2``, ``top-qpsk_fo_p2``
@@ -61,7 +62,10 @@ R10    Every unwrap correction was counted as a cycle slip.             Medium  
                                                                                                                                        (slip_pattern); ``carrier-quarter-step`` (known
                                                                                                                                        issue)
 R11    A joint X/Y phase search could start DD with 45 degrees          Medium    Each polarization has its own phase search.          ``unit-carrier`` forced_slip (a step on X
-       between the polarizations.                                                                                                      alone); ``top-qam16_cd``, ``top-adc_impair``
+       between the polarizations.                                                                                                      alone); ``top-qam16_xy_phase`` (Y output 40
+                                                                                                                                       degrees from X at the start of DD in the model,
+                                                                                                                                       penalty within 0.3 dB); ``top-qam16_cd``,
+                                                                                                                                       ``top-adc_impair``
 =====  ==============================================================  ========  ====================================================  ==============================================
 
 The following table lists the cases of the second review.

@@ -42,7 +42,7 @@ none                                   The reset-gain scenario (``make tb-test-l
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
                                        and the specification states no lock times for the large build.
 none                                   A CI run on two cores takes over the 60-minute aim. Checks run side by side under a job
-                                       limit from cores and memory, with cached builds and 10 of the 16 scenarios (the other six
+                                       limit from cores and memory, with cached builds and 11 of the 17 scenarios (the other six
                                        run under ``make test-long-extra``). The last full run in a fresh clone took 25.4 minutes
                                        on an 8-core machine with its job limit set to 5, and its checks took about 152 CPU
                                        minutes, so about 76 minutes on two cores, estimated from CPU minutes. The mutant step,
@@ -163,11 +163,6 @@ none                                   Below 128 samples per clock, the ADC inte
                                        statistics can include zeros of an earlier rejected word. This was found by reading the
                                        code and is not tested. At 16 samples per clock only the deskew phase with the loops off
                                        is tested (``make unit-front``, part ``adc16``). The shipped builds are not affected.
-none                                   At the top level the timing-drift scenarios check only the soft symbols' SNR penalty. The
-                                       timing phase and the synthesizer word are checked against limits only by the timing
-                                       detector's unit test and by ``loops_reset`` (``make tb-test-loops``, outside CI). The
-                                       testbench's synthesizer model records the lowest and highest word, but nothing checks
-                                       them.
 none                                   The top-level check of a shadow write after COMMIT runs only in the large build
                                        (``random_large``, ``make tb-test-large``, outside CI), because a small-build block is one
                                        clock. In CI only the register unit test covers it.
@@ -175,8 +170,6 @@ none                                   ``apply_blocks`` runs in the small build 
                                        checked only in the dispersion unit test. Values sit on a 200 ps/nm grid, and bins near DC
                                        or of small magnitude cannot tell neighbouring values apart, so a mix confined to those
                                        bins would pass.
-none                                   No top-level scenario sets a controlled X/Y phase offset at the start of decision-directed
-                                       mode. The 16QAM scenarios rely on the random rotation.
 none                                   The estimator's grant bound (no channel waits for more than three other sweeps) is proved
                                        at two and three channels and simulated at two. The large build's four channels are
                                        checked only by ``sweep_all_large``, which has not run, so the bound is neither proved nor

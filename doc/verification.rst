@@ -190,6 +190,39 @@ slower. The DC, gain, I/Q, timing, frequency and output criteria all failed afte
 lock times (136 errors), and ``score.py`` failed both windows. The MIMO mode criterion passed,
 because the mode follows ``CMA_UPDATES``, which was left at its reset value.
 
+Timing loop under clock drift
+-----------------------------
+
+A scenario with drift keys (scenario format document, section Drift keys) checks the criteria of
+the interface specification, section Timing loop under clock drift, on every channel. The
+synthesizer model of the testbench records ``synth_word`` at the edge that samples each word of
+the scenario, and the checker compares every word of the run with ``0x0000`` and ``0xFFFF``,
+every word from the settling word on with the word that the clock offset needs, and the mean of
+each following block of 512 words with the same word. From the settling word on it reads
+``TED_TAU`` of each channel every 64 words, between the timed slip snapshots, and checks every
+read and the mean of the reads. The expected word comes from the channel definition alone. The
+test prints the lowest and highest word of the run, the largest distance and mean distance
+from the need and the largest and mean ``TED_TAU`` of each channel. The model's own words and
+timing phases must meet the same criteria when the scenario is written, so a limit that the
+model misses fails the generation, not the design. On ``timing_drift`` and ``timing_drift_neg``
+the model's words stay within 1,307 and 1,161 of the need from word 3,072, its 512-word means
+within 100 and 142, and its timing phase within 2,936 and 2,979 at every update, with means of
+-272 and 279. Planted faults P15 and P16 (section Planted faults) show that a loop without its
+integral, or with the integral's sign turned, fails the check, while the penalty check alone
+passes P15.
+
+Phase between the polarizations
+-------------------------------
+
+``qam16_xy_phase`` transmits the Y polarization 42 degrees ahead of X through a random rotation.
+CMA and the radius-directed stage cannot see the phase of an output, so the two outputs enter
+decision-directed mode with their phases apart, which a joint phase search for both
+polarizations could not follow. The scenario states 40 degrees within 5 at the first
+decision-directed update, and the model's scenario writer measures it (scenario format document,
+section Phase between the polarizations) and stops when it is outside. The design's own phase at
+that point is not observed, because no probe reaches the equalizer output. The soft symbols
+are scored as in section Soft-symbol SNR.
+
 Statistics counters
 -------------------
 
@@ -424,6 +457,13 @@ sweep_large        large   31    ``sweep`` in the large build with the model's `
 sweep_all_large    large   32    ``sweep_all`` in the large build (group ``large_sweep``)
 loops_reset        small   35    The model's ``loops_reset`` scenario, 32,768 words with every loop gain
                                  and step at its reset value, lock checks (group ``loops``)
+timing_drift,      small   12,   The model's ``timing_drift`` (+5 ppm) and ``timing_drift_neg`` (-8 ppm)
+timing_drift_neg           23    scenarios with the synthesizer loop closed: penalty and slips, the word
+                                 and ``TED_TAU`` against section Timing loop under clock drift (group
+                                 ``long``)
+qam16_xy_phase     small   41    16QAM through a random rotation with the equalizer outputs 40 degrees
+                                 apart at the start of DD in the model, scored against the model (group
+                                 ``long``)
 =================  ======  ====  ===========================================================================
 
 Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``.
@@ -570,7 +610,7 @@ recorded there.
 
 ``make test`` builds the small top once in Verilator and runs the fifteen tests of the small list
 (the ten short tests, ``idle_reset``, ``stats``, ``slip_pattern``, ``apply_blocks`` and ``gaps``) and
-the ten long scenarios of CI on that binary, several at a time, then four short tests
+the eleven long scenarios of CI on that binary, several at a time, then four short tests
 (``latency``, ``random_a``, ``channel_reset_a`` and ``idle_reset``) in the event-driven simulator
 of the tool flow, which also runs every bound checker. ``make test-long-sim2`` runs the long
 scenarios in that simulator and ``make test-large`` the large build, both outside CI.
@@ -621,6 +661,18 @@ idle_reset             Verilator   pass     MIMO_REINIT, SWEEP_START, resets of 
 qam16_cd               Verilator   pass     17.32 dB against 17.33 dB of the model, penalty 0.01 dB
 phase_step             Verilator   pass     Two adjacent windows at the step, 0 slips each, penalty 0.00 dB
 mod_change             Verilator   pass     Modulation changes exactly with word 3000 on both channels
+timing_drift           Verilator   pass     Penalty 0.00 dB (13.65 dB against 13.65 dB). ``synth_word``
+                                            ``0x8000`` to ``0x9F6B``, need ``0x94F9``, from word 3,072
+                                            within 1,307 (limit 2,048) and 512-word means within 100
+                                            (limit 256); ``TED_TAU`` at most 1,341 over 31 reads (limit
+                                            4,096), mean -214 (limit 1,024); both channels (165 s)
+timing_drift_neg       Verilator   pass     Penalty 0.00 dB (17.28 dB against 17.29 dB). ``synth_word``
+                                            ``0x52F3`` to ``0x8000``, need ``0x5E72``, within 1,160 and
+                                            means within 141; ``TED_TAU`` at most 1,765 over 46 reads,
+                                            means 281 and 325 (141 s)
+qam16_xy_phase         Verilator   pass     17.30 dB against 17.31 dB of the model, penalty 0.01 dB, 0
+                                            slips in words 4000 to 5990 on both channels; model's X/Y
+                                            phase 40.0 degrees before word 2,560 (79 and 81 s)
 latency, random_a,     simulator   pass     Same checks, with every bound checker
 channel_reset_a,
 idle_reset
@@ -703,7 +755,10 @@ channels 2 and 3, which carried no traffic. The test now waits one block before 
 drives random traffic on channels 2 and 3, and ``stats`` still passes in the small build.
 
 The rows of ``stats``, ``slip_pattern``, ``apply_blocks``, ``gaps``, ``sweep``, ``sweep_all`` and
-``loops_reset`` come from single runs of those tests on a loaded machine, not from a CI run. CI runs ten of the sixteen long scenarios. The other six
+``loops_reset`` come from single runs of those tests on a loaded machine, not from a CI run. So do
+the rows of ``timing_drift``, ``timing_drift_neg`` and ``qam16_xy_phase``, which were run alone with
+``dv/tb/run.sh BUILD long`` after their checks and the scenario were added. No CI run has
+included them yet. CI runs eleven of the seventeen long scenarios. The other six
 (``make test-long-extra``) passed on this tree with penalties of 0.00 dB and no slips on both
 channels: ``disp_max_pos`` (13.51 dB against 13.51 dB), ``qpsk_fo_0`` (11.74 dB), ``qpsk_fo_p1``
 (11.65 dB), ``qpsk_fo_m1`` (11.64 dB), ``qpsk_fo_p2`` (11.64 dB) and ``timing_drift_neg``
@@ -794,47 +849,59 @@ Planted faults
 The faults below are deliberate test bugs. Each was applied to one line of a copy of ``rtl/``
 in the build folder, never to the product, and the named test was run against that copy to show
 that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, and P3
-to P14 in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
+to P16 in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
 build), and P12 to P14 the estimator's meet testbench (``make unit-est-meet``). P8 to P11 were
 built as one copy with each fault behind its own plusarg, so that copy is not a pure one-line
-change. The following table lists them and their outcome.
+change. P15 and P16 each changed the integral step of ``rtl/ted/bmj_ted_loop.sv`` by a ``sed``
+on its own copy of the tree, built and run with ``dv/tb/run.sh BUILD long timing_drift``. The
+following table lists them and their outcome.
 
-=====  =============================  =============================================  =========  ===================================
-Fault  Line                           Change                                         Test       Outcome
-=====  =============================  =============================================  =========  ===================================
-P1     Counter sum of                 A CLEAR drops the increment of its own clock   ``stats``  Failed, 13 errors: every window
-       ``bmj_apb_regs_counter``                                                                 that starts with CLEAR one short
-P2     ``IRQ_STATUS`` update of       A write of one also clears a bit that an       ``stats``  Failed, 2 errors: the bit met by
-       ``bmj_apb_regs``               event sets in the same clock                              its clear is lost, ``irq`` low
-P3     Result register load of        ``EST_FREQ`` takes the negated offset          ``sweep``  Failed, 1 error: ``EST_FREQ``
-       ``bmj_est``                    estimate                                                  -2,017, model 2,017
-P4     ``IRQ_STATUS`` update of       A write of one clears a bit of channel 0       unit-regs  Failed in all six runs: the clear
-       ``bmj_apb_regs``               also against an event in the same clock                   in the clock of every event left
-                                                                                                channel 0's eight bits clear
-P5     Error decode of the global     A write with zero strobes to a read-only       unit-regs  Failed in all six runs: the
-       page of ``bmj_apb_regs``       global register completes without                         zero-strobe writes to the five
-                                      ``pslverr``                                               constant registers were accepted
-P6     ``DISP`` load at APPLY of      An APPLY written together with COMMIT keeps    unit-regs  Failed in all six runs, first at
-       ``bmj_apb_regs_page``          the previous dispersion                                   the commands in the last clock
-                                                                                                before a channel reset
-P7     Mode after CMA in              QPSK leaves CMA for RDE and 16QAM for DD       unit-mimo  Failed in ``qpsk_sequence``:
-       ``bmj_mimo_ctrl``, the change                                                            ``out_mode`` wrong at 1,602
-       of M19                                                                                   clocks, 100 tap writes wrong
-P8     APPLY value load of            The value is taken when the command reaches a  ``gaps``   Failed, 8 errors: first bank after
-       ``bmj_apb_regs_page``          channel out of reset                                      release -6,991 expected, 5,782 seen
-P9     Output of ``bmj_ch_reset``     The channel reset is taken before its flop     ``gaps``   Failed: accesses at edge 5 after
-                                                                                                ``rst_n`` got no ``pslverr``
-P10    ``taps_hold`` of ``bmj_mimo``  Taps held only in the reinit clock             ``gaps``   Failed, 183 errors: ``MIMO_COUNT``
-                                                                                                1 nine edges after the reinit
-P11    Restart mode of                A restart takes the next mode, not CMA         ``gaps``   Failed, 112 errors: DD read seven
-       ``bmj_mimo_ctrl``                                                                        edges after the reinit
-P12    ``result_write`` of            The channel reset does not mask the result     meet       Failed: result written and flagged
-       ``bmj_est``                                                                              for a channel already in reset
-P13    SWEEP state of                 A start is taken as the grant ends             meet       Failed: start accepted as ``BUSY``
-       ``bmj_est_capture``                                                                      fell
-P14    Pointer reset of               The round robin starts at the last channel     meet       Failed: first grant to channel 1,
-       ``bmj_est_sched``                                                                        expected 0
-=====  =============================  =============================================  =========  ===================================
+=====  =============================  =============================================  ================  ===================================
+Fault  Line                           Change                                         Test              Outcome
+=====  =============================  =============================================  ================  ===================================
+P1     Counter sum of                 A CLEAR drops the increment of its own clock   ``stats``         Failed, 13 errors: every window
+       ``bmj_apb_regs_counter``                                                                        that starts with CLEAR one short
+P2     ``IRQ_STATUS`` update of       A write of one also clears a bit that an       ``stats``         Failed, 2 errors: the bit met by
+       ``bmj_apb_regs``               event sets in the same clock                                     its clear is lost, ``irq`` low
+P3     Result register load of        ``EST_FREQ`` takes the negated offset          ``sweep``         Failed, 1 error: ``EST_FREQ``
+       ``bmj_est``                    estimate                                                         -2,017, model 2,017
+P4     ``IRQ_STATUS`` update of       A write of one clears a bit of channel 0       unit-regs         Failed in all six runs: the clear
+       ``bmj_apb_regs``               also against an event in the same clock                          in the clock of every event left
+                                                                                                       channel 0's eight bits clear
+P5     Error decode of the global     A write with zero strobes to a read-only       unit-regs         Failed in all six runs: the
+       page of ``bmj_apb_regs``       global register completes without                                zero-strobe writes to the five
+                                      ``pslverr``                                                      constant registers were accepted
+P6     ``DISP`` load at APPLY of      An APPLY written together with COMMIT keeps    unit-regs         Failed in all six runs, first at
+       ``bmj_apb_regs_page``          the previous dispersion                                          the commands in the last clock
+                                                                                                       before a channel reset
+P7     Mode after CMA in              QPSK leaves CMA for RDE and 16QAM for DD       unit-mimo         Failed in ``qpsk_sequence``:
+       ``bmj_mimo_ctrl``, the change                                                                   ``out_mode`` wrong at 1,602
+       of M19                                                                                          clocks, 100 tap writes wrong
+P8     APPLY value load of            The value is taken when the command reaches a  ``gaps``          Failed, 8 errors: first bank after
+       ``bmj_apb_regs_page``          channel out of reset                                             release -6,991 expected, 5,782 seen
+P9     Output of ``bmj_ch_reset``     The channel reset is taken before its flop     ``gaps``          Failed: accesses at edge 5 after
+                                                                                                       ``rst_n`` got no ``pslverr``
+P10    ``taps_hold`` of ``bmj_mimo``  Taps held only in the reinit clock             ``gaps``          Failed, 183 errors: ``MIMO_COUNT``
+                                                                                                       1 nine edges after the reinit
+P11    Restart mode of                A restart takes the next mode, not CMA         ``gaps``          Failed, 112 errors: DD read seven
+       ``bmj_mimo_ctrl``                                                                               edges after the reinit
+P12    ``result_write`` of            The channel reset does not mask the result     meet              Failed: result written and flagged
+       ``bmj_est``                                                                                     for a channel already in reset
+P13    SWEEP state of                 A start is taken as the grant ends             meet              Failed: start accepted as ``BUSY``
+       ``bmj_est_capture``                                                                             fell
+P14    Pointer reset of               The round robin starts at the last channel     meet              Failed: first grant to channel 1,
+       ``bmj_est_sched``                                                                               expected 0
+P15    Integral step of               The integral takes no step, so the loop is     ``timing_drift``  Failed, 64 errors: ``TED_TAU`` at
+       ``bmj_ted_loop``               proportional only                                                10,794 on average (limit 1,024) and
+                                                                                                       above 4,096 at every read; word
+                                                                                                       means within 24 of the need and
+                                                                                                       penalty 0.00 dB passed
+P16    Integral step of               The integral steps with the wrong sign         ``timing_drift``  Failed, 3,924 errors: ``synth_word``
+       ``bmj_ted_loop``                                                                                reached ``0x0000``, 512-word means
+                                                                                                       up to 25,765 from the need,
+                                                                                                       ``TED_TAU`` up to 32,640; penalty
+                                                                                                       20.23 dB
+=====  =============================  =============================================  ================  ===================================
 
 P7 also shows that the MIMO unit test ends at its first failed scenario. It prints that
 scenario's checks and ``TB CHECK FAILED`` as soon as the scenario is checked, and stops the
@@ -898,6 +965,11 @@ The following items are not covered by the tests above.
   in the small build only, so the large build's timing loop (update period 64 clocks, damping
   0.5) is not checked at its reset gains.
 * Outside ``loops_reset``, ``SYNTH`` and the other status registers are checked for form, not
-  value.
+  value. The timing-drift scenarios check ``synth_word`` at the port and ``TED_TAU``, but not
+  the ``SYNTH`` register.
+* The phase between the polarizations at the start of DD in ``qam16_xy_phase`` is measured in
+  the model only. The design's own phase there is not observed, so the scenario shows that the
+  design converges from the stimulus that gives the model 40 degrees, not that the design saw
+  40 degrees.
 * Apart from ``slip_pattern``, no top-level scenario produces a cycle slip, so a slip count with
   noise and a window wider than one symbol is compared only in the carrier unit test.

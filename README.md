@@ -54,7 +54,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, with the bound checkers |
-| `make test` | Unit testbenches (line and branch coverage recorded), the band-edge tone check, the register header check, the small-build top-level tests, ten long scenario tests in Verilator, and four short top-level tests again in the second simulator |
+| `make test` | Unit testbenches (line and branch coverage recorded), the band-edge tone check, the register header check, the small-build top-level tests, eleven long scenario tests in Verilator, and four short top-level tests again in the second simulator |
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
 | `make coverage` | Line and branch coverage of the unit tests run by `make test` in the same build folder, and the test plan's cover points over the top-level runs |
@@ -92,6 +92,8 @@ it.
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels | `make tb-test-large` |
 | Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,944 (24,576), MIMO mode 4,096 (4,352), equalizer 10,240 (12,288), frequency 8,192 (12,416) | `make tb-test-loops` |
+| SNR penalty, 16QAM, Es/N0 18 dB, random rotation, Y output 40 degrees from X at the start of DD (in the model) | 0.3 dB or less | 0.01 dB (17.30 dB against 17.31 dB) | `make long-qam16_xy_phase` |
+| Timing loop under clock drift (+5 and -8 ppm, small build), from word 3,072 | `synth_word` within 2,048 of the need and its 512-word means within 256, `TED_TAU` within 4,096 and its mean within 1,024, word never saturated | word within 1,307 and 1,160 of the need, means within 100 and 141, `TED_TAU` at most 1,765, means -214 to 325 | `make long-timing_drift`, `make long-timing_drift_neg` |
 | SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.83 dB against 16.84 dB) and at -2 GHz (16.74 dB against 16.75 dB) | `make tb-test-large` |
 | SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 10 CI scenarios, on both channels; 0.00 dB in the other six | `make test`, `make test-long-extra` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
