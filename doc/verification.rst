@@ -665,14 +665,14 @@ timing_drift           Verilator   pass     Penalty 0.00 dB (13.65 dB against 13
                                             ``0x8000`` to ``0x9F6B``, need ``0x94F9``, from word 3,072
                                             within 1,307 (limit 2,048) and 512-word means within 100
                                             (limit 256); ``TED_TAU`` at most 1,341 over 31 reads (limit
-                                            4,096), mean -214 (limit 1,024); both channels (165 s)
+                                            4,096), mean -214 (limit 1,024); both channels (90 to 165 s)
 timing_drift_neg       Verilator   pass     Penalty 0.00 dB (17.28 dB against 17.29 dB). ``synth_word``
                                             ``0x52F3`` to ``0x8000``, need ``0x5E72``, within 1,160 and
                                             means within 141; ``TED_TAU`` at most 1,765 over 46 reads,
                                             means 281 and 325 (141 s)
 qam16_xy_phase         Verilator   pass     17.30 dB against 17.31 dB of the model, penalty 0.01 dB, 0
                                             slips in words 4000 to 5990 on both channels; model's X/Y
-                                            phase 40.0 degrees before word 2,560 (79 and 81 s)
+                                            phase 40.0 degrees before word 2,560 (61 to 81 s)
 latency, random_a,     simulator   pass     Same checks, with every bound checker
 channel_reset_a,
 idle_reset
@@ -757,8 +757,9 @@ drives random traffic on channels 2 and 3, and ``stats`` still passes in the sma
 The rows of ``stats``, ``slip_pattern``, ``apply_blocks``, ``gaps``, ``sweep``, ``sweep_all`` and
 ``loops_reset`` come from single runs of those tests on a loaded machine, not from a CI run. So do
 the rows of ``timing_drift``, ``timing_drift_neg`` and ``qam16_xy_phase``, which were run alone with
-``dv/tb/run.sh BUILD long`` after their checks and the scenario were added. No CI run has
-included them yet. CI runs eleven of the seventeen long scenarios. The other six
+``dv/tb/run.sh BUILD long`` after their checks and the scenario were added, and ``timing_drift``
+and ``qam16_xy_phase`` once more with ``make long-timing_drift long-qam16_xy_phase``, whose
+``top-small`` step passed too. No CI run has included them yet. CI runs eleven of the seventeen long scenarios. The other six
 (``make test-long-extra``) passed on this tree with penalties of 0.00 dB and no slips on both
 channels: ``disp_max_pos`` (13.51 dB against 13.51 dB), ``qpsk_fo_0`` (11.74 dB), ``qpsk_fo_p1``
 (11.65 dB), ``qpsk_fo_m1`` (11.64 dB), ``qpsk_fo_p2`` (11.64 dB) and ``timing_drift_neg``
