@@ -25,7 +25,11 @@ GLS_ROUTED_DIR   ?= $(SYN_BUILD)/pnr
 GLS_ROUTED_UNITS ?= regs cd_coef fec_framer
 GLS_ROUTED_TBS   ?= fec cd
 
-.PHONY: gls gls-units gls-tb gls-top gls-routed
+# Deliberate test bugs of dv/mutants/reset_plants.tsv, each a copy of a unit
+# with one control register's reset taken off (tools/gls_planted.sh)
+GLS_PLANTS ?= $(shell awk -F'\t' 'NR > 1 {print $$1}' dv/mutants/reset_plants.tsv | sort -u)
+
+.PHONY: gls gls-units gls-tb gls-top gls-routed gls-planted
 
 gls: gls-units gls-tb gls-top
 
@@ -43,6 +47,13 @@ gls-units:
 	  $(CHECK) gls-reset-$$unit tools/gls_unit.sh $$unit $(GLS_BUILD)/unit || status=1; \
 	done; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Reset check against copies with a planted missing reset
+# ----------------------------------------------------------------------------
+gls-planted:
+	@mkdir -p $(GLS_BUILD)/planted
+	@$(CHECK) gls-planted tools/gls_planted.sh $(GLS_BUILD)/planted $(GLS_PLANTS)
 
 # ----------------------------------------------------------------------------
 # Unit testbenches with their units as netlists

@@ -207,7 +207,250 @@ endmodule
     Path(args.out).write_text(text)
 
 
+CONTROL_WORD = re.compile(r"^([A-Za-z_][\w.\[\]]*)(?:=(0|[A-Za-z_][\w.\[\]]*)@([0-9]+))?$")
+
+
+def parse_controls(words):
+    """Control outputs as (output, source, depth). Source is None for an
+    output that need only be known, "0" for one that is zero in reset and in
+    the first depth clocks after it, or a one-bit input that the output
+    equals when delayed by depth clocks, zero before the release."""
+    controls = []
+    for word in words:
+        match = CONTROL_WORD.match(word)
+        if not match:
+            fail(f"control output {word} is not NAME, NAME=0@DEPTH or NAME=INPUT@DEPTH")
+        output, source, depth = match.groups()
+        if depth is not None and int(depth) < 1:
+            fail(f"control output {word} has a depth below 1")
+        controls.append((output, source, int(depth) if depth else 0))
+    return controls
+
+
+def random_fill(name, width):
+    """Statements that give a port new random bits, 32 at a time."""
+    words = width // 32
+    lines = []
+    if words:
+        lines.append(f"    for (int i = 0; i < {words}; i++) {name}[32*i+:32] = next_word();")
+    rest = width - 32 * words
+    if rest and words:
+        lines.append(f"    {name}[{width - 1}:{32 * words}] = {rest}'(next_word());")
+    elif rest:
+        lines.append(f"    {name} = {rest}'(next_word());")
+    return lines
+
+
 def write_reset(args):
+    """Reset pulsed several times while every input takes new random bits on
+    every clock, so a control flop without reset loads a live value and keeps
+    it past the release. Each pulse is followed by checks of the control
+    outputs: known, and equal to their expected values where the row gives
+    them."""
+    ports = netlist_ports(args.netlist, args.gates)
+    names = [name for _, _, name in ports]
+    if "clk" not in names:
+        fail(f"{args.gates} has no clk input")
+    if "rst_n" not in names:
+        fail(f"{args.gates} has no rst_n input, which the pulsed reset needs")
+    params = parse_params(args.param)
+    controls = parse_controls(args.control)
+    inputs = {name for direction, _, name in ports if direction == "input"}
+    declarations = []
+    fills = []
+    connections = []
+    for direction, width, name in ports:
+        if direction == "inout":
+            fail(f"inout port {name} is not handled")
+        if name not in ("clk", "rst_n"):
+            kind = "logic" if direction == "input" else "wire "
+            dims = f"[{width - 1}:0] " if width > 1 else ""
+            declarations.append(f"  {kind} {dims}{name};")
+            if direction == "input":
+                fills += random_fill(name, width)
+        connections.append(f"      .{name}({name})")
+    if not fills:
+        fail(f"{args.gates} has no input beside clk and rst_n")
+
+    marks = []
+    for _, source, _ in controls:
+        if source not in (None, "0") and source not in marks:
+            if source.split(".")[0].split("[")[0] not in inputs:
+                fail(f"mark {source} is not on an input port of {args.gates}")
+            marks.append(source)
+    history = max([depth for _, _, depth in controls] + [1]) + 1
+    mark_index = {source: index for index, source in enumerate(marks)}
+
+    known = [f"u_dut.{output}" for output, _, _ in controls]
+    checks = []
+    for output, source, depth in controls:
+        signal = f"u_dut.{output}"
+        if source is None:
+            continue
+        if source == "0":
+            checks += [
+                f"    if ((!rst_n || released_clocks < {depth}) && ({signal} !== '0)) begin",
+                f'      report_error($sformatf("{output} = %b, expected zero", {signal}));',
+                "    end",
+            ]
+        else:
+            index = mark_index[source]
+            delayed = f"mark_q[{index}][{depth - 1}]"
+            text = f"{output} = %b, expected %b ({source} {depth} clocks earlier)"
+            checks += [
+                f"    expected = (rst_n && released_clocks >= {depth}) ? {delayed} : 1'b0;",
+                f"    if ({signal} !== expected) begin",
+                f'      report_error($sformatf("{text}",',
+                f"                             {signal}, expected));",
+                "    end",
+            ]
+    mark_shift = [
+        f"      mark_q[{index}] = {{mark_q[{index}][HISTORY-2:0], u_dut.{source}}};"
+        for index, source in enumerate(marks)
+    ]
+    mark_count = max(len(marks), 1)
+    overrides = ",\n".join(f"      .{name}({value})" for name, value in params.items())
+    instance = f"  {args.module} #(\n{overrides}\n  ) u_dut (" if params else f"  {args.module} u_dut ("
+    pulses = args.pulse_clocks
+    valued = sum(1 for _, source, _ in controls if source is not None)
+    passed = (f"{len(controls)} control outputs, {valued} with expected values, "
+              "%0d resets, %0d checked clocks")
+    nl = "\n"
+    text = f"""{GENERATED}
+
+`timescale 1ns / 1ps
+
+module bmj_gls_reset_tb;
+
+  localparam int HALF_PERIOD        = 5;
+  localparam int PULSES             = {len(pulses)};
+  localparam int FIRST_CHECK_CLOCKS = {args.check_clocks};
+  localparam int CHECK_CLOCKS       = {args.pulse_check_clocks};
+  localparam int HISTORY            = {history};
+  localparam int RESET_CLOCKS[PULSES] = '{{{", ".join(str(clocks) for clocks in pulses)}}};
+
+  logic clk;
+  logic rst_n;
+{nl.join(declarations)}
+
+  int                       errors;
+  int unsigned              released_clocks;
+  int unsigned              checked_clocks;
+  logic [HISTORY-1:0]       mark_q        [{mark_count}];
+  logic                     expected;
+  bit                       no_reset;
+  int unsigned              stimulus_state;
+
+{instance}
+{",".join(nl + c for c in connections).lstrip(nl)}
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = !clk;
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stimulus
+  // ----------------------------------------------------------------------------
+  // The generator is the testbench's own, so the sequence is the same in
+  // every simulator and for the RTL and the netlist
+  function automatic int unsigned next_word();
+    stimulus_state ^= stimulus_state << 13;
+    stimulus_state ^= stimulus_state >> 17;
+    stimulus_state ^= stimulus_state << 5;
+    return stimulus_state;
+  endfunction
+
+  task automatic drive_inputs();
+{nl.join(fills)}
+  endtask
+
+  // New bits 2 ns after every rising edge, reset included, so inputs and
+  // marks are stable at the edges and the reset edges come first
+  always @(posedge clk) begin
+    #2;
+    drive_inputs();
+  end
+
+  // ----------------------------------------------------------------------------
+  // Marks at each rising edge since the release
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      released_clocks = 0;
+      for (int m = 0; m < {mark_count}; m++) mark_q[m] = '0;
+    end else begin
+      released_clocks++;
+{nl.join(mark_shift)}
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Checks at every falling edge
+  // ----------------------------------------------------------------------------
+  task automatic report_error(string text);
+    errors++;
+    if (errors <= 10) begin
+      $display("ERROR %0t: %s, %0d clocks after reset release%s", $time, text, released_clocks,
+               rst_n ? "" : " (in reset)");
+    end
+  endtask
+
+  task automatic check_outputs();
+    if (rst_n && $isunknown({{{", ".join(known)}}})) begin
+      report_error("control output unknown");
+{nl.join(f'      $display("  {expression} = %b", {expression});' for expression in known)}
+    end
+{nl.join(checks)}
+    checked_clocks++;
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Reset pulses
+  // ----------------------------------------------------------------------------
+  initial begin
+    errors          = 0;
+    checked_clocks  = 0;
+    released_clocks = 0;
+    expected        = 1'b0;
+    stimulus_state  = {args.seed};
+    no_reset        = $test$plusargs("no_reset");
+    rst_n           = no_reset;
+    drive_inputs();
+    for (int pulse = 0; pulse < PULSES; pulse++) begin
+      if (pulse > 0 && !no_reset) begin
+        @(posedge clk);
+        #1;
+        rst_n = 1'b0;
+      end
+      repeat (RESET_CLOCKS[pulse]) begin
+        @(negedge clk);
+        check_outputs();
+      end
+      @(posedge clk);
+      #1;
+      rst_n = 1'b1;
+      repeat (pulse == 0 ? FIRST_CHECK_CLOCKS : CHECK_CLOCKS) begin
+        @(negedge clk);
+        check_outputs();
+      end
+    end
+    if (errors != 0) $fatal(1, "reset check FAILED: %0d errors in %0d checked clocks", errors, checked_clocks);
+    $display("reset check PASSED: {passed}",
+             PULSES, checked_clocks);
+    $finish;
+  end
+
+endmodule
+"""
+    Path(args.out).write_text(text)
+
+
+def write_reset_quiet(args):
+    """Reset held for a few clocks with every input at zero, then control
+    outputs checked for unknown values only. Kept to show what quiet inputs
+    hide (make gls-planted)."""
     ports = netlist_ports(args.netlist, args.gates)
     names = [name for _, _, name in ports]
     if "clk" not in names:
@@ -227,7 +470,7 @@ def write_reset(args):
             if direction == "input":
                 drives.append(f"    {name} = '0;")
         connections.append(f"      .{name}({name})")
-    control = [f"u_dut.{expression}" for expression in args.control]
+    control = [f"u_dut.{output}" for output, _, _ in parse_controls(args.control)]
     overrides = ",\n".join(f"      .{name}({value})" for name, value in params.items())
     instance = f"  {args.module} #(\n{overrides}\n  ) u_dut (" if params else f"  {args.module} u_dut ("
     reset_start = "1'b0" if has_reset else "1'b1"
@@ -318,8 +561,17 @@ def main():
     reset.add_argument("--netlist", required=True)
     reset.add_argument("--param", action="append", default=[])
     reset.add_argument("--control", action="append", required=True)
-    reset.add_argument("--reset-clocks", type=int, default=8)
-    reset.add_argument("--check-clocks", type=int, default=64)
+    reset.add_argument("--stimulus", choices=("random", "quiet"), default="random",
+                       help="random inputs through reset pulses, or the zero inputs of the "
+                       "earlier check")
+    reset.add_argument("--reset-clocks", type=int, default=8, help="quiet stimulus only")
+    reset.add_argument("--pulse-clocks", type=int, nargs="+", default=[8, 1, 4, 2, 6, 3],
+                       help="reset length of each pulse, the first from time zero")
+    reset.add_argument("--check-clocks", type=int, default=64,
+                       help="clocks checked after the first release")
+    reset.add_argument("--pulse-check-clocks", type=int, default=32,
+                       help="clocks checked after each later release")
+    reset.add_argument("--seed", type=int, default=1)
     reset.add_argument("--out", required=True)
 
     bound = sub.add_parser(
@@ -329,7 +581,8 @@ def main():
     bound.add_argument("--checker", required=True)
 
     args = parser.parse_args()
-    commands = {"shell": write_shell, "probe": write_probe, "reset": write_reset, "bound": bound_inside}
+    commands = {"shell": write_shell, "probe": write_probe, "bound": bound_inside,
+                "reset": write_reset if getattr(args, "stimulus", "") != "quiet" else write_reset_quiet}
     commands[args.command](args)
 
 

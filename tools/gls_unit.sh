@@ -7,6 +7,8 @@
 # The unit's row of tools/gls_units.txt names its control outputs. The same
 # generated testbench runs on the RTL first, then on the netlist. A run of the
 # netlist that never asserts reset is reported beside them.
+# GLS_STIMULUS=quiet writes the earlier testbench, which holds every input at
+# zero. GLS_FILE_LIST replaces the unit's file list, for a planted copy.
 # Exits 1 when a tool, file or row is missing or either check fails.
 set -euo pipefail
 unit=$1
@@ -31,6 +33,10 @@ case " ${params:-} " in
   *" box="*) fail "unit $unit keeps a black box" ;;
 esac
 read -r -a param_words <<<"${params:-}"
+if [ -n "${GLS_FILE_LIST:-}" ]; then
+  [ -f "$GLS_FILE_LIST" ] || fail "missing $GLS_FILE_LIST"
+  list=$GLS_FILE_LIST
+fi
 
 # ----------------------------------------------------------------------------
 # Netlist, shell and testbench
@@ -51,7 +57,8 @@ for name in "${control[@]}"; do control_args+=(--control "$name"); done
 param_args=()
 for param in "${param_words[@]}"; do param_args+=(--param "$param"); done
 python3 tools/gls_shell.py reset --module "$top" --gates "$gates" --netlist "$out/netlist/gates.v" \
-  "${param_args[@]}" "${control_args[@]}" --out "$out/reset_tb.sv" || fail "reset testbench of $top"
+  --stimulus "${GLS_STIMULUS:-random}" "${param_args[@]}" "${control_args[@]}" --out "$out/reset_tb.sv" ||
+  fail "reset testbench of $top"
 
 # RTL sources but the replaced module, then macro and cell models, netlist
 # and shell
@@ -76,13 +83,14 @@ gls_run "$out/reset_rtl.log" "reset check PASSED" -f "$out/rtl.f" "$out/reset_tb
 gls_run "$out/reset_netlist.log" "reset check PASSED" -f "$out/gates.f" "$out/reset_tb.sv" \
   --top bmj_gls_reset_tb
 
-# Without reset the netlist is expected to keep some control output unknown,
-# which shows that the check can fail. Some units clear their control state
-# from quiet inputs alone, so this run is reported and does not decide.
+# Without reset the netlist is expected to keep some control output unknown
+# or wrong, which shows that the check can fail. A unit whose control state
+# is flushed by its inputs alone can pass, so this run is reported and does
+# not decide.
 "${gls_poppy[@]}" -f "$out/gates.f" "$out/reset_tb.sv" --top bmj_gls_reset_tb +no_reset \
   >"$out/no_reset.log" 2>&1 || true
 if grep -q "reset check FAILED" "$out/no_reset.log"; then
-  echo "without reset: $(grep -m1 -o 'FAILED: [0-9]* clocks' "$out/no_reset.log") with an unknown control output"
+  echo "without reset: $(grep -m1 -o 'FAILED: .*' "$out/no_reset.log")"
 else
   echo "without reset: control outputs known all the same"
 fi
