@@ -103,6 +103,7 @@ for id in "$@"; do
   quiet_rtl=$(judge "$dir/quiet/$unit/reset_rtl.log")
   quiet_net=$(judge "$dir/quiet/$unit/reset_netlist.log")
   first=$(grep -m1 '^ERROR' "$dir/random/$unit/reset_netlist.log" 2>/dev/null || true)
+  count=$(grep -m1 -o 'FAILED: .*' "$dir/random/$unit/reset_netlist.log" 2>/dev/null || true)
   if [ "$random_rtl" = fail ] && [ "$random_net" = fail ]; then
     outcome=caught
   else
@@ -112,7 +113,9 @@ for id in "$@"; do
   for result in "$random_rtl" "$random_net" "$quiet_rtl" "$quiet_net"; do
     [ "$result" != error ] || { outcome="$outcome, a run could not be judged"; status=1; }
   done
-  summary+=("$id $unit: $outcome; random stimulus RTL $random_rtl, netlist $random_net; zero inputs RTL $quiet_rtl, netlist $quiet_net")
+  summary+=("$id $unit: $outcome; random stimulus RTL $random_rtl, netlist $random_net;"
+    "  zero inputs RTL $quiet_rtl, netlist $quiet_net")
+  [ -z "$count" ] || summary+=("  netlist ${count}")
   [ -z "$first" ] || summary+=("  first error on the netlist: ${first#ERROR }")
 done
 

@@ -334,6 +334,8 @@ module bmj_gls_reset_tb;
 {nl.join(declarations)}
 
   int                       errors;
+  int                       pulse;
+  bit                       pulse_failed  [PULSES];
   int unsigned              released_clocks;
   int unsigned              checked_clocks;
   logic [HISTORY-1:0]       mark_q        [{mark_count}];
@@ -391,9 +393,11 @@ module bmj_gls_reset_tb;
   // ----------------------------------------------------------------------------
   task automatic report_error(string text);
     errors++;
+    pulse_failed[pulse] = 1'b1;
     if (errors <= 10) begin
-      $display("ERROR %0t: %s, %0d clocks after reset release%s", $time, text, released_clocks,
-               rst_n ? "" : " (in reset)");
+      $display("ERROR %0t: %s, %s %0d of %0d", $time, text,
+               rst_n ? $sformatf("clock %0d after release", released_clocks) : "in reset",
+               pulse + 1, PULSES);
     end
   endtask
 
@@ -411,6 +415,7 @@ module bmj_gls_reset_tb;
   // ----------------------------------------------------------------------------
   initial begin
     errors          = 0;
+    pulse           = 0;
     checked_clocks  = 0;
     released_clocks = 0;
     expected        = 1'b0;
@@ -418,7 +423,7 @@ module bmj_gls_reset_tb;
     no_reset        = $test$plusargs("no_reset");
     rst_n           = no_reset;
     drive_inputs();
-    for (int pulse = 0; pulse < PULSES; pulse++) begin
+    for (pulse = 0; pulse < PULSES; pulse++) begin
       if (pulse > 0 && !no_reset) begin
         @(posedge clk);
         #1;
@@ -436,7 +441,10 @@ module bmj_gls_reset_tb;
         check_outputs();
       end
     end
-    if (errors != 0) $fatal(1, "reset check FAILED: %0d errors in %0d checked clocks", errors, checked_clocks);
+    if (errors != 0) begin
+      $fatal(1, "reset check FAILED: %0d errors, at %0d of %0d releases, in %0d checked clocks", errors,
+             pulse_failed.sum() with (int'(item)), PULSES, checked_clocks);
+    end
     $display("reset check PASSED: {passed}",
              PULSES, checked_clocks);
     $finish;
@@ -565,7 +573,8 @@ def main():
                        help="random inputs through reset pulses, or the zero inputs of the "
                        "earlier check")
     reset.add_argument("--reset-clocks", type=int, default=8, help="quiet stimulus only")
-    reset.add_argument("--pulse-clocks", type=int, nargs="+", default=[8, 1, 4, 2, 6, 3],
+    reset.add_argument("--pulse-clocks", type=int, nargs="+",
+                       default=[8, 1, 4, 2, 6, 3, 1, 5, 2, 7, 1, 3],
                        help="reset length of each pulse, the first from time zero")
     reset.add_argument("--check-clocks", type=int, default=64,
                        help="clocks checked after the first release")
