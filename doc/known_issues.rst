@@ -100,10 +100,23 @@ none                                   No netlist of the whole top exists. ``mak
                                        netlists run without delays.
 none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, FFT and MIMO are
                                        left out, and the estimator's in the top-level runs, because they connect names inside
-                                       their units. The estimator's checker runs on its netlist in the unit test. The
-                                       reset-from-X check of the FEC framer, the overlap-save framer and discard and the Farrow
-                                       interpolator (both sizes) passes even without a reset, because zero inputs flush their
-                                       control pipelines, so for these it does not show that reset clears their control state.
+                                       their units. The estimator's checker runs on its netlist in the unit test.
+``gls-reset-bps_s16``                  On the netlist of the phase search at 16 symbols and 4 test phases, from unknown
+                                       state, ``out_slips`` is unknown 48 and 57 clocks after the first release, once
+                                       valid words with random phases reach the unwrap, while the RTL run of the same
+                                       stimulus stays known. The window registers of ``bmj_bps_window_phase`` still hold
+                                       unknown values at that time. The cause, unknown data in an unreset window
+                                       register or pessimism of the cell models, has not been isolated. Later releases
+                                       pass, and the earlier check with inputs held at zero passed because no valid word
+                                       reached the slip count.
+``gls-reset-bps_s16_p32``              The same failure at 16 symbols and all 32 test phases, at the same two clocks.
+none                                   The netlist reset check (``make gls-units``) compares the valid and first marks
+                                       of the datapath units, the FEC saturation count and the Farrow clamp flag with
+                                       expected values. The other control outputs that it names (register block,
+                                       coefficient generator, timing detector, estimator, capture controller, MIMO mode
+                                       and updates, phase-search slips, FFT overflow, dispersion bank state) are checked
+                                       for unknown values only, so a register without reset that loads a known value in
+                                       reset is caught there only where it reaches a mark.
 none                                   Dispersion sweeps run to their result only outside CI (``make tb-test-sweep``, 24 and 34
                                        minutes on a loaded machine, and ``make tb-test-sweep-large``, 87 minutes), because a
                                        small-build sweep takes about 102,000 clocks and a large-build one 243,107. CI checks a

@@ -852,6 +852,41 @@ P7           116        158        ``guard`` passed, ``qpsk_sequence`` failed, `
                                    stopped, ``controls`` not started
 ===========  =========  =========  ==============================================================
 
+R1 to R5 are deliberate test bugs for the netlist reset check (``make gls-units``), which starts
+each unit from unknown state, drives random inputs and marks through twelve reset pulses and
+compares the valid and first marks with the unit's inputs delayed by its latency. Each takes the
+reset off one control register of a copy of the unit in the build folder, never of the product,
+by the line edits of ``dv/mutants/reset_plants.tsv``. ``make gls-planted`` synthesizes each copy
+and runs the reset check on its RTL and on its netlist twice, once with the random inputs and
+once with every input held at zero through 8 clocks of reset, as the check drove them before.
+The following table lists them and their outcome on the netlist. The RTL runs gave the same
+result in every case.
+
+=====  ====================================  ==============  ===================================  ===========
+Fault  Register without reset                Row             Random inputs                        Zero inputs
+=====  ====================================  ==============  ===================================  ===========
+R1     ``valid_s1`` of ``bmj_fec_framer``    ``fec_framer``  Failed at 10 of 12 releases, first   Passed
+                                                             ``out_frame_valid`` high 2 clocks
+                                                             after release 2
+R2     Both head stages of the sideband      ``os_framer``   Failed at 10 of 12 releases, first   Passed
+       delay of ``bmj_os_framer``                            ``out_side.valid`` high 1 clock
+                                                             after release 1
+R3     The head stage of the sideband        ``os_discard``  Failed at 6 of 12 releases, first    Passed
+       delay of ``bmj_os_discard``                           ``out_side.valid`` high 1 clock
+                                                             after release 5
+R4     ``side_s0`` of ``bmj_farrow`` at 4    ``farrow_s4``   Failed at 7 of 12 releases, first    Passed
+       samples                                               ``out_side.valid`` high 7 clocks
+                                                             after release 3
+R5     ``side_s0`` of ``bmj_farrow`` at      ``farrow``      Failed at all 12 releases, first     Passed
+       128 samples                                           ``out_side.valid`` high 7 clocks
+                                                             after release 1
+=====  ====================================  ==============  ===================================  ===========
+
+With inputs held at zero, each of these registers loads zero in the first clock of reset, so the
+earlier check passed all five copies. With random inputs the register carries the mark of the last
+clock of reset past the release, and a copy fails at each release where that mark was high. The
+reset is therefore pulsed twelve times. The unmodified units pass the same check.
+
 Not yet checked
 ===============
 

@@ -74,6 +74,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make synth` | Full-size synthesis and timing of every unit, part and glue row (outside CI) |
 | `make pnr` | Layout of the units of `tools/README.rst`, some at reduced widths or in parts (outside CI) |
 | `make gls`, `make gls-routed` | Synthesized netlists of every unit from unknown state against a reset check and their unit testbenches, a small-build top-level test with the units that fit in memory as netlists, and routed netlists (outside CI) |
+| `make gls-planted` | The reset check on copies with a planted missing reset, deliberate test bugs that the verification plan lists under Planted faults (outside CI) |
 
 The tool commands live in `tools/`, whose README gives the tool and version that runs each step
 and the synthesis and layout results. The interface is specified in `doc/interface.rst`, the
@@ -124,19 +125,26 @@ fault, positive setup and hold slack at both corners, and the routed netlist pro
 RTL. The worst setup slack is 183.0 ps (ADC interface at 16 samples) and the worst hold slack
 6.3 ps (capture controller).
 
-`make gls` simulates the synthesized netlists from unknown state. On this tree every unit's reset
-check passes (25 rows, some at reduced widths), as do the register, FEC, RAM, dispersion, ADC,
-timing-detector, frequency-estimator, Farrow and estimator testbenches with their units as
-netlists, and the
-small-build top-level test `latency` with 11.3 million netlist cells in place of every channel
-unit but the FFTs, the MIMO and the phase search, with the register block and the estimator
-(`make gls-top`, 141 s, 14.6 GB). `make gls-routed` passes its reset checks and testbenches on the
-routed register block, coefficient generator and FEC framer.
+`make gls` simulates the synthesized netlists from unknown state. Its reset check drives random
+inputs and marks through twelve reset pulses and compares the valid and first marks of the
+datapath units with their inputs delayed by the unit latency. On this tree it passes on 23 of its
+25 rows (some at reduced widths) and fails on the two phase-search rows, whose netlists show an
+unknown slip count twice after the first release (a listed known issue). `make gls-planted` runs
+the same check on copies with a planted missing reset in the FEC framer, the overlap-save framer
+and discard and the Farrow interpolator, deliberate test bugs that it catches and that the
+earlier check with inputs held at zero passed. The register, FEC, RAM, dispersion, ADC,
+timing-detector, frequency-estimator, Farrow and estimator testbenches pass with their units as
+netlists, and so does the small-build top-level test `latency` with 11.3 million netlist cells in
+place of every channel unit but the FFTs, the MIMO and the phase search, with the register block
+and the estimator (`make gls-top`, 141 s, 14.6 GB). `make gls-routed` passes its reset checks with
+inputs held at zero and its testbenches on the routed register block, coefficient generator and
+FEC framer.
 
 ## Release 1.0
 
 This tree is release 1.0, and its `VERSION` register reads 0x00010000 (`MAJOR` 1, `MINOR` 0).
-`make ci`, `make synth`, `make pnr`, `make gls` and `make trials` passed on it. Their runs took
+`make ci`, `make synth`, `make pnr`, `make gls` and `make trials` passed on it, `make gls` with
+the earlier reset check, which held every input at zero. Their runs took
 the same design RTL, and the commits between them changed testbenches, checkers, scripts and
 documents only (`tools/README.rst` gives the commit of each synthesis, layout and netlist run).
 The last `make ci` ran in a fresh clone at the commit before the estimator meet testbench's two
@@ -145,8 +153,9 @@ and the test plan were added. The known issues hold no data
 corruption or hang. They list what still misses: the small build's band-edge tones against the
 round-trip bound (`cd-band`), a literal quarter-turn carrier step that is not counted as a slip
 (`carrier-quarter-step`), the estimator's cost against the floating-point model below the nominal
-input level (`unit-est-level`), the CI time on two cores, and the checks that run only at reduced
-widths, in parts or outside CI.
+input level (`unit-est-level`), the phase-search netlists' slip count after the first release
+with random inputs (`gls-reset-bps_s16`, not yet traced to its cause), the CI time on two cores,
+and the checks that run only at reduced widths, in parts or outside CI.
 
 ## Known issues
 
