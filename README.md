@@ -154,8 +154,9 @@ corruption or hang. They list what still misses: the small build's band-edge ton
 round-trip bound (`cd-band`), a literal quarter-turn carrier step that is not counted as a slip
 (`carrier-quarter-step`), the estimator's cost against the floating-point model below the nominal
 input level (`unit-est-level`), the phase-search netlists' slip count after the first release
-with random inputs (`gls-reset-bps_s16`, not yet traced to its cause), the CI time on two cores,
-and the checks that run only at reduced widths, in parts or outside CI.
+with random inputs (`gls-reset-bps_s16`, an unknown running-sum base that a first reset shorter
+than the data pipeline leaves), the CI time on two cores, and the checks that run only at reduced
+widths, in parts or outside CI.
 
 ## Known issues
 
