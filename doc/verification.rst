@@ -855,8 +855,9 @@ P7           116        158        ``guard`` passed, ``qpsk_sequence`` failed, `
 R1 to R5 are deliberate test bugs for the netlist reset check (``make gls-units``), which starts
 each unit from unknown state, drives random inputs and marks through twelve reset pulses and
 compares the valid and first marks with the unit's inputs delayed by its latency. Each takes the
-reset off one control register of a copy of the unit in the build folder, never of the product,
-by the line edits of ``dv/mutants/reset_plants.tsv``. ``make gls-planted`` synthesizes each copy
+reset off one control register (in R2 off the two head stages of a delay line) of a copy of the
+unit in the build folder, never of the product, by the line edits of
+``dv/mutants/reset_plants.tsv``. ``make gls-planted`` synthesizes each copy
 and runs the reset check on its RTL and on its netlist twice, once with the random inputs and
 once with every input held at zero through 8 clocks of reset, as the check drove them before.
 The following table lists them and their outcome on the netlist. The RTL runs gave the same
