@@ -30,6 +30,7 @@ Front end: ADC interface, timing recovery and Farrow   ``bmj_adc_if``           
 interpolator
 FFT, overlap-save framer and discard                   ``bmj_os_framer``, ``bmj_fft``, ``bmj_os_discard``      see below
 Dispersion compensation unit                           ``bmj_cd_coef``, ``bmj_cd_mult``                        5
+Backpropagation unit                                   ``bmj_dbp``                                             14
 Front end: ADC interface, timing recovery and Farrow   ``bmj_ted`` (beside the path), ``bmj_farrow``           8
 interpolator
 MIMO equalizer                                         ``bmj_mimo``                                            6
@@ -40,6 +41,8 @@ Register block                                         ``bmj_apb_regs``         
 The frequency-domain path (framer, forward FFT, dispersion multiplier, inverse FFT and discard)
 takes 36 clocks in the small build and 52 in the large build, from the functions of
 ``bmj_fft_pkg``. The channel latency ``L`` is the sum, given by ``bmj_build_pkg::latency``.
+With the backpropagation unit's 14 clocks, ``L`` is 121 clocks in the small build and 137 in the
+large build.
 
 Channel rules
 =============
@@ -54,6 +57,12 @@ The timing-error detector measures the compensated bins at the dispersion multip
 channel writes the detector's delay ``mu`` into the sideband of each block as it enters the
 inverse FFT, taking the value that the detector shows in the block's first clock and holding it
 for the whole block, so the Farrow interpolator applies one delay to each block.
+
+The backpropagation settings (``dbp_cfg_t``: enable, ``xi`` and the nine taps) are not part of
+the sideband, because only one unit reads them. The channel takes them from the committed set at
+the ADC interface input in the same clock as the sideband and delays them in a delay line of
+their own, as long as the path from the ADC interface input to the overlap discard output, so
+each word reaches the backpropagation unit with the settings of its block.
 
 The phase search returns decisions and the total carrier phase of the MIMO's gradient symbols
 ``LAT_FOE + LAT_BPS`` clocks after those symbols leave the MIMO.

@@ -23,7 +23,7 @@ Parameter                     Large build      Small build
 ``DISP_MAX`` (ps/nm)          50000            12000
 Clocks per FFT block          4                1
 Latency target (clocks)       200 or fewer     150 or fewer
-Latency ``L`` (clocks)        123              107
+Latency ``L`` (clocks)        137              121
 ============================  ===============  ===============
 
 The achieved latency ``L`` is exported by the top level as the localparam ``LATENCY`` and by the
@@ -141,6 +141,38 @@ output through the framer, FFT, dispersion multiplier, IFFT and discard returns 
 the bound that the FFT section of the datapath specification states, and ``|x|^2+|y|^2`` of each
 sample is preserved within the same bound.
 
+Backpropagation
+---------------
+
+Each channel can undo the Kerr nonlinearity of the fiber in one step. The dispersion multiplier
+makes the linear step, with ``DISP`` set to the link's whole dispersion, and the backpropagation
+unit between the overlap discard and the Farrow interpolator makes the nonlinear step. It turns
+both polarizations of every sample by one phase
+
+    phi[n] = xi * (q[n] - qbar)
+
+where ``q[n]`` is the intensity ``|x|^2 + |y|^2`` of the discard output filtered by a symmetric
+17-tap low-pass filter, ``qbar`` is a slow running mean of ``q`` and ``xi`` is a signed
+coefficient. Taking out the mean means that enabling the unit or changing ``xi`` never steps the
+average phase of the output, so the phase search does not lock a quarter turn away. The exact
+arithmetic, its widths and the accuracy of the rotation are given in the document of the
+backpropagation unit.
+
+The enable, ``xi`` and the nine taps are set in ``DBP_CTRL``, ``DBP_XI`` and the ``DBP_TAP``
+registers. They are shadows and reach the channel through COMMIT, so they take effect for whole
+blocks at the block boundary where the committed set is tagged, like the scaling schedules. With
+``DBP_CTRL.EN`` zero the unit passes both polarizations bit for bit. The latency ``L`` is the
+same whatever the enable, ``xi`` and the taps. ``qbar`` is updated from every accepted word
+whether the unit is enabled or not, and it is cleared by a channel reset.
+
+``xi`` is defined at the scale of the discard output. At the reset ``GAIN_TARGET`` and the
+default scaling schedules ``|x|^2 + |y|^2`` averages about 2^22 squared codes, and ``DBP_XI`` is
+then roughly the mean nonlinear phase in units of 2^-16 turns (4096 is a sixteenth of a turn).
+Software rescales ``DBP_XI`` when it changes ``FFT_SCALE`` or ``GAIN_TARGET``.
+
+A block in which the filtered intensity saturates, with the unit enabled, is counted in
+``DBP_SATS`` and sets the channel's bit of ``IRQ2_STATUS``.
+
 Probe points
 ------------
 
@@ -166,6 +198,13 @@ Signal                            Type                                   Meaning
 ``ifft_discard_x_s0``             ``cpx_t [255:0]``                      Inverse FFT output, X, natural order
 ``ifft_discard_y_s0``             ``cpx_t [255:0]``                      Inverse FFT output, Y
 ``ifft_discard_side_s0``          ``side_t``                             Its sideband
+``discard_dbp_x_s0``              ``cpx_t [127:0]``                      Discard output, backpropagation input, X
+``discard_dbp_y_s0``              ``cpx_t [127:0]``                      Discard output, backpropagation input, Y
+``discard_dbp_side_s0``           ``side_t``                             Its sideband
+``discard_dbp_cfg_s0``            ``dbp_cfg_t``                          Backpropagation settings of the word
+``dbp_farrow_x_s0``               ``cpx_t [127:0]``                      Backpropagation output, X
+``dbp_farrow_y_s0``               ``cpx_t [127:0]``                      Backpropagation output, Y
+``dbp_farrow_side_s0``            ``side_t``                             Its sideband
 ``farrow_mimo_x_s0``              ``cpx_t [127:0]``                      Farrow output, X
 ``farrow_mimo_y_s0``              ``cpx_t [127:0]``                      Farrow output, Y
 ``farrow_mimo_side_s0``           ``side_t``                             Its sideband
@@ -322,8 +361,8 @@ discards a committed set. A COMMIT that is held with ``pready`` low when its cha
 completes in that clock with ``pslverr`` and has no effect, because its predecessor has just been
 applied.
 
-Events that happen while a channel is in reset are not counted and do not set ``IRQ_STATUS``.
-``IRQ_STATUS`` and ``IRQ_ENABLE`` keep their values through a channel reset.
+Events that happen while a channel is in reset are not counted and do not set ``IRQ_STATUS`` or
+``IRQ2_STATUS``. Both interrupt status and enable pairs keep their values through a channel reset.
 
 Registers
 =========
@@ -352,10 +391,13 @@ Offset      Name             Type    Reset        Fields
 ``0x014``   ``IRQ_STATUS``   W1C     0            Bit ``8c + e``: event ``e`` of channel ``c`` (table below)
 ``0x018``   ``IRQ_ENABLE``   RW      0            Same layout, 1 enables the bit onto ``irq``
 ``0x01C``   ``SCRATCH``      RW      0            Free for software
+``0x020``   ``IRQ2_STATUS``  W1C     0            Bit ``8c + e``: event ``e`` of channel ``c`` (second table below)
+``0x024``   ``IRQ2_ENABLE``  RW      0            Same layout, 1 enables the bit onto ``irq``
 ==========  ===============  ======  ===========  =============================================================
 
 The following table lists the interrupt events of a channel. An event sets its status bit in the
-clock it happens, whether enabled or not. ``irq`` is high while any enabled status bit is set.
+clock it happens, whether enabled or not. ``irq`` is high while any enabled bit of
+``IRQ_STATUS`` or ``IRQ2_STATUS`` is set.
 
 =====  =============================================================
 ``e``  Event
@@ -368,6 +410,15 @@ clock it happens, whether enabled or not. ``irq`` is high while any enabled stat
 5      Soft symbol saturated
 6      Input word not accepted while the channel was out of reset
 7      Dispersion sweep result written
+=====  =============================================================
+
+The following table lists the events of the second pair. The bits of events 1 to 7 of each
+channel in ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` read zero and ignore writes.
+
+=====  =============================================================
+``e``  Event
+=====  =============================================================
+0      Backpropagation intensity saturated in a block
 =====  =============================================================
 
 The following table lists a channel page. Reset values are those after ``rst_n``. A channel reset
@@ -411,6 +462,7 @@ Offset      Name               Type    Reset         Fields
 ``0x70``    ``WORDS_INVALID``  RO      0             Snapshot of words not accepted out of reset
 ``0x74``    ``CYCLE_SLIPS``    RO      0             Snapshot of cycle slips
 ``0x78``    ``FEC_SATS``       RO      0             Snapshot of saturated soft components
+``0x7C``    ``DBP_SATS``       RO      0             Snapshot of blocks whose backpropagation intensity saturated
 ``0x80``    ``EST_STATUS``     W1C     0             [0] ``BUSY`` (read only), [1] ``START_ERROR`` (write one to clear),
                                                      [2] ``FFT_OVF`` (read only), [3] ``IFFT_OVF`` (read only)
 ``0x84``    ``EST_DISP``       RO      0             Dispersion found by the last sweep, ps/nm, signed, sign-extended
@@ -420,12 +472,24 @@ Offset      Name               Type    Reset         Fields
 ``0x90``    ``EST_CYCLES``     RO      0             Clocks of the last sweep from grant to result
 ``0x94``    ``EST_OVF``        RO      0             [15:0] ``FFT`` forward saturated blocks of the last sweep,
                                                      [31:16] ``IFFT`` inverse saturated blocks of the last sweep
+``0x98``    ``DBP_CTRL``       RW      0             [0] ``EN``, backpropagation enable
+``0x9C``    ``DBP_XI``         RW      0             [17:0] ``XI``, signed, reads sign-extended
+``0xA0``    ``DBP_TAP01``      RW      0x00004000    [15:0] ``TAP0``, [31:16] ``TAP1``, signed
+``0xA4``    ``DBP_TAP23``      RW      0             [15:0] ``TAP2``, [31:16] ``TAP3``, signed
+``0xA8``    ``DBP_TAP45``      RW      0             [15:0] ``TAP4``, [31:16] ``TAP5``, signed
+``0xAC``    ``DBP_TAP67``      RW      0             [15:0] ``TAP6``, [31:16] ``TAP7``, signed
+``0xB0``    ``DBP_TAP8``       RW      0             [15:0] ``TAP8``, signed
 ==========  =================  ======  ============  ============================================================
 
 The reset value of ``FFT_SCALE`` puts a shift on the even stages of the forward transform and the
 odd stages of the inverse: ``0x02AA0155`` in the large build and ``0x00AA0055`` in the small build.
 The phase units of ``TED_TAU``, ``FOE_STEP`` and ``SLIP_THRESHOLD`` are turns scaled by 2^16
 (``SLIP_THRESHOLD`` is the upper byte of such a phase).
+
+``XI`` is the coefficient ``xi`` in turns per squared code times 2^38. ``TAPk`` is the filter
+coefficient ``h[k] = h[-k]`` times 2^14, so the reset value of ``DBP_TAP01`` is the unit impulse
+``h[0] = 1``. A filter whose taps sum to 2^14 (``TAP0 + 2 * (TAP1 + ... + TAP8)``) keeps the mean
+intensity.
 
 ``CD_BAND.EDGE`` is a frequency in units of ``Fs/1024`` (41.67 MHz), the same in both builds. Past
 it the dispersion coefficients no longer follow the quadratic phase, and their group delay falls
@@ -492,8 +556,8 @@ channel's reset. Their outcomes are fixed as follows.
    written last is the one that ends up active. APPLY itself completes without wait.
 5. SNAPSHOT in the clock of a counted event. The snapshot holds the count before that clock. The
    event is then counted in the counter, also when ``CLEAR`` is set, so no event is lost.
-6. ``IRQ_STATUS`` write-one-to-clear in the clock of a new event for the same bit. The bit stays
-   set.
+6. ``IRQ_STATUS`` or ``IRQ2_STATUS`` write-one-to-clear in the clock of a new event for the same
+   bit. The bit stays set.
 7. Channel reset with a COMMIT pending. The pending set becomes the active set (section 4.2).
 8. ``CTRL.SOFT_RESET`` and the pin together. The channel is in reset while either asks for it.
 9. ``SWEEP_START`` while ``EST_STATUS.BUSY`` is one. The command is judged in the clock it reaches

@@ -27,6 +27,10 @@ package bmj_pkg;
   localparam int CNT_W            = 32;    // statistics counters
   localparam int DESKEW_W         = 7;     // 0 to 127 samples
   localparam int BPS_W_MAX        = 15;    // largest half-window of the phase search
+  localparam int DBP_TAPS         = 9;     // h[0] to h[8] of the 17-tap intensity filter
+  localparam int DBP_TAP_W        = 16;    // signed, 2**DBP_TAP_FRAC is one
+  localparam int DBP_TAP_FRAC     = 14;
+  localparam int DBP_XI_W         = 18;    // signed, turns per code squared times 2**38
 
   localparam logic [SYNTH_W-1:0] SYNTH_MID = SYNTH_W'(1 << (SYNTH_W - 1));
 
@@ -108,6 +112,19 @@ package bmj_pkg;
   };
 
   // --------------------------------------------------------------------------
+  // Backpropagation settings, tagged to a block beside the sideband
+  // --------------------------------------------------------------------------
+  typedef logic signed [DBP_TAP_W-1:0] dbp_tap_t;
+
+  typedef struct packed {
+    logic                         en;
+    logic signed [DBP_XI_W-1:0]   xi;
+    dbp_tap_t    [DBP_TAPS-1:0]   taps;   // taps[k] is h[k] = h[-k]
+  } dbp_cfg_t;
+
+  localparam dbp_tap_t DBP_TAP_ONE = dbp_tap_t'(1 << DBP_TAP_FRAC);
+
+  // --------------------------------------------------------------------------
   // Channel configuration (committed set, applied at a block boundary)
   // --------------------------------------------------------------------------
   typedef struct packed {
@@ -150,6 +167,8 @@ package bmj_pkg;
     logic [7:0]                      bps_slip_threshold;  // top 8 bits of a phase_t
     // Output
     logic [15:0]                     fec_scale;           // Q8.8
+    // Backpropagation
+    dbp_cfg_t                        dbp;
   } ch_cfg_t;
 
   // --------------------------------------------------------------------------
@@ -168,6 +187,7 @@ package bmj_pkg;
     logic [SAT_CNT_W-1:0]  fec_sats;       // saturated soft components this clock
     logic                  est_done;       // dispersion sweep result written
     logic                  est_start_error; // sweep start ignored, one was pending
+    logic                  dbp_sat;        // backpropagation intensity saturated in a block
   } ch_evt_t;
 
   // --------------------------------------------------------------------------
@@ -272,6 +292,7 @@ package bmj_pkg;
     cfg.bps_half_window    = 4'd7;
     cfg.bps_slip_threshold = 8'h1c;
     cfg.fec_scale          = 16'd96;
+    cfg.dbp.taps[0]        = DBP_TAP_ONE;
     return cfg;
   endfunction
 
