@@ -2,6 +2,7 @@ rtl/chk/bmj_adc_if_chk.sv
 rtl/chk/bmj_apb_regs_chk.sv
 rtl/chk/bmj_bps_chk.sv
 rtl/chk/bmj_cd_chk.sv
+rtl/chk/bmj_dbp_chk.sv
 rtl/chk/bmj_channel_chk.sv
 rtl/chk/bmj_est_chk.sv
 rtl/chk/bmj_farrow_chk.sv

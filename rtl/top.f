@@ -5,6 +5,7 @@ rtl/cd/bmj_cd_pkg.sv
 rtl/mimo/bmj_mimo_pkg.sv
 rtl/foe/bmj_foe_tables_pkg.sv
 rtl/est/bmj_est_pkg.sv
+rtl/dbp/bmj_dbp_pkg.sv
 rtl/top/bmj_build_pkg.sv
 rtl/regs/bmj_apb_regs_counter.sv
 rtl/regs/bmj_apb_regs_page.sv
@@ -18,6 +19,11 @@ rtl/fft/bmj_fft_twiddle.sv
 rtl/fft/bmj_fft.sv
 rtl/framer/bmj_os_framer.sv
 rtl/framer/bmj_os_discard.sv
+rtl/dbp/bmj_dbp_filter.sv
+rtl/dbp/bmj_dbp_mean.sv
+rtl/dbp/bmj_dbp_phase.sv
+rtl/dbp/bmj_dbp_rotate.sv
+rtl/dbp/bmj_dbp.sv
 rtl/cd/bmj_sincos_rom.sv
 rtl/cd/bmj_cd_coef.sv
 rtl/cd/bmj_cd_mult.sv

@@ -216,6 +216,7 @@ package bmj_pkg;
   // --------------------------------------------------------------------------
   localparam int LAT_ADC_IF  = 10;
   localparam int LAT_CD_MULT = 5;
+  localparam int LAT_DBP     = 14;
   localparam int LAT_FARROW  = 8;
   localparam int LAT_MIMO    = 6;
   localparam int LAT_FOE     = 12;

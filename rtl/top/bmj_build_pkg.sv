@@ -16,6 +16,7 @@ package bmj_build_pkg;
          + LAT_CD_MULT
          + fft_latency(fft_points, FFT_LANES, 1'b1)
          + discard_latency(fft_points)
+         + LAT_DBP
          + LAT_FARROW
          + LAT_MIMO
          + LAT_FOE

@@ -34,6 +34,10 @@ module bmj_channel
   localparam int SIDE_W       = $bits(side_t);
   localparam int LAT_FFT      = bmj_fft_pkg::fft_latency(FFT_POINTS, FFT_LANES, 1'b0);
   localparam int LAT_IFFT     = bmj_fft_pkg::fft_latency(FFT_POINTS, FFT_LANES, 1'b1);
+  localparam int LAT_FRAMER   = bmj_fft_pkg::framer_latency(FFT_POINTS);
+  localparam int LAT_DISCARD  = bmj_fft_pkg::discard_latency(FFT_POINTS);
+  localparam int LAT_TO_DBP   = LAT_ADC_IF + LAT_FRAMER + LAT_FFT + LAT_CD_MULT + LAT_IFFT + LAT_DISCARD;
+  localparam int DBP_DATA_W   = $bits(dbp_cfg_t) - 1;
 
   // --------------------------------------------------------------------------
   // Block counter and input sideband
@@ -335,9 +339,9 @@ module bmj_channel
   // --------------------------------------------------------------------------
   // Overlap discard
   // --------------------------------------------------------------------------
-  cpx_t  [LANES-1:0] discard_farrow_x_s0;
-  cpx_t  [LANES-1:0] discard_farrow_y_s0;
-  side_t             discard_farrow_side_s0;
+  cpx_t  [LANES-1:0] discard_dbp_x_s0;
+  cpx_t  [LANES-1:0] discard_dbp_y_s0;
+  side_t             discard_dbp_side_s0;
 
   bmj_os_discard #(
       .POINTS(FFT_POINTS)
@@ -347,9 +351,56 @@ module bmj_channel
       .in_x    (ifft_discard_x_s0),
       .in_y    (ifft_discard_y_s0),
       .in_side (ifft_discard_side_s0),
-      .out_x   (discard_farrow_x_s0),
-      .out_y   (discard_farrow_y_s0),
-      .out_side(discard_farrow_side_s0)
+      .out_x   (discard_dbp_x_s0),
+      .out_y   (discard_dbp_y_s0),
+      .out_side(discard_dbp_side_s0)
+  );
+
+  // --------------------------------------------------------------------------
+  // Backpropagation settings beside the words
+  // --------------------------------------------------------------------------
+  // The settings are tagged in the clock that the sideband enters the ADC
+  // interface and reach the discard output with their own word.
+  dbp_cfg_t discard_dbp_cfg_s0;
+
+  bmj_delay_ctl #(
+      .WIDTH (1),
+      .STAGES(LAT_TO_DBP)
+  ) u_dbp_en_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (cfg.dbp.en),
+      .out_data(discard_dbp_cfg_s0.en)
+  );
+
+  bmj_delay #(
+      .WIDTH (DBP_DATA_W),
+      .STAGES(LAT_TO_DBP)
+  ) u_dbp_cfg_delay (
+      .clk     (clk),
+      .in_data ({cfg.dbp.xi, cfg.dbp.taps}),
+      .out_data({discard_dbp_cfg_s0.xi, discard_dbp_cfg_s0.taps})
+  );
+
+  // --------------------------------------------------------------------------
+  // Backpropagation
+  // --------------------------------------------------------------------------
+  cpx_t  [LANES-1:0] dbp_farrow_x_s0;
+  cpx_t  [LANES-1:0] dbp_farrow_y_s0;
+  side_t             dbp_farrow_side_s0;
+  logic              dbp_evt_sat;
+
+  bmj_dbp u_dbp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_x    (discard_dbp_x_s0),
+      .in_y    (discard_dbp_y_s0),
+      .in_side (discard_dbp_side_s0),
+      .in_cfg  (discard_dbp_cfg_s0),
+      .out_x   (dbp_farrow_x_s0),
+      .out_y   (dbp_farrow_y_s0),
+      .out_side(dbp_farrow_side_s0),
+      .out_sat (dbp_evt_sat)
   );
 
   // --------------------------------------------------------------------------
@@ -364,9 +415,9 @@ module bmj_channel
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg      (cfg),
-      .in_x     (discard_farrow_x_s0),
-      .in_y     (discard_farrow_y_s0),
-      .in_side  (discard_farrow_side_s0),
+      .in_x     (dbp_farrow_x_s0),
+      .in_y     (dbp_farrow_y_s0),
+      .in_side  (dbp_farrow_side_s0),
       .out_x    (farrow_mimo_x_s0),
       .out_y    (farrow_mimo_y_s0),
       .out_side (farrow_mimo_side_s0),
@@ -475,6 +526,7 @@ module bmj_channel
     out_evt.word_invalid = !pin_adcif_side.valid;
     out_evt.slips        = bps_evt_slips;
     out_evt.fec_sats     = fec_evt_sats;
+    out_evt.dbp_sat      = dbp_evt_sat;
   end
 
   always_comb begin
