@@ -62,7 +62,11 @@ The backpropagation settings (``dbp_cfg_t``: enable, ``xi`` and the nine taps) a
 the sideband, because only one unit reads them. The channel takes them from the committed set at
 the ADC interface input in the same clock as the sideband and delays them in a delay line of
 their own, as long as the path from the ADC interface input to the overlap discard output, so
-each word reaches the backpropagation unit with the settings of its block.
+each word reaches the backpropagation unit with the settings of its block. The delay line is
+``LAT_ADC_IF`` plus the frequency-domain path, 46 clocks in the small build and 62 in the large
+build. Its enable bit is control state and is cleared by the channel reset, so every word in
+flight at a reset reaches the unit disabled. The unit's saturation event goes to the channel's
+``dbp_sat`` event.
 
 The phase search returns decisions and the total carrier phase of the MIMO's gradient symbols
 ``LAT_FOE + LAT_BPS`` clocks after those symbols leave the MIMO.

@@ -10,15 +10,15 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
 ## Block diagram
 
 ```
-                 +------------------------------------ bmj_channel (one per channel) ------------------------------------+
- adc_data  ----->| ADC lane  -> overlap-save -> FFT x2 -> dispersion -> IFFT x2 -> discard -> Farrow -> 2x2 MIMO -> FOE ->|
- adc_valid       | interface     framer                  multiplier                             ^          |             |
-                 |                                        |    ^      +--> timing-error ---mu---+          |             |
-                 |                                        |  coefficient    detector --> synth_word       |             |
-                 |                                        |  generator                                   v             |
- fec_x/fec_y <---| FEC output framer <------------------------------------------ blind phase search <-----+             |
- fec_frame_valid |                                             (decisions and phase returned to the MIMO)                  |
-                 +---------------------------------------------------------------------------------------------------------+
+                 +------------------------------------ bmj_channel (one per channel) ------------------------------------------------+
+ adc_data  ----->| ADC lane  -> overlap-save -> FFT x2 -> dispersion -> IFFT x2 -> discard -> backprop -> Farrow -> 2x2 MIMO -> FOE ->|
+ adc_valid       | interface     framer                  multiplier                           nonlinear     ^          |             |
+                 |                                        |    ^      +--> timing-error ---mu---------------+          |             |
+                 |                                        |  coefficient    detector --------------> synth_word       |             |
+                 |                                        |  generator                                               v             |
+ fec_x/fec_y <---| FEC output framer <------------------------------------------------------ blind phase search <-----+             |
+ fec_frame_valid |                                                         (decisions and phase returned to the MIMO)                  |
+                 +---------------------------------------------------------------------------------------------------------------------+
  APB4 ---------> bmj_apb_regs: configuration shadows, COMMIT and APPLY, status, statistics, interrupt
 ```
 
@@ -30,6 +30,10 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
 - Dispersion coefficients from a second-order phase accumulator and a quarter-wave table, double
   banked and swapped hitlessly at a block boundary, with a programmable band edge past which the
   group delay folds back.
+- Single-step digital backpropagation. The dispersion multiplier makes the linear step, and a
+  nonlinear step after the discard turns both polarizations of every sample by a programmable
+  coefficient times the 17-tap filtered intensity less its running mean. Disabled, it passes the
+  samples bit for bit with the same latency.
 - Frequency-domain Godard timing detector with feed-forward Farrow correction and a type-2 loop
   driving the clock synthesizer word. The Farrow clamps and flags at ±0.5 sample and never slips.
 - 2x2 T/2 MIMO, 15 taps, with CMA, radius-directed and decision-directed block updates.
