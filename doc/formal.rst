@@ -7,9 +7,10 @@ Bermejo-CDE formal verification
 Design
 ======
 
-Three SymbiYosys harnesses prove, at small sizes, the properties that simulation misses most
+Four SymbiYosys harnesses prove, at small sizes, the properties that simulation misses most
 easily: that a coefficient bank swaps only at a block boundary, that no sample is dropped or
-duplicated across a swap, and that an estimator grant arrives within its bound. Each harness sits
+duplicated across a swap, that an estimator grant arrives within its bound, and that the disabled
+backpropagation unit is an exact delay of its input. Each harness sits
 in its own folder under ``dv/formal`` with a ``.sby`` file and a ``run.sh BUILD_DIR``.
 ``dv/formal/run.sh BUILD_DIR`` runs every harness, prints one line per task with its kind and run
 time, and exits non-zero if any task fails, is undecided or does not finish. A harness that runs
@@ -52,6 +53,10 @@ cd_swap     cover1024   The same                                    1024 points 
 est         prove2      Scheduler grant bound                       2 channels   Unbounded (PDR, ``abc pdr``)
 est         prove3      Scheduler grant bound                       3 channels   Unbounded (PDR, ``abc pdr``)
 est         cover       A full wait and a full drain are reached    3 channels   Cover, depth 40 (``smtbmc``)
+dbp         prove       Disabled unit is an exact delay, sideband   8 samples    Unbounded (k-induction, k = 2,
+                        delayed by ``LAT_DBP``                                   ``smtbmc yices``)
+dbp         cover       A disabled word between enabled ones, and   8 samples    Cover, depth 17 (``smtbmc yices``)
+                        a saturation event
 ==========  ==========  ==========================================  ===========  =========================================
 
 Bank swap at a block boundary
@@ -166,6 +171,35 @@ The cover task reaches a channel that waits the whole clock bound and a grant he
 drain after an abort. The full drain of the builds (61 and 89 clocks), the builds' sweep times
 and four channels are not proved.
 
+Backpropagation bypass
+======================
+
+The harness drives ``bmj_dbp`` with ``SAMPLES`` = 8, the smallest width the unit allows, with the
+samples, the sideband, the settings (enable, ``XI`` and the taps) and the reset all free after a
+first clock in reset. The enable is free on every word, so disabled words meet enabled ones in
+every order. A reference delay line holds the inputs of the last ``LAT_DBP`` (14) clocks and a
+count of the clocks since the last reset. In every clock out of reset in which the count has
+reached 14, the harness asserts that:
+
+* ``out_side`` equals the sideband of 14 clocks earlier;
+* if the word that entered 14 clocks earlier had its enable clear, ``out_x`` and ``out_y`` equal
+  that word's samples bit for bit and ``out_sat`` is low.
+
+Helper assertions carry the proof through the pipeline one stage at a time, so that induction
+closes with k = 2. They state that the unit's enable pipeline equals the enable of each word since
+the last reset, that the sideband and the samples beside the phase equal the reference line, and
+that for a disabled word the table angle is zero, the cosine and sine are 16384 and 0, the
+rotation products are the samples shifted left by 14 and zero, and the rounded sums are the
+samples. They are proved with the rest. A reset clears the enable of every word up to the phase
+stage, so the words in flight at a reset leave unchanged, and the harness expects exactly that.
+
+The cover task reaches a disabled word leaving between two enabled words and a saturation event.
+A copy of the unit in which the disabled words kept their phase (a deliberate test bug, not in
+the product) failed the proof, and a bounded run to depth 18 on that copy gave a trace from reset
+in which the table angle of a disabled word is not zero at clock 2.
+The filter, the mean and the phase of enabled words are not compared with any reference. They
+are checked by the unit testbench. The width of 128 samples is not proved.
+
 Concurrent assertions
 =====================
 
@@ -229,6 +263,24 @@ small build and 999,274 in the large build. For an engine narrower than 32 lanes
 multiplied by ``32 / ENGINE_LANES``, because its sweep takes proportionally longer. A channel
 waits while its request is high, it holds no grant and it is out of reset, as in the harness.
 
+The following table lists the assertions of ``bmj_dbp_chk`` that carry the backpropagation
+bypass properties. They compare against the inputs of exactly ``LAT_DBP`` clocks earlier, counted
+from the last reset.
+
+==============================  ===========================================================
+Assertion (``bmj_dbp_chk``)     Property
+==============================  ===========================================================
+``side_latency``                ``out_side`` is the input sideband of 14 clocks earlier
+``disabled_exact_delay``        A word whose enable was clear leaves bit for bit as it
+                                entered
+``disabled_no_event``           No saturation event with a disabled word
+``sat_on_block_end``            A saturation event only on a word whose next word opens a
+                                block
+==============================  ===========================================================
+
+The last of these is not proved by the harness. In this tree the checker has run only in a
+simulation of the unit made during its design, with no failure, and in no make target yet.
+
 The assertions ``bank_valid_with_block``, ``drain_only_with_grant`` and
 ``wait_clocks_within_bound`` were run with no failure in the unit testbenches of both units in
 Verilator (``make unit-est`` and ``make unit-cd``) and in the second simulator, and in the four
@@ -273,6 +325,8 @@ cd_swap     cover1024   PASS    72
 est         prove2      PASS    0
 est         prove3      PASS    14
 est         cover       PASS    1
+dbp         prove       PASS    112
+dbp         cover       PASS    115
 ==========  ==========  ======  ==========
 
 The whole run took 1 min 52 s of wall time and 235 s of task time. A run with the time limit
@@ -280,7 +334,10 @@ set to 15 s reported every unfinished task as a failure and exited with status 1
 are from the run made when the word-conservation harness was added, before the band edge and the
 multiplier's width parameter were added to the RTL and the free band edge to the bank swap
 harness. The last CI run of this tree proved all nine tasks again (``make formal``), and its task
-times are not recorded here.
+times are not recorded here. The two backpropagation tasks were timed in the ``make formal`` run
+made when their harness was added, which proved all eleven tasks in 8 min 1 s of wall time.
+Nearly a minute of each of the two is the front end reading the eight copies of the sine and
+cosine table.
 
 The word-conservation proof was checked against faults put into copies of the multiplier. In the
 small build, a swap block that reads the old bank, a cleared valid mark on the

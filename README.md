@@ -109,7 +109,7 @@ it.
 | Line and branch coverage of the RTL, unit tests | 90% | 94.8% of lines, 93.1% of branches | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 91 of 91 enforced bins (small build); 15 bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
-| Formal proofs | all proved | 9 of 9 tasks | `make formal` |
+| Formal proofs | all proved | 11 of 11 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 25.4 minutes on 8 cores with a job limit of 5, and about 152 CPU minutes, so about 76 minutes on 2, estimated (listed) | `make ci` |
 
