@@ -6,12 +6,12 @@
 module bmj_dbp_formal #(
     parameter int SAMPLES = 8
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input bmj_pkg::cpx_t     [SAMPLES-1:0]         in_x,
-    input bmj_pkg::cpx_t     [SAMPLES-1:0]         in_y,
-    input bmj_pkg::side_t                          in_side,
-    input bmj_pkg::dbp_cfg_t                       in_cfg
+    input logic                            clk,
+    input logic                            rst_n,
+    input bmj_pkg::cpx_t     [SAMPLES-1:0] in_x,
+    input bmj_pkg::cpx_t     [SAMPLES-1:0] in_y,
+    input bmj_pkg::side_t                  in_side,
+    input bmj_pkg::dbp_cfg_t               in_cfg
 );
 
   import bmj_pkg::*;
@@ -99,9 +99,9 @@ module bmj_dbp_formal #(
   // A reset clears the enable of every word up to the phase stage. Stages
   // past it are not reset, and start as enabled so that nothing is claimed
   // of the words in flight at the start.
-  logic [STAGE_EN:1]              word_en_head_q;
-  logic [ LAT_DBP:STAGE_EN+1]     word_en_tail_q = '1;
-  logic [ LAT_DBP:1]              word_en;
+  logic [        STAGE_EN:1] word_en_head_q;
+  logic [LAT_DBP:STAGE_EN+1] word_en_tail_q = '1;
+  logic [         LAT_DBP:1] word_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,14 +210,18 @@ module bmj_dbp_formal #(
         end
 
         if (!word_en[STAGE_TABLE+2] && int'(age_q) > STAGE_TABLE + 1) begin
-          assert (u_dbp.g_rotate[n].u_rotate.re_shifted_s13[0] ==
-                  widened(ref_x_q[STAGE_TABLE+1][n].re));
-          assert (u_dbp.g_rotate[n].u_rotate.im_shifted_s13[0] ==
-                  widened(ref_x_q[STAGE_TABLE+1][n].im));
-          assert (u_dbp.g_rotate[n].u_rotate.re_shifted_s13[1] ==
-                  widened(ref_y_q[STAGE_TABLE+1][n].re));
-          assert (u_dbp.g_rotate[n].u_rotate.im_shifted_s13[1] ==
-                  widened(ref_y_q[STAGE_TABLE+1][n].im));
+          assert (u_dbp.g_rotate[n].u_rotate.re_shifted_s13[0] == widened(
+              ref_x_q[STAGE_TABLE+1][n].re
+          ));
+          assert (u_dbp.g_rotate[n].u_rotate.im_shifted_s13[0] == widened(
+              ref_x_q[STAGE_TABLE+1][n].im
+          ));
+          assert (u_dbp.g_rotate[n].u_rotate.re_shifted_s13[1] == widened(
+              ref_y_q[STAGE_TABLE+1][n].re
+          ));
+          assert (u_dbp.g_rotate[n].u_rotate.im_shifted_s13[1] == widened(
+              ref_y_q[STAGE_TABLE+1][n].im
+          ));
         end
 
         if (!word_en[LAT_DBP] && int'(age_q) > LAT_DBP - 1) begin
