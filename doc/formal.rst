@@ -278,8 +278,10 @@ Assertion (``bmj_dbp_chk``)     Property
                                 block
 ==============================  ===========================================================
 
-The last of these is not proved by the harness. In this tree the checker has run only in a
-simulation of the unit made during its design, with no failure, and in no make target yet.
+The last of these is not proved by the harness. The checker is bound in every run that reads the
+checker list. In this tree it has run only in a simulation of the unit made during its design,
+where it passed on the unit and fired ``disabled_exact_delay`` on a copy in which the disabled
+words kept their phase (a deliberate test bug). The top-level tests have not been run with it.
 
 The assertions ``bank_valid_with_block``, ``drain_only_with_grant`` and
 ``wait_clocks_within_bound`` were run with no failure in the unit testbenches of both units in

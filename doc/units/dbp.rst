@@ -255,7 +255,7 @@ The RTL figures come from one simulation of the unit with ``SAMPLES`` = 128, who
 fixed-point model of this section bit for bit on every sample, with random taps, ``XI`` over its
 whole range and 2,000 words. The worst single ``PHI`` was found by running that model over all
 65,536 values of ``PHI`` on 4,096 samples each. This design-time simulation is not one of the
-make targets. The unit testbench measures the SQNR against the exact formula in its own run.
+make targets, so CI does not repeat these figures.
 
 Reduced widths
 --------------
