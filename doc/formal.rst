@@ -279,9 +279,10 @@ Assertion (``bmj_dbp_chk``)     Property
 ==============================  ===========================================================
 
 The last of these is not proved by the harness. The checker is bound in every run that reads the
-checker list. In this tree it has run only in a simulation of the unit made during its design,
-where it passed on the unit and fired ``disabled_exact_delay`` on a copy in which the disabled
-words kept their phase (a deliberate test bug). The top-level tests have not been run with it.
+checker list. When it was added it ran with no failure in the fifteen small-build top-level tests
+of ``make test-top``, in which the unit stays disabled at its reset settings, and in a simulation
+of the unit made during its design with the unit enabled. It fired ``disabled_exact_delay`` on a
+copy in which the disabled words kept their phase (a deliberate test bug).
 
 The assertions ``bank_valid_with_block``, ``drain_only_with_grant`` and
 ``wait_clocks_within_bound`` were run with no failure in the unit testbenches of both units in
