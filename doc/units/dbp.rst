@@ -188,9 +188,10 @@ The word sum of ``q`` runs in an adder tree beside stages 9 to 12, and ``QBAR`` 
 next clock. A lag line of two clocks then feeds the word product at stage 8, which gives word ``w``
 the mean after the update of word ``w - 8`` and of no later word.
 
-The sideband, the enable pipeline, ``QBAR``, its lag line, the block tracking and the event
-pipeline are reset. The samples, the intensities, the filter sums, the taps and ``XI`` beside them
-are data and are not reset. A reset therefore clears the enable of every word in flight, and those
+The sideband, the enable pipeline, ``QBAR``, its lag line and the valid mark beside the word sum,
+the block tracking and the event pipeline are reset. The samples, the intensities, the filter
+sums, the taps and ``XI`` beside them are data and are not reset, and so are the saturation flags
+of the single samples, which reach the block tracking only through the reset valid mark. A reset therefore clears the enable of every word in flight, and those
 words leave unchanged.
 
 Widths
