@@ -105,7 +105,7 @@ Requests that meet on a register are timed to the clock in the register unit tes
 (``make unit-regs``), against its model of the interface specification. It checks items 1, 2
 and 5 to 7 of the section Requests that meet, the ``START_ERROR`` clear of item 9 and the
 APPLY of item 4 completing without wait, and also zero-strobe writes to every word address, commands completing in the last clock before a channel reset, interrupt
-clears in the clock before, of and after events of every bit, an APPLY written together with a
+clears of both interrupt pairs in the clock before, of and after events of every bit, an APPLY written together with a
 COMMIT of a new band edge at every block phase, and transfers that span ``rst_n``.
 
 Committed settings

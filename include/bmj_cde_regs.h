@@ -64,6 +64,15 @@
 #define BMJ_CDE_SCRATCH_ACCESS                BMJ_CDE_ACCESS_RW
 #define BMJ_CDE_SCRATCH_RESET                 0x00000000u
 
+// Second interrupt pair, same bit layout
+#define BMJ_CDE_IRQ2_STATUS_OFFSET            0x020u
+#define BMJ_CDE_IRQ2_STATUS_ACCESS            BMJ_CDE_ACCESS_W1C
+#define BMJ_CDE_IRQ2_STATUS_RESET             0x00000000u
+
+#define BMJ_CDE_IRQ2_ENABLE_OFFSET            0x024u
+#define BMJ_CDE_IRQ2_ENABLE_ACCESS            BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_IRQ2_ENABLE_RESET             0x00000000u
+
 // Interrupt bits, event e of channel c
 #define BMJ_CDE_IRQ_CH_STRIDE                 8u
 #define BMJ_CDE_IRQ_BIT(c, e)                 (BMJ_CDE_IRQ_CH_STRIDE * (c) + (e))
@@ -75,6 +84,9 @@
 #define BMJ_CDE_IRQ_EVT_FEC_SAT               5u
 #define BMJ_CDE_IRQ_EVT_WORD_INVALID          6u
 #define BMJ_CDE_IRQ_EVT_SWEEP_DONE            7u
+
+// Events of the second pair, at BMJ_CDE_IRQ_BIT(c, e)
+#define BMJ_CDE_IRQ2_EVT_DBP_SAT              0u
 
 // ----------------------------------------------------------------------------
 // Channel page, offsets from BMJ_CDE_CH_BASE(c)
@@ -301,6 +313,10 @@
 #define BMJ_CDE_CH_FEC_SATS_ACCESS            BMJ_CDE_ACCESS_RO
 #define BMJ_CDE_CH_FEC_SATS_RESET             0x00000000u
 
+#define BMJ_CDE_CH_DBP_SATS_OFFSET            0x7Cu
+#define BMJ_CDE_CH_DBP_SATS_ACCESS            BMJ_CDE_ACCESS_RO
+#define BMJ_CDE_CH_DBP_SATS_RESET             0x00000000u
+
 // ----------------------------------------------------------------------------
 // Dispersion estimator
 // ----------------------------------------------------------------------------
@@ -343,5 +359,60 @@
 #define BMJ_CDE_CH_EST_OVF_FFT_MASK           0x0000FFFFu
 #define BMJ_CDE_CH_EST_OVF_IFFT_SHIFT         16u
 #define BMJ_CDE_CH_EST_OVF_IFFT_MASK          0xFFFF0000u
+
+// ----------------------------------------------------------------------------
+// Backpropagation, shadows taken by COMMIT
+// ----------------------------------------------------------------------------
+#define BMJ_CDE_CH_DBP_CTRL_OFFSET            0x98u
+#define BMJ_CDE_CH_DBP_CTRL_ACCESS            BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_DBP_CTRL_RESET             0x00000000u
+#define BMJ_CDE_CH_DBP_CTRL_EN_SHIFT          0u
+#define BMJ_CDE_CH_DBP_CTRL_EN_MASK           0x00000001u
+
+// Signed, turns per squared code times 2^38, reads sign-extended
+#define BMJ_CDE_CH_DBP_XI_OFFSET              0x9Cu
+#define BMJ_CDE_CH_DBP_XI_ACCESS              BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_DBP_XI_RESET               0x00000000u
+#define BMJ_CDE_CH_DBP_XI_XI_SHIFT            0u
+#define BMJ_CDE_CH_DBP_XI_XI_MASK             0x0003FFFFu
+
+// Filter taps h[k] = h[-k], signed, times 2^14
+#define BMJ_CDE_CH_DBP_TAP01_OFFSET           0xA0u
+#define BMJ_CDE_CH_DBP_TAP01_ACCESS           BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_DBP_TAP01_RESET            0x00004000u
+#define BMJ_CDE_CH_DBP_TAP01_TAP0_SHIFT       0u
+#define BMJ_CDE_CH_DBP_TAP01_TAP0_MASK        0x0000FFFFu
+#define BMJ_CDE_CH_DBP_TAP01_TAP1_SHIFT       16u
+#define BMJ_CDE_CH_DBP_TAP01_TAP1_MASK        0xFFFF0000u
+
+#define BMJ_CDE_CH_DBP_TAP23_OFFSET           0xA4u
+#define BMJ_CDE_CH_DBP_TAP23_ACCESS           BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_DBP_TAP23_RESET            0x00000000u
+#define BMJ_CDE_CH_DBP_TAP23_TAP2_SHIFT       0u
+#define BMJ_CDE_CH_DBP_TAP23_TAP2_MASK        0x0000FFFFu
+#define BMJ_CDE_CH_DBP_TAP23_TAP3_SHIFT       16u
+#define BMJ_CDE_CH_DBP_TAP23_TAP3_MASK        0xFFFF0000u
+
+#define BMJ_CDE_CH_DBP_TAP45_OFFSET           0xA8u
+#define BMJ_CDE_CH_DBP_TAP45_ACCESS           BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_DBP_TAP45_RESET            0x00000000u
+#define BMJ_CDE_CH_DBP_TAP45_TAP4_SHIFT       0u
+#define BMJ_CDE_CH_DBP_TAP45_TAP4_MASK        0x0000FFFFu
+#define BMJ_CDE_CH_DBP_TAP45_TAP5_SHIFT       16u
+#define BMJ_CDE_CH_DBP_TAP45_TAP5_MASK        0xFFFF0000u
+
+#define BMJ_CDE_CH_DBP_TAP67_OFFSET           0xACu
+#define BMJ_CDE_CH_DBP_TAP67_ACCESS           BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_DBP_TAP67_RESET            0x00000000u
+#define BMJ_CDE_CH_DBP_TAP67_TAP6_SHIFT       0u
+#define BMJ_CDE_CH_DBP_TAP67_TAP6_MASK        0x0000FFFFu
+#define BMJ_CDE_CH_DBP_TAP67_TAP7_SHIFT       16u
+#define BMJ_CDE_CH_DBP_TAP67_TAP7_MASK        0xFFFF0000u
+
+#define BMJ_CDE_CH_DBP_TAP8_OFFSET            0xB0u
+#define BMJ_CDE_CH_DBP_TAP8_ACCESS            BMJ_CDE_ACCESS_RW
+#define BMJ_CDE_CH_DBP_TAP8_RESET             0x00000000u
+#define BMJ_CDE_CH_DBP_TAP8_TAP8_SHIFT        0u
+#define BMJ_CDE_CH_DBP_TAP8_TAP8_MASK         0x0000FFFFu
 
 #endif  // BMJ_CDE_REGS_H

@@ -17,7 +17,8 @@ The block is split into three modules, listed below.
 ============================  ================================================================
 Module                        Contents
 ============================  ================================================================
-``bmj_apb_regs``              Transfer capture, global page, interrupt, response, page select
+``bmj_apb_regs``              Transfer capture, global page, both interrupt pairs, response,
+                              page select
 ``bmj_apb_regs_page``         One channel page: ``CTRL``, ``DISP``, shadow, pending and active
                               sets, commands, status read, counters, estimator status
 ``bmj_apb_regs_counter``      One 32-bit saturating counter with its snapshot register
@@ -96,6 +97,12 @@ a block or while the channel is in reset. A COMMIT that completes in a clock wit
 still goes through the pending set and takes effect at the following boundary. The shadows are not
 involved after the COMMIT, so a later shadow write never reaches that set.
 
+The backpropagation settings (``DBP_CTRL``, ``DBP_XI`` and the five ``DBP_TAP`` registers) are the
+field ``dbp`` of the same shadow set, so they take exactly this path and reach ``ch_cfg.dbp`` only
+at the boundary that applies their COMMIT. Like the other shadows they are reset by ``rst_n`` and
+kept through a channel reset. ``DBP_XI`` reads sign-extended from its 18 bits. Each tap is a 16-bit
+field that reads back as written, so the upper half of ``DBP_TAP8`` reads zero.
+
 A COMMIT written while a set is pending is held with ``pready`` low until a clock in which
 ``ch_boundary`` is high, and it completes in that clock. At the same edge the old pending set
 becomes active and the shadows become the new pending set. With one boundary every ``P`` clocks the
@@ -131,7 +138,12 @@ counter restarts from the increment of clock ``t``. ``CLEAR`` without ``SNAPSHOT
 in the same way and leaves the snapshot registers as they are.
 
 Counters and snapshots are held at zero in every clock in which ``ch_in_reset`` is high. Events
-presented while the channel is in reset are ignored by the counters and by ``IRQ_STATUS``.
+presented while the channel is in reset are ignored by the counters and by both interrupt status
+registers.
+
+``DBP_SATS`` is the eighth counter of a page. It adds one for every clock in which
+``ch_evt.dbp_sat`` is high, and its snapshot sits at ``0x7C``, the last slot of the snapshot range,
+so the eight snapshots are read by one 3-bit index.
 
 Interrupt
 =========
@@ -145,6 +157,11 @@ Only the bits ``8c + e`` of channels that the build has, with ``e`` from 0 to 7,
 ``IRQ_STATUS`` and ``IRQ_ENABLE``. The bits of absent channels read zero and ignore writes. The small
 build therefore has ``IRQ_ENABLE`` bits ``0x0000FFFF`` and the large build ``0xFFFFFFFF``. Event 7
 is the estimator's ``est_done`` pulse.
+
+``IRQ2_STATUS`` and ``IRQ2_ENABLE`` are a second pair built the same way, with the same set, clear
+and strobe rules, and with only event 0 (``ch_evt.dbp_sat``) defined. Their writable bits are
+``0x00000101`` in the small build and ``0x01010101`` in the large build. ``irq`` is the OR of the
+two enabled pairs, each formed from its own flops.
 
 Estimator status
 ================
@@ -203,7 +220,7 @@ Verification
 The register header (``include/bmj_cde_regs.h``) is compared with the register tables of the
 interface specification by ``dv/unit/regs/check_header.py``. It checks every offset, access type,
 reset value (both builds where the table says build), field shift and mask, named field value, the
-page and interrupt bit macros and the interrupt event numbers, and fails on any missing, extra or
+page and interrupt bit macros and the event numbers of both interrupt tables, and fails on any missing, extra or
 different constant and on any line of the header it cannot parse. It does not check the interrupt
 event names, which the specification gives only as descriptions. It writes the header constants as
 a SystemVerilog include, which the testbench uses for every address, reset value and field.
@@ -259,7 +276,39 @@ counted apart. The tests are listed below.
 * ``IRQ_STATUS`` and ``IRQ_ENABLE`` must be kept through a reset of each channel, with ``irq``
   following them.
 
-The command, band-edge and ``rst_n`` tests run at both block periods. Three planted faults that
+Directed tests of the backpropagation settings and the second interrupt pair
+(``bmj_regs_tb_tests_dbp.svh``) state their expected outcomes in the same way and are counted
+apart. They are listed below.
+
+* After ``rst_n``, ``IRQ2_STATUS``, ``IRQ2_ENABLE``, the seven settings registers and ``DBP_SATS``
+  of every channel must read their reset values, and ``ch_cfg.dbp`` must hold the settings that
+  those values give. The same holds after a second ``rst_n`` that follows other values.
+* ``DBP_XI`` must read sign-extended for a negative and a positive value and after a write of its
+  byte 2 alone. The upper half of ``DBP_TAP8`` must read zero, a strobed write of ``DBP_TAP45``
+  must change one byte, ``DBP_CTRL`` must keep only ``EN``, and a write to ``DBP_SATS`` must be
+  refused. The writable bits of ``IRQ2_ENABLE`` must be bit 0 of each channel's byte.
+* Random settings written before a channel reset, and one written during it, must read back after
+  it.
+* Random settings written without COMMIT must not reach ``ch_cfg.dbp``. After a COMMIT at every
+  block phase, with a ``DBP_XI`` write right behind it, ``ch_cfg.dbp`` must change at most once,
+  only at the end of a clock with ``ch_boundary`` high, and then hold the committed values.
+* Events of the first pair must leave ``IRQ2_STATUS`` clear. A ``dbp_sat`` event of each channel
+  must set only its ``IRQ2_STATUS`` bit and raise ``irq`` through ``IRQ2_ENABLE`` alone, with
+  ``IRQ_ENABLE`` all ones and ``IRQ_STATUS`` clear. Disabling the bit must drop ``irq``, and the
+  clear must act on written ones in strobed bytes only.
+* A write of ones to ``IRQ2_STATUS`` must clear an event of its setup phase and keep one of its
+  access phase or of the clock after.
+* ``dbp_sat`` events while a channel is in reset must set no bit and count nothing.
+  ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` must be kept through a reset of each channel, with ``irq``
+  following them.
+* ``DBP_SATS`` must count a constant event between a SNAPSHOT with CLEAR and two later SNAPSHOTs to
+  the clock, keep its snapshot between them, and read zero after a channel reset.
+
+``DBP_SATS`` also takes part in every test above that covers all counters (SNAPSHOT and CLEAR
+against events, saturation from a preload and the event burst), and the random sequence writes the
+settings registers and both interrupt pairs.
+
+The command, band-edge, ``rst_n`` and settings COMMIT tests run at both block periods. Three planted faults that
 these tests catch are listed in the top-level verification plan (Bermejo-CDE top-level
 verification plan, section Planted faults).
 
@@ -267,18 +316,18 @@ The following table gives the results of one run of ``dv/unit/regs/run.sh``, whi
 ``make unit-regs`` runs as part of ``make test``. The header check runs there too, as the check
 ``regs-header``.
 
-============  ======  ===========  ===========  =========  ===============  ===========  ======
-Build         Seed    Checks       Meet checks  Transfers  Error responses  Held clocks  Result
-============  ======  ===========  ===========  =========  ===============  ===========  ======
-Large         1       582,797      1,666        9,503      4,494            6            Pass
-Large         2       582,556      1,666        9,504      4,560            10           Pass
-Large         3       584,971      1,666        9,481      4,636            6            Pass
-Small         1       262,334      1,370        7,922      4,607            0            Pass
-Small         2       262,640      1,370        7,908      4,574            0            Pass
-Small         3       263,746      1,370        7,917      4,564            0            Pass
-============  ======  ===========  ===========  =========  ===============  ===========  ======
+============  ======  ===========  ===========  ==========  =========  ===============  ===========  ======
+Build         Seed    Checks       Meet checks  DBP checks  Transfers  Error responses  Held clocks  Result
+============  ======  ===========  ===========  ==========  =========  ===============  ===========  ======
+Large         1       658,023      1,712        375         10,578     4,464            7            Pass
+Large         2       661,111      1,712        375         10,578     4,506            5            Pass
+Large         3       659,957      1,712        375         10,578     4,415            7            Pass
+Small         1       280,475      1,394        157         8,433      4,407            0            Pass
+Small         2       278,289      1,394        157         8,418      4,362            0            Pass
+Small         3       277,998      1,394        157         8,416      4,426            0            Pass
+============  ======  ===========  ===========  ==========  =========  ===============  ===========  ======
 
-The zero-strobe scan refuses 953 of the 1024 word addresses in the large build and 987 in the
+The zero-strobe scan refuses 923 of the 1024 word addresses in the large build and 971 in the
 small build.
 
 The same testbench passes in the second simulator of the flow (Bermejo-CDE tool set), also with a
@@ -310,6 +359,14 @@ during a channel reset, event 7 left unwired, the interrupt masks kept at seven 
 the clear-meets-error test presented the error in the access phase only, and the test was changed
 to do so.
 
+Eight one-line faults in the backpropagation registers and the second interrupt pair were run the
+same way: the ``IRQ2_STATUS`` clear winning over a new event, ``irq`` formed from the first pair
+alone, ``dbp_sat`` flagged while the channel is in reset, ``DBP_XI`` read without sign extension,
+``DBP_SATS`` counting another event, ``TAP8`` written into ``TAP7``, ``IRQ2_ENABLE`` masked with
+the first pair's bits, and the settings sent to ``ch_cfg.dbp`` from the shadows instead of the
+active set. Each fails the large build, seed 1, the last through the checker's assertion that
+``ch_cfg`` changes only after a boundary or in reset.
+
 The model and the RTL come from one reading of the specification, so a misreading of it
 that both share would not be found here.
 
@@ -319,4 +376,5 @@ no routing or rule fault and positive slack at both corners, and the routed netl
 equal to the RTL (``make pnr``). Its netlist passes the unit testbench at three seeds in each
 build and the reset check (``make gls``), in runs made before the tests of requests that meet were
 added. The figures are in the tool set document (Bermejo-CDE tool set, sections Synthesis and
-timing, Layout and Netlist simulation).
+timing, Layout and Netlist simulation). Those runs were made before the backpropagation registers
+and the second interrupt pair were added, and have not been repeated with them.

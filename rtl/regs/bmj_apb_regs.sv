@@ -44,6 +44,7 @@ module bmj_apb_regs #(
   localparam int LOG2_POINTS = $clog2(FFT_POINTS);
   localparam int IRQ_STRIDE = 8;
   localparam int IRQ_EVENTS = 8;
+  localparam int IRQ2_EVENTS = 1;
 
   // ----------------------------------------------------------------------------
   // Global page
@@ -56,6 +57,8 @@ module bmj_apb_regs #(
   localparam logic [OFFSET_W-1:0] OFS_IRQ_STATUS = 8'h14;
   localparam logic [OFFSET_W-1:0] OFS_IRQ_ENABLE = 8'h18;
   localparam logic [OFFSET_W-1:0] OFS_SCRATCH = 8'h1C;
+  localparam logic [OFFSET_W-1:0] OFS_IRQ2_STATUS = 8'h20;
+  localparam logic [OFFSET_W-1:0] OFS_IRQ2_ENABLE = 8'h24;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h424D_4A43;
   localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
@@ -64,18 +67,19 @@ module bmj_apb_regs #(
   localparam logic [DATA_W-1:0] LATENCY_VALUE = DATA_W'(LATENCY);
 
   // Status bits of channels that the build has
-  function automatic logic [DATA_W-1:0] irq_bits_mask();
+  function automatic logic [DATA_W-1:0] irq_bits_mask(int events);
     logic [DATA_W-1:0] mask;
     mask = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int e = 0; e < IRQ_EVENTS; e++) begin
+      for (int e = 0; e < events; e++) begin
         mask[IRQ_STRIDE*c+e] = 1'b1;
       end
     end
     return mask;
   endfunction
 
-  localparam logic [DATA_W-1:0] IRQ_MASK = irq_bits_mask();
+  localparam logic [DATA_W-1:0] IRQ_MASK = irq_bits_mask(IRQ_EVENTS);
+  localparam logic [DATA_W-1:0] IRQ2_MASK = irq_bits_mask(IRQ2_EVENTS);
 
   // ----------------------------------------------------------------------------
   // Signals
@@ -103,12 +107,18 @@ module bmj_apb_regs #(
   logic [      DATA_W-1:0]             scratch_q;
   logic [      DATA_W-1:0]             irq_clear;
   logic [      DATA_W-1:0]             irq_event;
+  logic [      DATA_W-1:0]             irq2_status_q;
+  logic [      DATA_W-1:0]             irq2_enable_q;
+  logic [      DATA_W-1:0]             irq2_clear;
+  logic [      DATA_W-1:0]             irq2_event;
+  logic [      DATA_W-1:0]             write_ones;
 
   logic [NUM_CHANNELS-1:0]             page_select;
   logic [NUM_CHANNELS-1:0][DATA_W-1:0] page_rdata;
   logic [NUM_CHANNELS-1:0]             page_error;
   logic [NUM_CHANNELS-1:0]             page_hold;
   logic [NUM_CHANNELS-1:0][       7:0] page_irq_event;
+  logic [NUM_CHANNELS-1:0][       7:0] page_irq2_event;
   logic                                page_missing;
   logic [      DATA_W-1:0]             read_data;
 
@@ -164,10 +174,12 @@ module bmj_apb_regs #(
         global_rdata     = LATENCY_VALUE;
         global_read_only = 1'b1;
       end
-      OFS_IRQ_STATUS: global_rdata = irq_status_q;
-      OFS_IRQ_ENABLE: global_rdata = irq_enable_q;
-      OFS_SCRATCH:    global_rdata = scratch_q;
-      default:        global_mapped = 1'b0;
+      OFS_IRQ_STATUS:  global_rdata = irq_status_q;
+      OFS_IRQ_ENABLE:  global_rdata = irq_enable_q;
+      OFS_SCRATCH:     global_rdata = scratch_q;
+      OFS_IRQ2_STATUS: global_rdata = irq2_status_q;
+      OFS_IRQ2_ENABLE: global_rdata = irq2_enable_q;
+      default:         global_mapped = 1'b0;
     endcase
   end
 
@@ -196,24 +208,34 @@ module bmj_apb_regs #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq2_enable_q <= '0;
+    end else if (global_write && (apb_offset == OFS_IRQ2_ENABLE)) begin
+      irq2_enable_q <= global_merged & IRQ2_MASK;
+    end
+  end
+
   // ----------------------------------------------------------------------------
   // Interrupt status
   // ----------------------------------------------------------------------------
   // Clear uses the strobed write data only, and a new event in the same clock
   // wins over the clear
   always_comb begin
-    irq_clear = '0;
-    if (global_write && (apb_offset == OFS_IRQ_STATUS)) begin
-      for (int b = 0; b < STRB_W; b++) begin
-        irq_clear[8*b+:8] = apb_strb_q[b] ? apb_wdata_q[8*b+:8] : 8'd0;
-      end
+    for (int b = 0; b < STRB_W; b++) begin
+      write_ones[8*b+:8] = apb_strb_q[b] ? apb_wdata_q[8*b+:8] : 8'd0;
     end
   end
 
+  assign irq_clear  = (global_write && (apb_offset == OFS_IRQ_STATUS)) ? write_ones : '0;
+  assign irq2_clear = (global_write && (apb_offset == OFS_IRQ2_STATUS)) ? write_ones : '0;
+
   always_comb begin
-    irq_event = '0;
+    irq_event  = '0;
+    irq2_event = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      irq_event[IRQ_STRIDE*c+:IRQ_STRIDE] = page_irq_event[c];
+      irq_event[IRQ_STRIDE*c+:IRQ_STRIDE]  = page_irq_event[c];
+      irq2_event[IRQ_STRIDE*c+:IRQ_STRIDE] = page_irq2_event[c];
     end
   end
 
@@ -225,7 +247,15 @@ module bmj_apb_regs #(
     end
   end
 
-  assign irq = |(irq_status_q & irq_enable_q);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq2_status_q <= '0;
+    end else if ((irq2_clear != '0) || (irq2_event != '0)) begin
+      irq2_status_q <= ((irq2_status_q & ~irq2_clear) | irq2_event) & IRQ2_MASK;
+    end
+  end
+
+  assign irq = (|(irq_status_q & irq_enable_q)) || (|(irq2_status_q & irq2_enable_q));
 
   // ----------------------------------------------------------------------------
   // Channel pages
@@ -259,7 +289,8 @@ module bmj_apb_regs #(
         .out_disp        (ch_disp[c]),
         .out_mimo_reinit (ch_mimo_reinit[c]),
         .out_sweep_start (ch_sweep_start[c]),
-        .out_irq_event   (page_irq_event[c])
+        .out_irq_event   (page_irq_event[c]),
+        .out_irq2_event  (page_irq2_event[c])
     );
   end
 

@@ -31,7 +31,8 @@ module bmj_apb_regs_page #(
     output logic signed       [bmj_pkg::DISP_W-1:0] out_disp,
     output logic                                    out_mimo_reinit,
     output logic                                    out_sweep_start,
-    output logic              [                7:0] out_irq_event
+    output logic              [                7:0] out_irq_event,
+    output logic              [                7:0] out_irq2_event
 );
 
   import bmj_pkg::DISP_W;
@@ -40,6 +41,8 @@ module bmj_apb_regs_page #(
   import bmj_pkg::SYNTH_W;
   import bmj_pkg::CNT_W;
   import bmj_pkg::SAT_CNT_W;
+  import bmj_pkg::DBP_XI_W;
+  import bmj_pkg::DBP_TAP_W;
   import bmj_pkg::ch_cfg_t;
   import bmj_pkg::cfg_reset;
   import bmj_pkg::mod_e;
@@ -48,10 +51,10 @@ module bmj_apb_regs_page #(
   localparam int DATA_W = 32;
   localparam int STRB_W = DATA_W / 8;
   localparam int OFFSET_W = 8;
-  localparam int NUM_COUNTERS = 7;
+  localparam int NUM_COUNTERS = 8;
   localparam int COUNT_INDEX_W = 3;
-  localparam int COUNT_SLOTS = 1 << COUNT_INDEX_W;
   localparam int INC_W = SAT_CNT_W;
+  localparam int IRQ_EVENTS = 8;
 
   localparam ch_cfg_t CFG_RESET = cfg_reset(LOG2_POINTS);
 
@@ -90,12 +93,20 @@ module bmj_apb_regs_page #(
   localparam logic [OFFSET_W-1:0] OFS_WORDS_INVALID = 8'h70;
   localparam logic [OFFSET_W-1:0] OFS_CYCLE_SLIPS = 8'h74;
   localparam logic [OFFSET_W-1:0] OFS_FEC_SATS = 8'h78;
+  localparam logic [OFFSET_W-1:0] OFS_DBP_SATS = 8'h7C;
   localparam logic [OFFSET_W-1:0] OFS_EST_STATUS = 8'h80;
   localparam logic [OFFSET_W-1:0] OFS_EST_DISP = 8'h84;
   localparam logic [OFFSET_W-1:0] OFS_EST_COST = 8'h88;
   localparam logic [OFFSET_W-1:0] OFS_EST_FREQ = 8'h8C;
   localparam logic [OFFSET_W-1:0] OFS_EST_CYCLES = 8'h90;
   localparam logic [OFFSET_W-1:0] OFS_EST_OVF = 8'h94;
+  localparam logic [OFFSET_W-1:0] OFS_DBP_CTRL = 8'h98;
+  localparam logic [OFFSET_W-1:0] OFS_DBP_XI = 8'h9C;
+  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP01 = 8'hA0;
+  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP23 = 8'hA4;
+  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP45 = 8'hA8;
+  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP67 = 8'hAC;
+  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP8 = 8'hB0;
 
   // Command bits
   localparam int CMD_APPLY = 0;
@@ -121,6 +132,7 @@ module bmj_apb_regs_page #(
   localparam int CNT_WORDS_INVALID = 4;
   localparam int CNT_CYCLE_SLIPS = 5;
   localparam int CNT_FEC_SATS = 6;
+  localparam int CNT_DBP_SATS = 7;
 
   // ----------------------------------------------------------------------------
   // State
@@ -159,16 +171,12 @@ module bmj_apb_regs_page #(
 
   logic        [NUM_COUNTERS-1:0][INC_W-1:0] evt_count_increment;
   logic        [NUM_COUNTERS-1:0][CNT_W-1:0] count_snapshot;
-  logic        [ COUNT_SLOTS-1:0][CNT_W-1:0] count_read;
   logic                                      cmd_snapshot;
   logic                                      cmd_clear;
 
   // ----------------------------------------------------------------------------
   // Read image and decode
   // ----------------------------------------------------------------------------
-  // The counter index has one slot more than there are counters, and it reads zero
-  assign count_read = {{((COUNT_SLOTS - NUM_COUNTERS) * CNT_W) {1'b0}}, count_snapshot};
-
   always_comb begin
     reg_image     = '0;
     reg_mapped    = 1'b1;
@@ -235,6 +243,14 @@ module bmj_apb_regs_page #(
       reg_image = {16'd0, shadow_cfg_q.bps_slip_threshold, 4'd0, shadow_cfg_q.bps_half_window};
       OFS_FEC_SCALE: reg_image = {16'd0, shadow_cfg_q.fec_scale};
       OFS_CD_BAND: reg_image = {{(DATA_W - CD_EDGE_W) {1'b0}}, shadow_cfg_q.cd_edge};
+      OFS_DBP_CTRL: reg_image[0] = shadow_cfg_q.dbp.en;
+      OFS_DBP_XI:
+      reg_image = {{(DATA_W - DBP_XI_W) {shadow_cfg_q.dbp.xi[DBP_XI_W-1]}}, shadow_cfg_q.dbp.xi};
+      OFS_DBP_TAP01: reg_image = {shadow_cfg_q.dbp.taps[1], shadow_cfg_q.dbp.taps[0]};
+      OFS_DBP_TAP23: reg_image = {shadow_cfg_q.dbp.taps[3], shadow_cfg_q.dbp.taps[2]};
+      OFS_DBP_TAP45: reg_image = {shadow_cfg_q.dbp.taps[5], shadow_cfg_q.dbp.taps[4]};
+      OFS_DBP_TAP67: reg_image = {shadow_cfg_q.dbp.taps[7], shadow_cfg_q.dbp.taps[6]};
+      OFS_DBP_TAP8: reg_image = {{(DATA_W - DBP_TAP_W) {1'b0}}, shadow_cfg_q.dbp.taps[8]};
       OFS_STATUS: begin
         reg_image = {
           26'd0, in_stat.mimo_mode, 1'b0, pending_valid_q, in_stat.apply_busy, in_stat.bank_valid
@@ -297,8 +313,8 @@ module bmj_apb_regs_page #(
         reg_status = 1'b1;
       end
       OFS_BANK_SWAPS, OFS_FFT_OVF, OFS_IFFT_OVF, OFS_FARROW_CLAMPS,
-      OFS_WORDS_INVALID, OFS_CYCLE_SLIPS, OFS_FEC_SATS: begin
-        reg_image = count_read[in_offset[COUNT_INDEX_W+1:2]];
+      OFS_WORDS_INVALID, OFS_CYCLE_SLIPS, OFS_FEC_SATS, OFS_DBP_SATS: begin
+        reg_image = count_snapshot[in_offset[COUNT_INDEX_W+1:2]];
         reg_read_only = 1'b1;
         reg_status = 1'b1;
       end
@@ -385,6 +401,25 @@ module bmj_apb_regs_page #(
       end
       OFS_FEC_SCALE:   shadow_cfg_next.fec_scale = reg_merged[15:0];
       OFS_CD_BAND:     shadow_cfg_next.cd_edge = reg_merged[CD_EDGE_W-1:0];
+      OFS_DBP_CTRL:    shadow_cfg_next.dbp.en = reg_merged[0];
+      OFS_DBP_XI:      shadow_cfg_next.dbp.xi = reg_merged[DBP_XI_W-1:0];
+      OFS_DBP_TAP01: begin
+        shadow_cfg_next.dbp.taps[0] = reg_merged[15:0];
+        shadow_cfg_next.dbp.taps[1] = reg_merged[31:16];
+      end
+      OFS_DBP_TAP23: begin
+        shadow_cfg_next.dbp.taps[2] = reg_merged[15:0];
+        shadow_cfg_next.dbp.taps[3] = reg_merged[31:16];
+      end
+      OFS_DBP_TAP45: begin
+        shadow_cfg_next.dbp.taps[4] = reg_merged[15:0];
+        shadow_cfg_next.dbp.taps[5] = reg_merged[31:16];
+      end
+      OFS_DBP_TAP67: begin
+        shadow_cfg_next.dbp.taps[6] = reg_merged[15:0];
+        shadow_cfg_next.dbp.taps[7] = reg_merged[31:16];
+      end
+      OFS_DBP_TAP8:    shadow_cfg_next.dbp.taps[8] = reg_merged[15:0];
       default:         shadow_write = 1'b0;
     endcase
   end
@@ -495,6 +530,7 @@ module bmj_apb_regs_page #(
   assign evt_count_increment[CNT_WORDS_INVALID] = INC_W'(in_evt.word_invalid);
   assign evt_count_increment[CNT_CYCLE_SLIPS] = INC_W'(in_evt.slips);
   assign evt_count_increment[CNT_FEC_SATS] = INC_W'(in_evt.fec_sats);
+  assign evt_count_increment[CNT_DBP_SATS] = INC_W'(in_evt.dbp_sat);
 
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
     bmj_apb_regs_counter #(
@@ -548,6 +584,8 @@ module bmj_apb_regs_page #(
     in_evt.fft_ovf,
     in_evt.bank_swap
   };
+
+  assign out_irq2_event = in_channel_reset ? '0 : {{(IRQ_EVENTS - 1) {1'b0}}, in_evt.dbp_sat};
 
   // ----------------------------------------------------------------------------
   // Outputs

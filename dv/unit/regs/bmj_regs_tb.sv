@@ -10,7 +10,7 @@ module bmj_regs_tb;
   import bmj_regs_tb_pkg::*;
 
   logic clk;
-  tb_meet_tests env;
+  tb_dbp_tests env;
 
   bmj_regs_tb_if #(.NUM_CHANNELS(NC)) tb_if (.clk(clk));
 
@@ -137,6 +137,14 @@ module bmj_regs_tb;
     env.test_irq();
     env.test_irq_clear_meets_events();
     env.test_irq_over_channel_reset();
+    env.test_dbp_registers();
+    env.test_irq2();
+    env.test_dbp_sats();
+    for (int p = 0; p < 2; p++) begin
+      env.period = (p == 0) ? 1 : BLOCK_CLOCKS;
+      env.idle(8);
+      env.test_dbp_commit();
+    end
     env.test_apply();
     env.test_estimator();
     env.test_estimator_saturation();
@@ -159,6 +167,9 @@ module bmj_regs_tb;
     if (env.model.live_at_reset == 0) env.check(0, "no pending set met a reset");
     if (env.model.snapshot_meets_event == 0) env.check(0, "no SNAPSHOT met an event");
     if (env.model.clear_meets_event == 0) env.check(0, "no status clear met an event");
+    if (env.model.clear2_meets_event == 0) env.check(0, "no IRQ2_STATUS clear met an event");
+    $display("register block test: %0d checks of backpropagation registers and IRQ2",
+             env.dbp_checks);
     $display("register block test: %0d checks of requests that meet", env.meet_checks);
     $display("register block test: %0d sweep starts, %0d START_ERROR clears against an error",
              env.model.sweep_starts, env.model.est_clear_meets_error);

@@ -113,6 +113,7 @@ class tb_env;
     if (rng.chance(evt_percent)) evt.fec_sats = 9'(rng.word());
     evt.est_done = rng.chance(evt_percent);
     evt.est_start_error = rng.chance(evt_percent);
+    evt.dbp_sat = rng.chance(evt_percent);
     return evt;
   endfunction
 

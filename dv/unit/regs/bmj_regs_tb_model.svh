@@ -38,6 +38,8 @@ class tb_model;
   // Global page
   logic            [31:0] irq_status;
   logic            [31:0] irq_enable;
+  logic            [31:0] irq2_status;
+  logic            [31:0] irq2_enable;
   logic            [31:0] scratch;
   // Channel pages
   bit                     soft_reset_bit        [          NC];
@@ -59,6 +61,7 @@ class tb_model;
   logic            [31:0] shadow_wmask          [ NUM_SHADOWS];
   logic            [31:0] counter_offset        [NUM_COUNTERS];
   logic            [31:0] irq_mask;
+  logic            [31:0] irq2_mask;
   // Decoded register lookup, filled in new()
   kind_e                  global_kind           [          64];
   logic            [31:0] global_access         [          64];
@@ -76,6 +79,7 @@ class tb_model;
   longint                 live_at_reset;
   longint                 snapshot_meets_event;
   longint                 clear_meets_event;
+  longint                 clear2_meets_event;
   longint                 sweep_starts;
   longint                 est_clear_meets_error;
 
@@ -93,7 +97,14 @@ class tb_model;
         BMJ_CDE_CH_FOE_CTRL_OFFSET,
         BMJ_CDE_CH_BPS_CTRL_OFFSET,
         BMJ_CDE_CH_FEC_SCALE_OFFSET,
-        BMJ_CDE_CH_CD_BAND_OFFSET
+        BMJ_CDE_CH_CD_BAND_OFFSET,
+        BMJ_CDE_CH_DBP_CTRL_OFFSET,
+        BMJ_CDE_CH_DBP_XI_OFFSET,
+        BMJ_CDE_CH_DBP_TAP01_OFFSET,
+        BMJ_CDE_CH_DBP_TAP23_OFFSET,
+        BMJ_CDE_CH_DBP_TAP45_OFFSET,
+        BMJ_CDE_CH_DBP_TAP67_OFFSET,
+        BMJ_CDE_CH_DBP_TAP8_OFFSET
     };
     shadow_reset = '{
         BMJ_CDE_CH_MODE_RESET,
@@ -108,7 +119,14 @@ class tb_model;
         BMJ_CDE_CH_FOE_CTRL_RESET,
         BMJ_CDE_CH_BPS_CTRL_RESET,
         BMJ_CDE_CH_FEC_SCALE_RESET,
-        BMJ_CDE_CH_CD_BAND_RESET
+        BMJ_CDE_CH_CD_BAND_RESET,
+        BMJ_CDE_CH_DBP_CTRL_RESET,
+        BMJ_CDE_CH_DBP_XI_RESET,
+        BMJ_CDE_CH_DBP_TAP01_RESET,
+        BMJ_CDE_CH_DBP_TAP23_RESET,
+        BMJ_CDE_CH_DBP_TAP45_RESET,
+        BMJ_CDE_CH_DBP_TAP67_RESET,
+        BMJ_CDE_CH_DBP_TAP8_RESET
     };
     shadow_wmask = '{
         BMJ_CDE_CH_MODE_MODULATION_MASK,
@@ -159,7 +177,14 @@ class tb_model;
         BMJ_CDE_CH_FOE_CTRL_AVG_LOG2_MASK | BMJ_CDE_CH_FOE_CTRL_EN_MASK,
         BMJ_CDE_CH_BPS_CTRL_HALF_WINDOW_MASK | BMJ_CDE_CH_BPS_CTRL_SLIP_THRESHOLD_MASK,
         BMJ_CDE_CH_FEC_SCALE_VALUE_MASK,
-        BMJ_CDE_CH_CD_BAND_EDGE_MASK
+        BMJ_CDE_CH_CD_BAND_EDGE_MASK,
+        BMJ_CDE_CH_DBP_CTRL_EN_MASK,
+        BMJ_CDE_CH_DBP_XI_XI_MASK,
+        BMJ_CDE_CH_DBP_TAP01_TAP0_MASK | BMJ_CDE_CH_DBP_TAP01_TAP1_MASK,
+        BMJ_CDE_CH_DBP_TAP23_TAP2_MASK | BMJ_CDE_CH_DBP_TAP23_TAP3_MASK,
+        BMJ_CDE_CH_DBP_TAP45_TAP4_MASK | BMJ_CDE_CH_DBP_TAP45_TAP5_MASK,
+        BMJ_CDE_CH_DBP_TAP67_TAP6_MASK | BMJ_CDE_CH_DBP_TAP67_TAP7_MASK,
+        BMJ_CDE_CH_DBP_TAP8_TAP8_MASK
     };
     counter_offset = '{
         BMJ_CDE_CH_BANK_SWAPS_OFFSET,
@@ -168,11 +193,14 @@ class tb_model;
         BMJ_CDE_CH_FARROW_CLAMPS_OFFSET,
         BMJ_CDE_CH_WORDS_INVALID_OFFSET,
         BMJ_CDE_CH_CYCLE_SLIPS_OFFSET,
-        BMJ_CDE_CH_FEC_SATS_OFFSET
+        BMJ_CDE_CH_FEC_SATS_OFFSET,
+        BMJ_CDE_CH_DBP_SATS_OFFSET
     };
 
     irq_mask = '0;
+    irq2_mask = '0;
     for (int c = 0; c < NC; c++) begin
+      irq2_mask[irq_bit(c, BMJ_CDE_IRQ2_EVT_DBP_SAT)]    = 1'b1;
       irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_BANK_SWAP)]    = 1'b1;
       irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_FFT_OVF)]      = 1'b1;
       irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_IFFT_OVF)]     = 1'b1;
@@ -196,6 +224,8 @@ class tb_model;
     add_global(BMJ_CDE_IRQ_STATUS_OFFSET, BMJ_CDE_IRQ_STATUS_ACCESS, K_IRQ_STATUS);
     add_global(BMJ_CDE_IRQ_ENABLE_OFFSET, BMJ_CDE_IRQ_ENABLE_ACCESS, K_IRQ_ENABLE);
     add_global(BMJ_CDE_SCRATCH_OFFSET, BMJ_CDE_SCRATCH_ACCESS, K_SCRATCH);
+    add_global(BMJ_CDE_IRQ2_STATUS_OFFSET, BMJ_CDE_IRQ2_STATUS_ACCESS, K_IRQ2_STATUS);
+    add_global(BMJ_CDE_IRQ2_ENABLE_OFFSET, BMJ_CDE_IRQ2_ENABLE_ACCESS, K_IRQ2_ENABLE);
 
     add_channel(BMJ_CDE_CH_CTRL_OFFSET, BMJ_CDE_CH_CTRL_ACCESS, K_CTRL, 0);
     add_channel(BMJ_CDE_CH_CMD_OFFSET, BMJ_CDE_CH_CMD_ACCESS, K_CMD, 0);
@@ -216,6 +246,13 @@ class tb_model;
     add_channel(BMJ_CDE_CH_BPS_CTRL_OFFSET, BMJ_CDE_CH_BPS_CTRL_ACCESS, K_SHADOW, S_BPS_CTRL);
     add_channel(BMJ_CDE_CH_FEC_SCALE_OFFSET, BMJ_CDE_CH_FEC_SCALE_ACCESS, K_SHADOW, S_FEC_SCALE);
     add_channel(BMJ_CDE_CH_CD_BAND_OFFSET, BMJ_CDE_CH_CD_BAND_ACCESS, K_SHADOW, S_CD_BAND);
+    add_channel(BMJ_CDE_CH_DBP_CTRL_OFFSET, BMJ_CDE_CH_DBP_CTRL_ACCESS, K_SHADOW, S_DBP_CTRL);
+    add_channel(BMJ_CDE_CH_DBP_XI_OFFSET, BMJ_CDE_CH_DBP_XI_ACCESS, K_SHADOW, S_DBP_XI);
+    add_channel(BMJ_CDE_CH_DBP_TAP01_OFFSET, BMJ_CDE_CH_DBP_TAP01_ACCESS, K_SHADOW, S_DBP_TAP01);
+    add_channel(BMJ_CDE_CH_DBP_TAP23_OFFSET, BMJ_CDE_CH_DBP_TAP23_ACCESS, K_SHADOW, S_DBP_TAP23);
+    add_channel(BMJ_CDE_CH_DBP_TAP45_OFFSET, BMJ_CDE_CH_DBP_TAP45_ACCESS, K_SHADOW, S_DBP_TAP45);
+    add_channel(BMJ_CDE_CH_DBP_TAP67_OFFSET, BMJ_CDE_CH_DBP_TAP67_ACCESS, K_SHADOW, S_DBP_TAP67);
+    add_channel(BMJ_CDE_CH_DBP_TAP8_OFFSET, BMJ_CDE_CH_DBP_TAP8_ACCESS, K_SHADOW, S_DBP_TAP8);
     add_channel(BMJ_CDE_CH_STATUS_OFFSET, BMJ_CDE_CH_STATUS_ACCESS, K_STATUS, 0);
     add_channel(BMJ_CDE_CH_DISP_ACTIVE_OFFSET, BMJ_CDE_CH_DISP_ACTIVE_ACCESS, K_DISP_ACTIVE, 0);
     add_channel(BMJ_CDE_CH_TED_TAU_OFFSET, BMJ_CDE_CH_TED_TAU_ACCESS, K_TED_TAU, 0);
@@ -234,6 +271,11 @@ class tb_model;
     reset();
   endfunction
 
+  // XI is as wide as its field, and its sign bit is the field's top bit
+  function int xi_width();
+    return $countones(BMJ_CDE_CH_DBP_XI_XI_MASK);
+  endfunction
+
   function int irq_bit(int c, logic [31:0] event_number);
     return int'(BMJ_CDE_IRQ_CH_STRIDE) * c + int'(event_number);
   endfunction
@@ -250,9 +292,11 @@ class tb_model;
   endfunction
 
   function void reset();
-    irq_status = '0;
-    irq_enable = '0;
-    scratch    = '0;
+    irq_status  = '0;
+    irq_enable  = '0;
+    irq2_status = '0;
+    irq2_enable = '0;
+    scratch     = '0;
     for (int c = 0; c < NC; c++) begin
       soft_reset_bit[c] = 1'b0;
       disp_reg[c]       = '0;
@@ -276,9 +320,11 @@ class tb_model;
 
   // Configuration fields from the register images of a set
   function ch_cfg_t cfg_of(int c);
+    return cfg_of_set(active[c]);
+  endfunction
+
+  function ch_cfg_t cfg_of_set(logic [31:0] img[NUM_SHADOWS]);
     ch_cfg_t cfg;
-    logic [31:0] img[NUM_SHADOWS];
-    img = active[c];
     cfg = '0;
     cfg.modulation = mod_e
         '(field(img[S_MODE], BMJ_CDE_CH_MODE_MODULATION_SHIFT, BMJ_CDE_CH_MODE_MODULATION_MASK));
@@ -369,6 +415,27 @@ class tb_model;
         field(img[S_FEC_SCALE], BMJ_CDE_CH_FEC_SCALE_VALUE_SHIFT, BMJ_CDE_CH_FEC_SCALE_VALUE_MASK));
     cfg.cd_edge =
         10'(field(img[S_CD_BAND], BMJ_CDE_CH_CD_BAND_EDGE_SHIFT, BMJ_CDE_CH_CD_BAND_EDGE_MASK));
+    cfg.dbp.en =
+        1'(field(img[S_DBP_CTRL], BMJ_CDE_CH_DBP_CTRL_EN_SHIFT, BMJ_CDE_CH_DBP_CTRL_EN_MASK));
+    cfg.dbp.xi = 18'(field(img[S_DBP_XI], BMJ_CDE_CH_DBP_XI_XI_SHIFT, BMJ_CDE_CH_DBP_XI_XI_MASK));
+    cfg.dbp.taps[0] = 16
+        '(field(img[S_DBP_TAP01], BMJ_CDE_CH_DBP_TAP01_TAP0_SHIFT, BMJ_CDE_CH_DBP_TAP01_TAP0_MASK));
+    cfg.dbp.taps[1] = 16
+        '(field(img[S_DBP_TAP01], BMJ_CDE_CH_DBP_TAP01_TAP1_SHIFT, BMJ_CDE_CH_DBP_TAP01_TAP1_MASK));
+    cfg.dbp.taps[2] = 16
+        '(field(img[S_DBP_TAP23], BMJ_CDE_CH_DBP_TAP23_TAP2_SHIFT, BMJ_CDE_CH_DBP_TAP23_TAP2_MASK));
+    cfg.dbp.taps[3] = 16
+        '(field(img[S_DBP_TAP23], BMJ_CDE_CH_DBP_TAP23_TAP3_SHIFT, BMJ_CDE_CH_DBP_TAP23_TAP3_MASK));
+    cfg.dbp.taps[4] = 16
+        '(field(img[S_DBP_TAP45], BMJ_CDE_CH_DBP_TAP45_TAP4_SHIFT, BMJ_CDE_CH_DBP_TAP45_TAP4_MASK));
+    cfg.dbp.taps[5] = 16
+        '(field(img[S_DBP_TAP45], BMJ_CDE_CH_DBP_TAP45_TAP5_SHIFT, BMJ_CDE_CH_DBP_TAP45_TAP5_MASK));
+    cfg.dbp.taps[6] = 16
+        '(field(img[S_DBP_TAP67], BMJ_CDE_CH_DBP_TAP67_TAP6_SHIFT, BMJ_CDE_CH_DBP_TAP67_TAP6_MASK));
+    cfg.dbp.taps[7] = 16
+        '(field(img[S_DBP_TAP67], BMJ_CDE_CH_DBP_TAP67_TAP7_SHIFT, BMJ_CDE_CH_DBP_TAP67_TAP7_MASK));
+    cfg.dbp.taps[8] =
+        16'(field(img[S_DBP_TAP8], BMJ_CDE_CH_DBP_TAP8_TAP8_SHIFT, BMJ_CDE_CH_DBP_TAP8_TAP8_MASK));
     return cfg;
   endfunction
 
@@ -422,10 +489,15 @@ class tb_model;
       K_IRQ_STATUS: return irq_status;
       K_IRQ_ENABLE: return irq_enable;
       K_SCRATCH: return scratch;
+      K_IRQ2_STATUS: return irq2_status;
+      K_IRQ2_ENABLE: return irq2_enable;
       K_CTRL: return 32'(soft_reset_bit[c]) << BMJ_CDE_CH_CTRL_SOFT_RESET_SHIFT;
       K_CMD: return '0;
       K_DISP: return sign_extend(disp_reg[c], DISP_W);
-      K_SHADOW: return shadow[c][index];
+      K_SHADOW: begin
+        if (index == S_DBP_XI) return sign_extend(shadow[c][index], xi_width());
+        return shadow[c][index];
+      end
       K_STATUS:
       return ((32'(st.bank_valid) << BMJ_CDE_CH_STATUS_BANK_VALID_SHIFT)
               | (32'(st.apply_busy) << BMJ_CDE_CH_STATUS_APPLY_BUSY_SHIFT)
@@ -484,7 +556,7 @@ class tb_model;
       expect_bit(s, s.sweep[c], sweep_out[c], $sformatf("ch%0d sweep_start", c));
       expect_bit(s, s.soft_reset[c], soft_reset_bit[c], $sformatf("ch%0d soft_reset", c));
     end
-    expect_bit(s, s.irq, |(irq_status & irq_enable), "irq");
+    expect_bit(s, s.irq, (|(irq_status & irq_enable)) || (|(irq2_status & irq2_enable)), "irq");
   endfunction
 
   function void step(tb_sample s);
@@ -494,6 +566,8 @@ class tb_model;
     logic  [     31:0] bytes;
     logic  [     31:0] irq_clear;
     logic  [     31:0] irq_set;
+    logic  [     31:0] irq2_clear;
+    logic  [     31:0] irq2_set;
     logic  [CMD_W-1:0] cmd        [NC];
     bit                est_clear  [NC];
     bit                hold;
@@ -509,7 +583,8 @@ class tb_model;
     end
     check_outputs(s);
 
-    irq_clear = '0;
+    irq_clear  = '0;
+    irq2_clear = '0;
     foreach (cmd[i]) cmd[i] = '0;
     foreach (est_clear[i]) est_clear[i] = 1'b0;
 
@@ -536,6 +611,9 @@ class tb_model;
           case (kind)
             K_IRQ_STATUS: irq_clear = s.pwdata & bytes;
             K_IRQ_ENABLE: irq_enable = ((irq_enable & ~bytes) | (s.pwdata & bytes)) & irq_mask;
+            K_IRQ2_STATUS: irq2_clear = s.pwdata & bytes;
+            K_IRQ2_ENABLE:
+            irq2_enable = ((irq2_enable & ~bytes) | (s.pwdata & bytes)) & irq2_mask;
             K_SCRATCH:    scratch = (scratch & ~bytes) | (s.pwdata & bytes);
             K_CTRL: begin
               if (s.pstrb[0]) soft_reset_bit[c] = s.pwdata[BMJ_CDE_CH_CTRL_SOFT_RESET_SHIFT];
@@ -563,7 +641,8 @@ class tb_model;
     end
 
     // Channels
-    irq_set = '0;
+    irq_set  = '0;
+    irq2_set = '0;
     for (int ch = 0; ch < NC; ch++) begin
       bit              commit;
       bit              snapshot;
@@ -618,6 +697,7 @@ class tb_model;
       increment[C_WORDS_INVALID] = longint'(evt.word_invalid);
       increment[C_CYCLE_SLIPS] = longint'(evt.slips);
       increment[C_FEC_SATS] = longint'(evt.fec_sats);
+      increment[C_DBP_SATS] = longint'(evt.dbp_sat);
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         if (s.in_reset[ch]) begin
           count[ch][i] = 0;
@@ -639,10 +719,13 @@ class tb_model;
         if (evt.fec_sats != 0) irq_set[irq_bit(ch, BMJ_CDE_IRQ_EVT_FEC_SAT)] = 1'b1;
         if (evt.word_invalid) irq_set[irq_bit(ch, BMJ_CDE_IRQ_EVT_WORD_INVALID)] = 1'b1;
         if (evt.est_done) irq_set[irq_bit(ch, BMJ_CDE_IRQ_EVT_SWEEP_DONE)] = 1'b1;
+        if (evt.dbp_sat) irq2_set[irq_bit(ch, BMJ_CDE_IRQ2_EVT_DBP_SAT)] = 1'b1;
       end
     end
     if ((irq_clear & irq_set & irq_mask) != 0) clear_meets_event++;
-    irq_status = ((irq_status & ~irq_clear) | irq_set) & irq_mask;
+    if ((irq2_clear & irq2_set & irq2_mask) != 0) clear2_meets_event++;
+    irq_status  = ((irq_status & ~irq_clear) | irq_set) & irq_mask;
+    irq2_status = ((irq2_status & ~irq2_clear) | irq2_set) & irq2_mask;
   endfunction
 
   // Bulk advance of counters over clocks with a constant event and no transfer
@@ -655,6 +738,7 @@ class tb_model;
     increment[C_WORDS_INVALID] = longint'(evt.word_invalid);
     increment[C_CYCLE_SLIPS] = longint'(evt.slips);
     increment[C_FEC_SATS] = longint'(evt.fec_sats);
+    increment[C_DBP_SATS] = longint'(evt.dbp_sat);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       count[c][i] = count[c][i] + increment[i] * longint'(clocks);
       if (count[c][i] > COUNT_MAX) count[c][i] = COUNT_MAX;

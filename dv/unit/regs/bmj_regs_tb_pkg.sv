@@ -37,8 +37,8 @@ package bmj_regs_tb_pkg;
   // Register header constants, generated from include/bmj_cde_regs.h
   `include "bmj_cde_regs.svh"
 
-  localparam int NUM_SHADOWS = 13;
-  localparam int NUM_COUNTERS = 7;
+  localparam int NUM_SHADOWS = 20;
+  localparam int NUM_COUNTERS = 8;
   localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
 
   typedef enum int {
@@ -51,6 +51,8 @@ package bmj_regs_tb_pkg;
     K_IRQ_STATUS,
     K_IRQ_ENABLE,
     K_SCRATCH,
+    K_IRQ2_STATUS,
+    K_IRQ2_ENABLE,
     K_CTRL,
     K_CMD,
     K_DISP,
@@ -84,6 +86,13 @@ package bmj_regs_tb_pkg;
   localparam int S_BPS_CTRL = 10;
   localparam int S_FEC_SCALE = 11;
   localparam int S_CD_BAND = 12;
+  localparam int S_DBP_CTRL = 13;
+  localparam int S_DBP_XI = 14;
+  localparam int S_DBP_TAP01 = 15;
+  localparam int S_DBP_TAP23 = 16;
+  localparam int S_DBP_TAP45 = 17;
+  localparam int S_DBP_TAP67 = 18;
+  localparam int S_DBP_TAP8 = 19;
 
   // Counter order
   localparam int C_BANK_SWAPS = 0;
@@ -93,6 +102,7 @@ package bmj_regs_tb_pkg;
   localparam int C_WORDS_INVALID = 4;
   localparam int C_CYCLE_SLIPS = 5;
   localparam int C_FEC_SATS = 6;
+  localparam int C_DBP_SATS = 7;
 
   localparam int CMD_W = 6;
 
@@ -152,5 +162,6 @@ package bmj_regs_tb_pkg;
   `include "bmj_regs_tb_env.svh"
   `include "bmj_regs_tb_tests.svh"
   `include "bmj_regs_tb_tests_meet.svh"
+  `include "bmj_regs_tb_tests_dbp.svh"
 
 endpackage

@@ -43,6 +43,10 @@ class tb_tests extends tb_env;
     check(!error && data == BMJ_CDE_IRQ_ENABLE_RESET, "IRQ_ENABLE reset");
     read(BMJ_CDE_SCRATCH_OFFSET, data, error);
     check(!error && data == BMJ_CDE_SCRATCH_RESET, "SCRATCH reset");
+    read(BMJ_CDE_IRQ2_STATUS_OFFSET, data, error);
+    check(!error && data == BMJ_CDE_IRQ2_STATUS_RESET, "IRQ2_STATUS reset");
+    read(BMJ_CDE_IRQ2_ENABLE_OFFSET, data, error);
+    check(!error && data == BMJ_CDE_IRQ2_ENABLE_RESET, "IRQ2_ENABLE reset");
 
     for (int c = 0; c < NC; c++) begin
       read(ch_addr(c, BMJ_CDE_CH_CTRL_OFFSET), data, error);
@@ -479,7 +483,8 @@ class tb_tests extends tb_env;
     evt_constant.word_invalid = 1'b1;
     evt_constant.slips = 8'd3;
     evt_constant.fec_sats = 9'd5;
-    k = '{1, 0, 1, 1, 1, 3, 5};
+    evt_constant.dbp_sat = 1'b1;
+    k = '{1, 0, 1, 1, 1, 3, 5, 1};
     evt_mode[c] = EVT_CONSTANT;
     idle(5);
     transfer(1'b1, ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), BMJ_CDE_CH_CMD_SNAPSHOT_MASK, 4'hF, data,
@@ -915,7 +920,8 @@ class tb_tests extends tb_env;
     foreach (evt_mode[c]) evt_mode[c] = EVT_OFF;
     idle(2);
     for (int c = 0; c < NC; c++) model.add_events(c, full, clocks);
-    model.irq_status = model.irq_status | model.irq_mask;
+    model.irq_status  = model.irq_status | model.irq_mask;
+    model.irq2_status = model.irq2_status | model.irq2_mask;
     foreach (model.est_error[c]) model.est_error[c] = 1'b1;
     monitor_on = 1'b1;
     idle(1);
@@ -927,6 +933,8 @@ class tb_tests extends tb_env;
       if (c == 0) $display("event burst: %0d clocks, FEC_SATS at %08h", clocks, data);
       read(ch_addr(c, BMJ_CDE_CH_WORDS_INVALID_OFFSET), data, error);
       check(longint'(data) == clocks, "WORDS_INVALID after burst");
+      read(ch_addr(c, BMJ_CDE_CH_DBP_SATS_OFFSET), data, error);
+      check(longint'(data) == clocks, "DBP_SATS after burst");
     end
     foreach (evt_mode[c]) evt_mode[c] = EVT_RANDOM;
   endtask
@@ -948,10 +956,11 @@ class tb_tests extends tb_env;
       if (rng.chance(20)) idle(rng.below(6));
       if (rng.chance(3)) evt_percent = rng.below(60);
       if (choice < 30) begin
-        addr = 12'((rng.below(NC + 1) << 8) + (rng.below(40) << 2));
+        addr = 12'((rng.below(NC + 1) << 8) + (rng.below(46) << 2));
         transfer(1'b0, addr, '0, '0, data, error, waits, done);
       end else if (choice < 50) begin
-        addr = ch_addr(c, 32'(rng.below(15) << 2) + 32'h8);
+        if (rng.chance(70)) addr = ch_addr(c, 32'(rng.below(15) << 2) + 32'h8);
+        else addr = ch_addr(c, BMJ_CDE_CH_DBP_CTRL_OFFSET + 32'(rng.below(7) << 2));
         transfer(1'b1, addr, rng.word(), 4'(rng.word()), data, error, waits, done);
       end else if (choice < 72) begin
         logic [31:0] bits;
@@ -961,8 +970,8 @@ class tb_tests extends tb_env;
                  ) ? 4'hF : 4'(rng.word()), data, error, waits, done);
         if (!error) check(waits <= BLOCK_CLOCKS, "COMMIT wait too long");
       end else if (choice < 80) begin
-        transfer(1'b0, ch_addr(c, 32'h60 + 32'(rng.below(7) << 2)), '0, '0, data, error, waits,
-                 done);
+        transfer(1'b0, ch_addr(c, model.counter_offset[rng.below(NUM_COUNTERS)]), '0, '0, data,
+                 error, waits, done);
       end else if (choice < 84) begin
         transfer(1'b1, ch_addr(c, BMJ_CDE_CH_CTRL_OFFSET), 32'(rng.chance(30)), 4'(rng.word()),
                  data, error, waits, done);
@@ -972,7 +981,7 @@ class tb_tests extends tb_env;
         addr = 12'((rng.below(16) << 8) + (rng.below(64) << 2));
         transfer(rng.chance(50), addr, rng.word(), 4'(rng.word()), data, error, waits, done);
       end else if (choice < 96) begin
-        transfer(1'b1, BMJ_CDE_IRQ_STATUS_OFFSET + 32'(rng.below(3) << 2), rng.word(),
+        transfer(1'b1, BMJ_CDE_IRQ_STATUS_OFFSET + 32'(rng.below(5) << 2), rng.word(),
                  4'(rng.word()), data, error, waits, done);
       end else if (choice < 99) begin
         transfer(1'b1, ch_addr(c, BMJ_CDE_CH_EST_STATUS_OFFSET), rng.word(), 4'(rng.word()), data,

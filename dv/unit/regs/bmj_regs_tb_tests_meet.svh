@@ -415,7 +415,8 @@ class tb_meet_tests extends tb_tests;
     evt_constant.word_invalid = 1'b1;
     evt_constant.slips = 8'd7;
     evt_constant.fec_sats = 9'd300;
-    increment = '{1, 1, 1, 1, 1, 7, 300};
+    evt_constant.dbp_sat = 1'b1;
+    increment = '{1, 1, 1, 1, 1, 7, 300, 1};
     idle(2);
     for (int c = 0; c < NC; c++) begin
       evt_mode[c] = EVT_CONSTANT;

@@ -131,7 +131,7 @@ def parse_fields(text, where):
 def read_spec(path):
     text = path.read_text()
     lines = text.splitlines()
-    spec = {"global": None, "channel": None, "events": None, "builds": None}
+    spec = {"global": None, "channel": None, "events": None, "events2": None, "builds": None}
     for header, rows in simple_tables(lines):
         key = [untick(h) for h in header]
         if key == ["Offset", "Name", "Type", "Reset", "Fields"]:
@@ -140,7 +140,10 @@ def read_spec(path):
                 raise CheckError("more than two register tables")
             spec[slot] = rows
         elif key == ["e", "Event"]:
-            spec["events"] = rows
+            slot = "events" if spec["events"] is None else "events2"
+            if spec[slot] is not None:
+                raise CheckError("more than two interrupt event tables")
+            spec[slot] = rows
         elif key == ["Parameter", "Large build", "Small build"]:
             spec["builds"] = rows
     for name, value in spec.items():
@@ -268,11 +271,15 @@ def expected_macros(spec):
     stride = spec["irq_stride"]
     want[PREFIX + "IRQ_CH_STRIDE"] = stride
     functions[PREFIX + "IRQ_BIT"] = (2, lambda c, e: stride * c + e)
-    events = set()
-    for cells in spec["events"]:
-        number = parse_int(cells[0], "event table")
-        if "Reserved" not in cells[1]:
-            events.add(number)
+    events = {}
+    for prefix, table in (("IRQ_EVT_", "events"), ("IRQ2_EVT_", "events2")):
+        events[PREFIX + prefix] = set()
+        for cells in spec[table]:
+            number = parse_int(cells[0], "event table")
+            if number >= stride:
+                raise CheckError(f"event {number} does not fit the interrupt stride")
+            if "Reserved" not in cells[1]:
+                events[PREFIX + prefix].add(number)
     return want, functions, events
 
 
@@ -345,10 +352,13 @@ def compare(spec, objects, functions):
     if len(access_values) != len(access_names):
         errors.append("access type codes are not distinct")
 
-    event_names = {n for n in objects if n.startswith(PREFIX + "IRQ_EVT_")}
-    have_events = {resolve(objects, n) for n in event_names}
-    if have_events != events or len(event_names) != len(events):
-        errors.append(f"interrupt events {sorted(have_events)} differ from {sorted(events)}")
+    event_names = set()
+    for prefix, numbers in events.items():
+        names = {n for n in objects if n.startswith(prefix)}
+        have_events = {resolve(objects, n) for n in names}
+        if have_events != numbers or len(names) != len(numbers):
+            errors.append(f"{prefix}* events {sorted(have_events)} differ from {sorted(numbers)}")
+        event_names |= names
 
     for name, value in want.items():
         if name not in objects:
