@@ -118,4 +118,9 @@ C9     The vectoring CORDIC scaled its angle table down only, so an    Low      
 C10    The phase search's minimum search covered 32 test phases, its   Low       Elaboration stops outside the supported sizes (test   Verilator lint runs at unsupported sizes, once,
        unwrap 64 and its window 16 to 64 symbols, with no check at                phases a power of two to 32, window 16 to 64          outside CI
        other sizes.                                                               symbols).
+C11    The register block formed ``pready`` as the synchronized reset  Low       The reset synchronizer has a second last stage, kept  ``unit-regs`` structural check that no gate path
+       AND no held COMMIT, so the reset net fed a port through a gate             apart in synthesis, whose only load is ``pready``.    leads from the reset to ``pready``, which failed
+       against the house rule that a reset reaches reset pins only.               It rises at the same edge, so the port's behaviour    before the fix; bound assertion that the copy
+                                                                                  is unchanged.                                         equals the reset; ``top-small`` (gaps,
+                                                                                                                                        global_reset)
 =====  ==============================================================  ========  ====================================================  ==============================================

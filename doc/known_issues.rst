@@ -144,11 +144,6 @@ none                                   The first delay commutators of the 1024-p
                                        flops, not RAM behind the wrapper. Each delays two words of 256 lanes, and the register-
                                        file macro is 64 rows deep, so a macro version would take 256 macros of which two rows are
                                        used. Every other array over 4,096 bits maps onto macros.
-none                                   The register block forms the APB ready (``pready``) with the synchronized reset as a data
-                                       term. The reset comes from a flip-flop, so the path is timed, and the register unit test
-                                       and the equivalence check of the routed register block pass, but a reset is used as data
-                                       against the house rule. It was found by reading the code after the RTL was frozen for the
-                                       synthesis and layout runs of this tree, and is not changed.
 none                                   On two threads of a loaded host the equivalence checks of ``bps_s16`` and ``fft_fwd16``
                                        took 2,883 s and 2,479 s of their 3,600 s budget. A busier host can push them past it,
                                        which ends as no answer and fails the row.

@@ -33,6 +33,8 @@ Port                Dir    Type                                       Meaning
 ==================  =====  =========================================  ========================================
 ``clk``             in     ``logic``                                  Clock
 ``rst_n``           in     ``logic``                                  Synchronized global reset, active low
+``sync_released``   in     ``logic``                                  High once ``rst_n`` is released, from the
+                                                                      synchronizer's second last stage
 ``psel``            in     ``logic``                                  APB4 select
 ``penable``         in     ``logic``                                  APB4 enable
 ``pwrite``          in     ``logic``                                  APB4 write
@@ -76,12 +78,21 @@ Signal       Logic in the access phase
 ===========  ========================================================================================
 ``prdata``   Combinational from the capture flops and register state, never from an APB input. A read
              returns the register as it stands in the clock in which the transfer completes.
-``pready``   ``rst_n`` and not a held COMMIT. The hold term uses ``psel``, ``penable``, the channel's
-             ``ch_boundary`` and ``ch_in_reset`` combinationally.
+``pready``   ``sync_released`` and not a held COMMIT. The hold term uses ``psel``, ``penable``, the
+             channel's ``ch_boundary`` and ``ch_in_reset`` combinationally.
 ``pslverr``  ``psel`` and ``penable`` and ``pready`` and the decoded error. The error term uses the
              channel's ``ch_in_reset`` of the completing clock, so an access in the first clock after
              a channel reset ends is accepted.
 ===========  ========================================================================================
+
+The reset synchronizer of the top level (``bmj_rst_sync``) has two last stages that sample its first
+stage side by side. One drives ``rst_n``, which reaches only the reset pins of the block's flops.
+The other, kept apart from it in synthesis, drives ``sync_released``, whose only load is
+``pready``. Both are cleared at once when the global reset asserts and rise at the same edge, so
+``pready`` is low exactly while the block is in reset, as the interface specification requires,
+and the port is formed from a flop and never from the reset net. The two stages can differ only
+when the first stage stays metastable for a whole clock, which is the synchronizer's own failure
+case.
 
 A register write takes effect at the rising edge that ends its access phase, so the next transfer
 reads the new value. The global registers ``ID``, ``VERSION``, ``BUILD``, ``DISP_MAX`` and
@@ -224,6 +235,15 @@ page and interrupt bit macros and the event numbers of both interrupt tables, an
 different constant and on any line of the header it cannot parse. It does not check the interrupt
 event names, which the specification gives only as descriptions. It writes the header constants as
 a SystemVerilog include, which the testbench uses for every address, reset value and field.
+
+``dv/unit/regs/check_ready.ys``, which ``run.sh`` runs before the simulations, reads the block
+at the large build's sizes with the open synthesis tool, flattens it and checks its structure. The
+reset must reach flops, no path of gates may lead from ``rst_n`` to ``pready``, and one must lead
+from ``sync_released`` to ``pready``. The check failed on the block as it was before
+``sync_released`` was added, where ``pready`` took ``rst_n`` through an AND gate. The bound checker
+asserts that ``sync_released`` equals ``rst_n`` at every change of either, which checks the top
+level's wiring whenever the top-level testbench runs. The unit testbenches drive both ports from
+one signal, so the behaviour they check is the same as before.
 
 The unit testbench (``dv/unit/regs``) is class based. A model written from the interface
 specification steps once per clock from the sampled inputs and checks every output of the block in
@@ -376,5 +396,9 @@ no routing or rule fault and positive slack at both corners, and the routed netl
 equal to the RTL (``make pnr``). Its netlist passes the unit testbench at three seeds in each
 build and the reset check (``make gls``), in runs made before the tests of requests that meet were
 added. The figures are in the tool set document (Bermejo-CDE tool set, sections Synthesis and
-timing, Layout and Netlist simulation). Those runs were made before the backpropagation registers
-and the second interrupt pair were added, and have not been repeated with them.
+timing, Layout and Netlist simulation). Those runs were made before the backpropagation registers,
+the second interrupt pair and ``sync_released`` were added. With them the layout alone was
+repeated (``make pnr``, row ``regs``). It has 25,408 cells after synthesis and 32,242 routed, no
+routing or rule fault, 779.5 ps of setup and 72.1 ps of hold slack at the slow corner and
+1,351.7 ps and 31.1 ps at the fast corner, and the routed netlist is proved equal to the RTL.
+``make synth`` and ``make gls`` have not been repeated with them.

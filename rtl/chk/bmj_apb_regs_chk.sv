@@ -10,6 +10,7 @@ module bmj_apb_regs_chk #(
 ) (
     input logic                                                     clk,
     input logic                                                     rst_n,
+    input logic                                                     sync_released,
     input logic                                                     psel,
     input logic                                                     penable,
     input logic                                                     pwrite,
@@ -73,6 +74,7 @@ module bmj_apb_regs_chk #(
   // Checked on every change, because the reset asserts between clock edges
   always_comb begin
     a_pready_low_in_reset : assert final (rst_n || !pready);
+    a_released_with_reset : assert final (sync_released == rst_n);
   end
 
   a_response_known :
@@ -183,6 +185,7 @@ bind bmj_apb_regs bmj_apb_regs_chk #(
 ) u_bmj_apb_regs_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .sync_released (sync_released),
     .psel          (psel),
     .penable       (penable),
     .pwrite        (pwrite),

@@ -11,6 +11,7 @@ module bmj_apb_regs #(
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
+    input  logic                                                      sync_released,
     // APB4
     input  logic                                                      psel,
     input  logic                                                      penable,
@@ -307,7 +308,10 @@ module bmj_apb_regs #(
   end
 
   assign prdata  = read_data;
-  assign pready  = rst_n && !(|page_hold);
+  // The release comes from the synchronizer's own copy flop, which rises at
+  // the edge that releases rst_n, so no gate path leads from the reset net to
+  // a port
+  assign pready  = sync_released && !(|page_hold);
   assign pslverr = apb_complete && (global_error || page_missing || (|page_error));
 
 endmodule

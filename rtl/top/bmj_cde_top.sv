@@ -38,6 +38,7 @@ module bmj_cde_top
   // Resets
   // --------------------------------------------------------------------------
   logic                    sync_all_rst_n;
+  logic                    sync_regs_released;
   logic [NUM_CHANNELS-1:0] reset_chan_rst_n;
   logic [NUM_CHANNELS-1:0] reset_regs_in_reset;
   logic [NUM_CHANNELS-1:0] regs_reset_soft;
@@ -45,9 +46,10 @@ module bmj_cde_top
   bmj_rst_sync #(
       .STAGES(2)
   ) u_rst_sync (
-      .clk      (clk),
-      .in_rst_n (rst_n),
-      .out_rst_n(sync_all_rst_n)
+      .clk         (clk),
+      .in_rst_n    (rst_n),
+      .out_rst_n   (sync_all_rst_n),
+      .out_released(sync_regs_released)
   );
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_ch_reset
@@ -83,6 +85,7 @@ module bmj_cde_top
   ) u_regs (
       .clk           (clk),
       .rst_n         (sync_all_rst_n),
+      .sync_released (sync_regs_released),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),

@@ -17,6 +17,7 @@ module bmj_regs_tb;
   // ----------------------------------------------------------------------------
   // Design under test
   // ----------------------------------------------------------------------------
+  // One signal stands for both last stages of the reset synchronizer
   bmj_apb_regs #(
       .NUM_CHANNELS(NC),
       .FFT_POINTS  (FFT_POINTS),
@@ -25,6 +26,7 @@ module bmj_regs_tb;
   ) u_dut (
       .clk           (clk),
       .rst_n         (tb_if.rst_n),
+      .sync_released (tb_if.rst_n),
       .psel          (tb_if.psel),
       .penable       (tb_if.penable),
       .pwrite        (tb_if.pwrite),

@@ -48,6 +48,7 @@ module bmj_regs_tb_reset;
   // ----------------------------------------------------------------------------
   // Design under test
   // ----------------------------------------------------------------------------
+  // One signal stands for both last stages of the reset synchronizer
   bmj_apb_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .FFT_POINTS  (FFT_POINTS),
@@ -56,6 +57,7 @@ module bmj_regs_tb_reset;
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .sync_released (rst_n),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),

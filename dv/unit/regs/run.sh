@@ -17,6 +17,11 @@ source "$root/dv/coverage/hooks.sh"
 # Header against the specification, then its constants for the testbench
 python3 "$here/check_header.py" --svh "$build/bmj_cde_regs.svh"
 
+# pready reaches the reset only through flops
+TMPDIR=/tmp yosys -q -l "$build/check_ready.log" -s "$here/check_ready.ys" > /dev/null ||
+  { tail -n 5 "$build/check_ready.log"; echo "check_ready: FAIL"; exit 1; }
+echo "check_ready: PASS"
+
 sources=(
   rtl/pkg/bmj_pkg.sv
   rtl/regs/bmj_apb_regs_counter.sv

@@ -15,6 +15,7 @@ module bmj_apb_regs #(
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
+    input  logic                                                      sync_released,
     input  logic                                                      psel,
     input  logic                                                      penable,
     input  logic                                                      pwrite,
@@ -47,6 +48,7 @@ module bmj_apb_regs #(
   bmj_apb_regs_gates u_gates (
       .clk           (clk),
       .rst_n         (rst_n),
+      .sync_released (sync_released),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
