@@ -169,9 +169,14 @@ def main():
         lines = [text[:header.end()]]
         for direction, name, width, _ in ports:
             lines.append("  %s %s%s;" % (direction, width + " " if width else "", name))
-        internal = sorted({b for _, _, pins, _ in instances for _, bits in pins for b in bits
-                           if b not in port_dir and re.fullmatch(r"\w+", b)} - declared)
-        lines += ["  wire %s;" % b for b in internal]
+        internal = {b for _, _, pins, _ in instances for _, bits in pins for b in bits
+                    if b not in port_dir and re.fullmatch(r"\w+", b)}
+        # An escaped name at a box pin is declared too, because an implicit
+        # net with a dot in its name reads as a hierarchical reference
+        internal |= {b for cell, _, pins, _ in instances if not LIB_CELL.fullmatch(cell)
+                     for _, bits in pins for b in bits
+                     if b not in port_dir and re.fullmatch(r"\\\S+", b)}
+        lines += ["  wire %s;" % net_text(b) for b in sorted(internal - declared)]
         lines += [source for cell, _, _, source in instances if not LIB_CELL.fullmatch(cell)]
         lines += [routed_body.rstrip("\n"), "endmodule"]
         with open(joined_path, "w") as handle:
