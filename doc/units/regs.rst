@@ -401,4 +401,7 @@ the second interrupt pair and ``sync_released`` were added. With them the layout
 repeated (``make pnr``, row ``regs``). It has 25,408 cells after synthesis and 32,242 routed, no
 routing or rule fault, 779.5 ps of setup and 72.1 ps of hold slack at the slow corner and
 1,351.7 ps and 31.1 ps at the fast corner, and the routed netlist is proved equal to the RTL.
-``make synth`` and ``make gls`` have not been repeated with them.
+Its synthesized netlist passed the unit testbench at seed 1 of each build and the reset check
+(``make gls-tb`` with ``GLS_TESTBENCHES=regs GLS_SEEDS=1``), and the reset from unknown state
+(``make gls-units`` with ``GLS_UNITS=regs``). ``make synth`` and the other seeds of the netlist
+simulation have not been repeated with them.
