@@ -128,4 +128,9 @@ C11    The requirement that no channel waits for more than three       Medium   
        ``sweep_all_large`` had never run.                                         estimator in CI checks every grant and wait against   and the next channel reset; ``sweep_all_large``
                                                                                   a reference of the rule. The scheduler needed no      not run
                                                                                   change.
+C12    The register block formed ``pready`` as the synchronized reset  Low       The reset synchronizer has a second last stage, kept  ``unit-regs`` structural check that no gate path
+       AND no held COMMIT, so the reset net fed a port through a gate             apart in synthesis, whose only load is ``pready``.    leads from the reset to ``pready``, which failed
+       against the house rule that a reset reaches reset pins only.               It rises at the same edge, so the port's behaviour    before the fix; bound assertion that the copy
+                                                                                  is unchanged.                                         equals the reset; ``top-small`` (gaps,
+                                                                                                                                        global_reset)
 =====  ==============================================================  ========  ====================================================  ==============================================

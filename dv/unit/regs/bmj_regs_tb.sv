@@ -10,13 +10,14 @@ module bmj_regs_tb;
   import bmj_regs_tb_pkg::*;
 
   logic clk;
-  tb_meet_tests env;
+  tb_dbp_tests env;
 
   bmj_regs_tb_if #(.NUM_CHANNELS(NC)) tb_if (.clk(clk));
 
   // ----------------------------------------------------------------------------
   // Design under test
   // ----------------------------------------------------------------------------
+  // One signal stands for both last stages of the reset synchronizer
   bmj_apb_regs #(
       .NUM_CHANNELS(NC),
       .FFT_POINTS  (FFT_POINTS),
@@ -25,6 +26,7 @@ module bmj_regs_tb;
   ) u_dut (
       .clk           (clk),
       .rst_n         (tb_if.rst_n),
+      .sync_released (tb_if.rst_n),
       .psel          (tb_if.psel),
       .penable       (tb_if.penable),
       .pwrite        (tb_if.pwrite),
@@ -137,6 +139,14 @@ module bmj_regs_tb;
     env.test_irq();
     env.test_irq_clear_meets_events();
     env.test_irq_over_channel_reset();
+    env.test_dbp_registers();
+    env.test_irq2();
+    env.test_dbp_sats();
+    for (int p = 0; p < 2; p++) begin
+      env.period = (p == 0) ? 1 : BLOCK_CLOCKS;
+      env.idle(8);
+      env.test_dbp_commit();
+    end
     env.test_apply();
     env.test_estimator();
     env.test_estimator_saturation();
@@ -159,6 +169,9 @@ module bmj_regs_tb;
     if (env.model.live_at_reset == 0) env.check(0, "no pending set met a reset");
     if (env.model.snapshot_meets_event == 0) env.check(0, "no SNAPSHOT met an event");
     if (env.model.clear_meets_event == 0) env.check(0, "no status clear met an event");
+    if (env.model.clear2_meets_event == 0) env.check(0, "no IRQ2_STATUS clear met an event");
+    $display("register block test: %0d checks of backpropagation registers and IRQ2",
+             env.dbp_checks);
     $display("register block test: %0d checks of requests that meet", env.meet_checks);
     $display("register block test: %0d sweep starts, %0d START_ERROR clears against an error",
              env.model.sweep_starts, env.model.est_clear_meets_error);

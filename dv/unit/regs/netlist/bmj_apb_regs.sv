@@ -15,6 +15,7 @@ module bmj_apb_regs #(
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
+    input  logic                                                      sync_released,
     input  logic                                                      psel,
     input  logic                                                      penable,
     input  logic                                                      pwrite,
@@ -38,7 +39,7 @@ module bmj_apb_regs #(
     input  bmj_pkg::ch_stat_t [NUM_CHANNELS-1:0]                      ch_stat
 );
 
-  localparam int NUM_COUNTERS = 7;
+  localparam int NUM_COUNTERS = 8;
   localparam int CNT_W = 32;
 
   // ----------------------------------------------------------------------------
@@ -47,6 +48,7 @@ module bmj_apb_regs #(
   bmj_apb_regs_gates u_gates (
       .clk           (clk),
       .rst_n         (rst_n),
+      .sync_released (sync_released),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
