@@ -7,6 +7,8 @@ import numpy as np
 import scipy.fft as sfft
 import scipy.signal as ssig
 
+import fiber
+
 # ----------------------------------------------------------------------------
 # Rates and constants
 # ----------------------------------------------------------------------------
@@ -177,30 +179,34 @@ def generate(p, rng):
     modulation_of = np.full(count, p["modulation"], dtype=np.int8)
     if p["mod_change_clock"] >= 0:
         modulation_of[k_index >= SYMS * p["mod_change_clock"]] = p["mod_after"]
-    sym = transmit_symbols(rng, count, modulation_of)
-
-    # Pulse shaping on the transmitter grid, then onto the receiver grid
-    h = rrc_taps()
-    centre = PULSE_SPAN * TX_OS
-    pos = (q - k_min) * TX_OS + centre
-    sig = np.empty((2, total), dtype=complex)
-    for pol in range(2):
-        shaped = ssig.upfirdn(h, sym[pol], up=TX_OS)
-        sig[pol] = lagrange6(shaped, pos)
-
     dt = TS / WAVE_OS
     t = (m - WAVE_PAD) * dt
-
-    # Transmitter laser phase noise
-    if p["tx_linewidth_hz"] > 0:
-        steps = rng.standard_normal(total) * np.sqrt(2 * np.pi * p["tx_linewidth_hz"] * dt)
-        sig = sig * np.exp(1j * np.cumsum(steps))[None, :]
-
-    # Chromatic dispersion
     freq = sfft.fftfreq(total, dt)
-    if p["disp_ps_nm"] != 0:
-        hcd = cd_response(freq, p["disp_ps_nm"], +1.0)
-        sig = sfft.ifft(sfft.fft(sig, axis=1) * hcd[None, :], axis=1)
+
+    # The fiber link propagates a periodic pattern and applies the dispersion itself
+    if p["link"]:
+        sym, sig, link_info = fiber.received_field(p, q, k_index)
+    else:
+        sym = transmit_symbols(rng, count, modulation_of)
+
+        # Pulse shaping on the transmitter grid, then onto the receiver grid
+        h = rrc_taps()
+        centre = PULSE_SPAN * TX_OS
+        pos = (q - k_min) * TX_OS + centre
+        sig = np.empty((2, total), dtype=complex)
+        for pol in range(2):
+            shaped = ssig.upfirdn(h, sym[pol], up=TX_OS)
+            sig[pol] = lagrange6(shaped, pos)
+
+        # Transmitter laser phase noise
+        if p["tx_linewidth_hz"] > 0:
+            steps = rng.standard_normal(total) * np.sqrt(2 * np.pi * p["tx_linewidth_hz"] * dt)
+            sig = sig * np.exp(1j * np.cumsum(steps))[None, :]
+
+        # Chromatic dispersion
+        if p["disp_ps_nm"] != 0:
+            hcd = cd_response(freq, p["disp_ps_nm"], +1.0)
+            sig = sfft.ifft(sfft.fft(sig, axis=1) * hcd[None, :], axis=1)
 
     # Polarization rotation
     jones = np.array(p["jones"], dtype=complex)
@@ -254,6 +260,7 @@ def generate(p, rng):
         "tx_k0": k_min,
         "tx_mod": modulation_of,
         "signal_power": power,
+        "link": link_info if p["link"] else None,
     }
 
 

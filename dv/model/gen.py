@@ -17,12 +17,14 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import channel as ch  # noqa: E402
+import dbp  # noqa: E402
+import fiber  # noqa: E402
 import receiver as rx  # noqa: E402
 import scenario as scn  # noqa: E402
 import score  # noqa: E402
 
 
-def build(definition, folder, write_vectors=True):
+def build(definition, folder, write_vectors=True, record=None):
     start = time.time()
     p = scn.resolve(definition)
     rng = np.random.default_rng(int(p["seed"]) + 0x5EED)
@@ -49,20 +51,27 @@ def build(definition, folder, write_vectors=True):
         if not np.array_equal(codes, expect):
             raise RuntimeError("pattern waveform does not reproduce its codes")
 
-    # Receiver
+    # Receiver, and the one of compensation alone for a plain channel
     s = rx.decode_registers(p["regs"])
-    if p["adc_source"]:
-        adc = ch.AdcModel(wave, p["phi_init_q30"], skew)
-        res = rx.run(s, p["fft_points"], clocks, adc_model=adc,
-                     mod_change_clock=p["mod_change_clock"], mod_after=p["mod_after"])
-    else:
-        res = rx.run(s, p["fft_points"], clocks, adc_words=codes,
-                     mod_change_clock=p["mod_change_clock"], mod_after=p["mod_after"])
+    step = {} if record is None else record
+
+    def receive(nonlinear):
+        if p["adc_source"]:
+            adc = ch.AdcModel(wave, p["phi_init_q30"], skew)
+            return rx.run(s, p["fft_points"], clocks, adc_model=adc, mod_change_clock=p["mod_change_clock"],
+                          mod_after=p["mod_after"], nonlinear=nonlinear)
+        return rx.run(s, p["fft_points"], clocks, adc_words=codes, mod_change_clock=p["mod_change_clock"],
+                      mod_after=p["mod_after"], nonlinear=nonlinear)
+
+    res = receive(nonlinear_step(p, step) if p["dbp_used"] else None)
+    plain = receive(None) if p["dbp_plain_channel"] >= 0 else None
 
     results = {"name": p["name"], "slips": int(res["slips"]), "windows": []}
-    slip_words = np.array(res["slip_symbols"], dtype=np.int64) // ch.SYMS
-    window_slips = [int(np.count_nonzero((slip_words >= first) & (slip_words <= last)))
-                    for first, last in p["score_windows"]]
+    window_slips = slips_in_windows(res, p["score_windows"])
+    if plain is not None:
+        # Zero only where both receivers count zero, as every channel is held to it
+        plain_slips = slips_in_windows(plain, p["score_windows"])
+        window_slips = [0 if a == 0 and b == 0 else max(a, b) for a, b in zip(window_slips, plain_slips)]
     if p["pattern"]:
         bad = score.check_pattern(res["z"], None, clocks, marks)
         results["pattern_mismatches"] = bad
@@ -73,6 +82,17 @@ def build(definition, folder, write_vectors=True):
         for (first, last), (snr, detail), slips in zip(p["score_windows"], snrs, window_slips):
             results["windows"].append({"first": first, "last": last, "snr_db": float(snr),
                                        "slips": slips, "align": detail})
+        if plain is not None:
+            snrs = score.windows_snr(plain["z"], p["score_windows"], chan["tx"], chan["tx_k0"])
+            for w, (snr, _) in zip(results["windows"], snrs):
+                w["plain_snr_db"] = float(snr)
+                w["gain_db"] = w["snr_db"] - float(snr)
+    if p["link"]:
+        results["link"] = chan["link"]
+    if step:
+        results["q_peak"] = step["q_peak"]
+        if step["q_peak"] >= 1.0:
+            raise RuntimeError("the filtered intensity reaches the unit's saturation")
 
     if write_vectors:
         os.makedirs(folder, exist_ok=True)
@@ -85,17 +105,26 @@ def build(definition, folder, write_vectors=True):
                 f.write("".join("%02x\n" % m for m in marks))
         np.savez_compressed(os.path.join(folder, "tx.npz"), tx=chan["tx"], tx_k0=chan["tx_k0"],
                             tx_mod=chan["tx_mod"])
+        extra = {}
+        if plain is not None:
+            extra = {"z_plain": plain["z"], "slip_symbols_plain": np.array(plain["slip_symbols"], dtype=np.int64)}
         np.savez_compressed(os.path.join(folder, "model.npz"), z=res["z"], tau=res["tau"],
                             mu=res["mu"], synth=res["synth"], foe_step=res["foe_step"],
-                            slip_symbols=np.array(res["slip_symbols"], dtype=np.int64))
+                            slip_symbols=np.array(res["slip_symbols"], dtype=np.int64), **extra)
         re, im = rx.soft_symbols(res["z"], s["fec_scale"])
         scn.write_soft(os.path.join(folder, "model_soft.txt"), re, im)
+        if plain is not None:
+            re, im = rx.soft_symbols(plain["z"], s["fec_scale"])
+            scn.write_soft(os.path.join(folder, "model_soft_plain.txt"), re, im)
         rows = ["windows %d" % len(results["windows"])]
         for k, w in enumerate(results["windows"]):
             rows += ["snr_mdb_%d %d" % (k, int(round(w["snr_db"] * 1000))), "slips_%d %d" % (k, w["slips"])]
         rows.append("slips %d" % results["slips"])
         theory = p["esn0_db"] if p["esn0_db"] is not None else 0.0
+        if p["link"] and p["esn0_db"] is None:
+            theory = chan["link"]["ase_snr_db"]
         rows.append("snr_theory_mdb %d" % int(round(theory * 1000)))
+        rows += dbp_result_rows(p, results)
         with open(os.path.join(folder, "model.txt"), "w") as f:
             f.write("\n".join(rows) + "\n")
         resolved = {k: v for k, v in p.items() if k not in ("jones", "regs")}
@@ -107,15 +136,111 @@ def build(definition, folder, write_vectors=True):
     return results, res
 
 
+def slips_in_windows(res, windows):
+    slip_words = np.array(res["slip_symbols"], dtype=np.int64) // ch.SYMS
+    return [int(np.count_nonzero((slip_words >= first) & (slip_words <= last))) for first, last in windows]
+
+
+def nonlinear_step(p, record):
+    """The backpropagation unit of the model, with the scenario's settings per word."""
+    en, xi, taps = dbp.schedule(p["regs"], p["clocks"], p["dbp_on_clock"], p["dbp_scale_clock"])
+
+    def step(x, y):
+        ox, oy, peak = dbp.apply(x, y, en, xi, taps)
+        record["q_peak"] = peak
+        record["mean_intensity"] = float(np.mean(np.abs(x) ** 2 + np.abs(y) ** 2))
+        return ox, oy
+    return step
+
+
+def dbp_result_rows(p, results):
+    """model.txt keys of a scenario with a plain channel: the plain receiver's SNR, the
+    gain and the gain floor."""
+    if p["dbp_plain_channel"] < 0:
+        return []
+    rows = []
+    for k, w in enumerate(results["windows"]):
+        rows += ["snr_plain_mdb_%d %d" % (k, int(round(w["plain_snr_db"] * 1000))),
+                 "dbp_gain_mdb_%d %d" % (k, int(round(w["gain_db"] * 1000)))]
+    floor = p["dbp_min_gain_db"]
+    rows.append("dbp_min_gain_mdb %d" % (-1 if floor is None else int(round(floor * 1000))))
+    return rows
+
+
 def describe(results):
     parts = ["%-16s" % results["name"]]
     for w in results["windows"]:
         parts.append("words %d-%d %.2f dB, %d slips" % (w["first"], w["last"], w["snr_db"], w["slips"]))
+        if "gain_db" in w:
+            parts.append("compensation alone %.2f dB, gain %.2f dB" % (w["plain_snr_db"], w["gain_db"]))
+    if "link" in results:
+        parts.append("link %.0f s, ASE limit %.2f dB, ideal compensation %.2f dB"
+                     % (results["link"]["seconds"], results["link"]["ase_snr_db"], results["link"]["ideal_cdc_db"]))
     if "pattern_mismatches" in results:
         parts.append("pattern mismatches %d" % results["pattern_mismatches"])
     parts.append("slips in run %d" % results["slips"])
     parts.append("(%.0f s)" % results["seconds"])
     return "  ".join(parts)
+
+
+# ----------------------------------------------------------------------------
+# Backpropagation settings and the link's step check
+# ----------------------------------------------------------------------------
+def tune(definition, scales=(0.8, 0.9, 1.0, 1.1, 1.2)):
+    """Taps and XI of the highest model SNR for a link scenario.
+
+    The taps and xi come from a least-squares fit of each symbol's phase error to the
+    intensity around it after ideal compensation. The model's own receiver then
+    picks the scale of XI that gives its highest SNR in the first window."""
+    p = scn.resolve(definition)
+    if not p["link"]:
+        raise ValueError("tuning needs a link")
+    run = fiber.run_link(p["link"], p["seed"], p["modulation"])
+    x2 = fiber.ideal_samples(run["field"], p["link"])
+    h, xi_norm = fiber.regressed_taps(x2, run["symbols"])
+    taps = dbp.quantize_taps(h)
+
+    # Mean intensity at the discard output, which sets XI's scale
+    record = {}
+    probe = dict(definition, dbp={}, registers=dict(definition.get("registers", {}), DBP_CTRL=1, DBP_XI=0))
+    build(probe, None, write_vectors=False, record=record)
+    mean = record["mean_intensity"]
+
+    rows = []
+    for scale in scales:
+        xi = int(round(scale * xi_norm * dbp.XI_ONE / mean))
+        regs = dict(definition.get("registers", {}), DBP_CTRL=1, DBP_XI=xi)
+        regs.update(dbp.encode_taps(taps))
+        trial = dict(definition, dbp={}, registers=regs)
+        results, _ = build(trial, None, write_vectors=False)
+        snr = results["windows"][0]["snr_db"]
+        rows.append((snr, xi))
+        print("XI %6d (scale %.2f): model %.2f dB" % (xi, scale, snr), flush=True)
+    snr, xi = max(rows)
+    print("taps %s, mean intensity %.0f squared codes, ideal xi %.4f turns" % (taps.tolist(), mean, xi_norm))
+    regs = {"DBP_XI": xi}
+    regs.update({k: "0x%08X" % v for k, v in dbp.encode_taps(taps).items()})
+    print(json.dumps(regs))
+    return regs
+
+
+def step_check(definition):
+    """Ideal SNR with the link's steps and with half steps, compensation alone and
+    with the best nonlinear step."""
+    p = scn.resolve(definition)
+    if not p["link"]:
+        raise ValueError("the step check needs a link")
+    link = p["link"]
+    coarse = fiber.run_link(link, p["seed"], p["modulation"])
+    x2 = fiber.ideal_samples(coarse["field"], link)
+    h, xi_norm = fiber.regressed_taps(x2, coarse["symbols"])
+    out = fiber.step_check(link, p["seed"], p["modulation"], h, xi_norm)
+    print("%-16s %d spans, %d steps per span: compensation alone %.3f / %.3f dB (shift %.3f dB), "
+          "backpropagation %.3f / %.3f dB (shift %.3f dB), field error %.1f dB, link %.0f s / %.0f s"
+          % (p["name"], link["spans"], link["steps_per_span"], out["cdc_coarse"], out["cdc_fine"],
+             out["cdc_shift_db"], out["dbp_coarse"], out["dbp_fine"], out["dbp_shift_db"],
+             out["field_error_db"], out["seconds_coarse"], out["seconds_fine"]))
+    return out
 
 
 def job(args):
@@ -132,9 +257,24 @@ def job(args):
 def main():
     ap = argparse.ArgumentParser(description="Write scenario vectors and model results")
     ap.add_argument("cases", nargs="+", help="scenario definitions (.json)")
-    ap.add_argument("--out", required=True, help="output folder; one subfolder per scenario")
+    ap.add_argument("--out", help="output folder; one subfolder per scenario")
     ap.add_argument("--jobs", type=int, default=2)
+    ap.add_argument("--step-check", action="store_true",
+                    help="propagate each link with its steps and with half steps and compare")
+    ap.add_argument("--tune", action="store_true", help="print the backpropagation registers of best SNR")
     args = ap.parse_args()
+    if args.step_check or args.tune:
+        failed = 0
+        for path in args.cases:
+            if args.tune:
+                tune(scn.load(path))
+            else:
+                out = step_check(scn.load(path))
+                failed += not (out["cdc_shift_db"] < fiber.STEP_SHIFT_LIMIT_DB
+                               and out["dbp_shift_db"] < fiber.STEP_SHIFT_LIMIT_DB)
+        return 1 if failed else 0
+    if not args.out:
+        ap.error("--out is needed to write scenarios")
     work = [(path, args.out) for path in args.cases]
     if args.jobs > 1 and len(work) > 1:
         with multiprocessing.Pool(args.jobs) as pool:

@@ -456,8 +456,9 @@ def modulation_per_word(s, clocks, mod_change_clock, mod_after):
 
 
 def run(s, fft_points, clocks, adc_words=None, adc_model=None,
-        mod_change_clock=-1, mod_after=MOD_QPSK):
-    """Run the receiver on fixed ADC words or on an ADC model in closed loop."""
+        mod_change_clock=-1, mod_after=MOD_QPSK, nonlinear=None):
+    """Run the receiver on fixed ADC words or on an ADC model in closed loop.
+    nonlinear, where given, maps the discard output (x, y) to the Farrow input."""
     adcif = AdcInterface(s)
     fd = FrequencyDomain(s, fft_points, clocks * LANES)
     loop = TimingLoop(s)
@@ -505,8 +506,12 @@ def run(s, fft_points, clocks, adc_words=None, adc_model=None,
     mu_arr = np.array(mu_block)
     mu_sample = np.repeat(mu_arr, half)[:clocks * LANES]
     level = np.sqrt(s["gain_target"] * 1024.0)
-    fx = farrow(fd.out_x[:clocks * LANES], mu_sample) / level
-    fy = farrow(fd.out_y[:clocks * LANES], mu_sample) / level
+    dx = fd.out_x[:clocks * LANES]
+    dy = fd.out_y[:clocks * LANES]
+    if nonlinear is not None:
+        dx, dy = nonlinear(dx, dy)
+    fx = farrow(dx, mu_sample) / level
+    fy = farrow(dy, mu_sample) / level
 
     # Back end, word by word with a one-word lag for the phase window
     mod_word = modulation_per_word(s, clocks, mod_change_clock, mod_after)

@@ -9,6 +9,8 @@ import os
 import numpy as np
 
 import channel as ch
+import dbp
+import fiber
 
 # ----------------------------------------------------------------------------
 # Register reset values of a channel page
@@ -16,7 +18,7 @@ import channel as ch
 REGISTER_ORDER = [
     "DISP", "MODE", "DESKEW", "ADC_LOOP", "GAIN_TARGET", "FFT_SCALE", "TED_CTRL",
     "FARROW_CTRL", "MIMO_CTRL", "MIMO_UPDATES", "FOE_CTRL", "BPS_CTRL", "FEC_SCALE",
-]
+] + dbp.REGISTER_ORDER
 
 REGISTER_RESET = {
     "DISP":         0,
@@ -33,6 +35,7 @@ REGISTER_RESET = {
     "FEC_SCALE":    0x00000060,
     "CD_BAND":      0x00000134,
 }
+REGISTER_RESET.update(dbp.REGISTER_RESET)
 
 # Registers that the testbench leaves at their reset value
 REGISTER_FIXED = ("CD_BAND",)
@@ -41,6 +44,7 @@ FFT_SCALE_RESET = {256: 0x00AA0055, 1024: 0x02AA0155}
 DISP_MAX = {256: 12000, 1024: 50000}
 
 BUILD_POINTS = {"small": 256, "large": 1024}
+BUILD_CHANNELS = {256: 2, 1024: 4}
 
 # ----------------------------------------------------------------------------
 # Definition defaults
@@ -71,6 +75,16 @@ DEFAULTS = {
     "pattern_steps": [],
     "registers": {},
     "lock": None,
+    "link": None,
+    "dbp": None,
+}
+
+# Backpropagation entry of a definition, see resolve_dbp
+DBP_DEFAULTS = {
+    "plain_channel": -1,
+    "on_clock":      -1,
+    "scale_clock":   -1,
+    "min_gain_db":   None,
 }
 
 # Lock checks at the reset settings, definition field to config key and scale
@@ -108,6 +122,8 @@ def resolve(definition):
             raise ValueError("scenario lacks " + key)
     rng = np.random.default_rng(int(p["seed"]))
     p["fft_points"] = BUILD_POINTS[p["build"]]
+    if p["link"]:
+        resolve_link(p, definition)
     if abs(p["disp_ps_nm"]) > DISP_MAX[p["fft_points"]]:
         raise ValueError("dispersion beyond the build's range")
     p["modulation"] = MODULATIONS[p["modulation"]] if isinstance(p["modulation"], str) else int(p["modulation"])
@@ -175,10 +191,56 @@ def resolve(definition):
             raise ValueError("register " + name + " is not programmed by the testbench")
         regs[name] = int(value, 0) if isinstance(value, str) else int(value)
     p["regs"] = regs
+    resolve_dbp(p)
     p["phi_init_q30"] = int(round(float(p["phi_init"]) * 2 ** 30))
     if p["lock"]:
         p["lock_keys"] = lock_keys(p)
     return p
+
+
+def resolve_link(p, definition):
+    """The link sets the dispersion, and its periodic pattern allows neither a
+    modulation change nor transmitter phase noise."""
+    p["link"] = fiber.resolve_link(p["link"])
+    disp = p["link"]["disp_ps_nm"]
+    if disp != int(disp):
+        raise ValueError("the link's dispersion is not a whole number of ps/nm")
+    if "disp_ps_nm" in definition and int(definition["disp_ps_nm"]) != int(disp):
+        raise ValueError("disp_ps_nm differs from the link's dispersion")
+    p["disp_ps_nm"] = int(disp)
+    if p["mod_change"] or p["tx_linewidth_hz"] > 0:
+        raise ValueError("a link scenario has no modulation change and no transmitter phase noise")
+
+
+def resolve_dbp(p):
+    """Plain channel, setting changes and gain floor of the backpropagation scenarios."""
+    d = dict(DBP_DEFAULTS)
+    for key, value in (p["dbp"] or {}).items():
+        if key not in d:
+            raise ValueError("unknown backpropagation setting " + key)
+        d[key] = value
+    block_words = p["fft_points"] // 256
+    plain = int(d["plain_channel"])
+    if plain >= BUILD_CHANNELS[p["fft_points"]]:
+        raise ValueError("plain channel %d beyond the build's channels" % plain)
+    for key in ("on_clock", "scale_clock"):
+        clock = int(d[key])
+        if clock >= 0 and (clock % block_words or clock >= p["clocks"]):
+            raise ValueError("backpropagation %s off a block boundary or past the run" % key)
+    if int(d["on_clock"]) >= 0 and int(d["on_clock"]) == int(d["scale_clock"]):
+        raise ValueError("the backpropagation changes need words of their own")
+    settings = dbp.decode(p["regs"])
+    if int(d["on_clock"]) >= 0 and settings["en"]:
+        raise ValueError("on_clock needs DBP_CTRL.EN clear at the start")
+    if int(d["scale_clock"]) >= 0 and abs(4 * settings["xi"]) >= 1 << (dbp.XI_BITS - 1):
+        raise ValueError("four times DBP_XI does not fit its field")
+    if d["min_gain_db"] is not None and plain < 0:
+        raise ValueError("a gain floor needs a plain channel")
+    p["dbp_plain_channel"] = plain
+    p["dbp_on_clock"] = int(d["on_clock"])
+    p["dbp_scale_clock"] = int(d["scale_clock"])
+    p["dbp_min_gain_db"] = d["min_gain_db"]
+    p["dbp_used"] = bool(settings["en"]) or p["dbp_on_clock"] >= 0
 
 
 def lock_keys(p):
@@ -229,6 +291,8 @@ def config_lines(p, wave_points, expect_slips, run_slips):
                  ("expect_slips_%d" % k, int(expect_slips[k]))]
     rows.append(("expect_slips_run", int(run_slips)))
     rows.append(("pattern", int(bool(p["pattern"]))))
+    rows += [("dbp_plain_channel", p["dbp_plain_channel"]), ("dbp_on_clock", p["dbp_on_clock"]),
+             ("dbp_scale_clock", p["dbp_scale_clock"])]
     rows += p.get("lock_keys", [])
     rows += [("reg_" + name, to_signed32(p["regs"][name])) for name in REGISTER_ORDER]
     return ["%s %d" % (k, v) for k, v in rows]

@@ -104,6 +104,24 @@ def window_snr(z, first_symbol, tx, tx_k0):
     return 10 * np.log10(sig / err), detail
 
 
+def quadrant_changes(z, first, last, tx, tx_k0):
+    """Words over first..last whose quadrant differs from the previous word's, both
+    output polarizations summed. Without a slip the quadrant never changes."""
+    lo = SYMS * first
+    hi = SYMS * (last + 1)
+    if lo < 0 or hi > z.shape[1] or hi <= lo:
+        raise ScoreError("words %d..%d outside the run" % (first, last))
+    changes = 0
+    for p in range(2):
+        q, delay, _, _ = align_polarization(z[p, lo:hi], lo, tx, tx_k0)
+        start = lo - delay - tx_k0
+        t = tx[q, start:start + hi - lo]
+        corr = np.sum((t * np.conj(z[p, lo:hi])).reshape(-1, SYMS), axis=1)
+        quadrant = np.round(np.angle(corr) / (np.pi / 2)).astype(np.int64) % 4
+        changes += int(np.count_nonzero(np.diff(quadrant)))
+    return changes
+
+
 def windows_snr(z, windows, tx, tx_k0):
     out = []
     for first, last in windows:
@@ -169,34 +187,75 @@ def check_pattern(z, folder, clocks, marks=None):
 
 
 # ----------------------------------------------------------------------------
+# Scenario reading
+# ----------------------------------------------------------------------------
+def load_scenario(folder):
+    cfg = scn.read_keys(os.path.join(folder, "config.txt"))
+    tx = np.load(os.path.join(folder, "tx.npz"))
+    model = np.load(os.path.join(folder, "model.npz"))
+    windows = [(cfg["score_first_%d" % k], cfg["score_last_%d" % k]) for k in range(cfg["score_windows"])]
+    if not windows:
+        raise ScoreError("scenario has no scoring window")
+    return cfg, tx, model, windows
+
+
+def model_symbols(cfg, model, channel):
+    """The plain channel is held to the receiver of compensation alone, every other
+    channel to the model's receiver with backpropagation as configured."""
+    plain = cfg.get("dbp_plain_channel", -1)
+    if plain >= 0 and channel is None:
+        raise ScoreError("the scenario has a plain channel, so the channel must be given")
+    if plain >= 0 and channel == plain:
+        return model["z_plain"]
+    return model["z"]
+
+
+def score_dump(dump, cfg, tx, reference_z, windows):
+    z = read_dump(dump, cfg["clocks"]).astype(complex)
+    design = windows_snr(z, windows, tx["tx"], int(tx["tx_k0"]))
+    reference = windows_snr(reference_z, windows, tx["tx"], int(tx["tx_k0"]))
+    return design, reference, z
+
+
+def quadrant_check(cfg, tx, model, channel, windows, z):
+    """A backpropagation change must not turn the output by a quarter: from the first
+    window's first word to the last window's last word the quadrant holds wherever
+    the model counts no slip. Returns True on a failure."""
+    if cfg.get("dbp_on_clock", -1) < 0 and cfg.get("dbp_scale_clock", -1) < 0:
+        return False
+    first = windows[0][0]
+    last = windows[-1][1]
+    plain = cfg.get("dbp_plain_channel", -1)
+    key = "slip_symbols_plain" if plain >= 0 and channel == plain else "slip_symbols"
+    words = np.asarray(model[key]) // SYMS
+    slips = int(np.count_nonzero((words >= first) & (words <= last)))
+    reference = model_symbols(cfg, model, channel)
+    design_changes = quadrant_changes(z, first, last, tx["tx"], int(tx["tx_k0"]))
+    model_changes = quadrant_changes(reference, first, last, tx["tx"], int(tx["tx_k0"]))
+    failed = slips == 0 and design_changes > 0
+    print("quadrant over words %d-%d: model %d changes and %d slips, design %d changes %s"
+          % (first, last, model_changes, slips, design_changes, "FAIL" if failed else "pass"))
+    return failed
+
+
+# ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
-def main(argv):
-    if len(argv) != 3:
-        print("usage: score.py DUMP SCENARIO_FOLDER")
-        return 1
-    dump, folder = argv[1], argv[2]
+def main_channel(dump, folder, channel):
     try:
         cfg = scn.read_keys(os.path.join(folder, "config.txt"))
-        clocks = cfg["clocks"]
-        z = read_dump(dump, clocks)
         if cfg["pattern"]:
-            bad = check_pattern(z, folder, clocks)
-            print("pattern: %d words, %d mismatching half words" % (clocks, bad))
+            z = read_dump(dump, cfg["clocks"])
+            bad = check_pattern(z, folder, cfg["clocks"])
+            print("pattern: %d words, %d mismatching half words" % (cfg["clocks"], bad))
             return 0 if bad == 0 else 1
-        tx = np.load(os.path.join(folder, "tx.npz"))
-        model = np.load(os.path.join(folder, "model.npz"))
-        windows = [(cfg["score_first_%d" % k], cfg["score_last_%d" % k])
-                   for k in range(cfg["score_windows"])]
-        if not windows:
-            raise ScoreError("scenario has no scoring window")
-        design = windows_snr(z.astype(complex), windows, tx["tx"], int(tx["tx_k0"]))
-        reference = windows_snr(model["z"], windows, tx["tx"], int(tx["tx_k0"]))
+        cfg, tx, model, windows = load_scenario(folder)
+        design, reference, z = score_dump(dump, cfg, tx, model_symbols(cfg, model, channel), windows)
+        failed = quadrant_check(cfg, tx, model, channel, windows, z)
     except (ScoreError, OSError, KeyError, ValueError) as exc:
         print("score: FAIL: %s" % exc)
         return 1
 
-    failed = False
     for k, ((first, last), (d_snr, d_det), (m_snr, _)) in enumerate(zip(windows, design, reference)):
         penalty = m_snr - d_snr
         verdict = "pass" if penalty <= PENALTY_LIMIT_DB else "FAIL"
@@ -206,6 +265,70 @@ def main(argv):
         for p, det in enumerate(d_det):
             print("  design pol %d: tx pol %d, delay %d, quadrant %d" % (p, det["tx_pol"], det["delay"], det["quadrant"]))
     return 1 if failed else 0
+
+
+def main_gain(plain_dump, dumps, folder):
+    """Penalty of the plain channel and of every backpropagation channel, the model's
+    gain against its floor and each design gain against the model's."""
+    try:
+        cfg, tx, model, windows = load_scenario(folder)
+        plain = cfg["dbp_plain_channel"]
+        if plain < 0:
+            raise ScoreError("the scenario has no plain channel")
+        floor_mdb = scn.read_keys(os.path.join(folder, "model.txt"))["dbp_min_gain_mdb"]
+        plain_scores = score_dump(plain_dump, cfg, tx, model["z_plain"], windows)
+        dbp_scores = [score_dump(d, cfg, tx, model["z"], windows) for d in dumps]
+    except (ScoreError, OSError, KeyError, ValueError) as exc:
+        print("score: FAIL: %s" % exc)
+        return 1
+
+    failed = False
+    p_design, p_model, _ = plain_scores
+    for k, (first, last) in enumerate(windows):
+        pd_snr = p_design[k][0]
+        pm_snr = p_model[k][0]
+        plain_penalty = pm_snr - pd_snr
+        print("window %d words %d-%d: compensation alone: model %.2f dB, design %.2f dB, penalty %.2f dB"
+              % (k, first, last, pm_snr, pd_snr, plain_penalty))
+        failed |= not plain_penalty <= PENALTY_LIMIT_DB
+        for i, (design, model_snr, _) in enumerate(dbp_scores):
+            bd_snr = design[k][0]
+            bm_snr = model_snr[k][0]
+            model_gain = bm_snr - pm_snr
+            design_gain = bd_snr - pd_snr
+            penalty = bm_snr - bd_snr
+            print("  backpropagation dump %d: model %.2f dB, design %.2f dB, penalty %.2f dB" % (i, bm_snr, bd_snr, penalty))
+            print("  gain: model %.2f dB, design %.2f dB, design limit %.2f dB" % (model_gain, design_gain,
+                                                                                   model_gain - PENALTY_LIMIT_DB))
+            failed |= not penalty <= PENALTY_LIMIT_DB
+            failed |= not design_gain >= model_gain - PENALTY_LIMIT_DB
+            if floor_mdb >= 0:
+                floor = floor_mdb / 1000.0
+                verdict = "pass" if model_gain >= floor else "FAIL"
+                print("  model gain %.2f dB against the floor of %.2f dB %s" % (model_gain, floor, verdict))
+                failed |= not model_gain >= floor
+    print("gain check %s" % ("FAIL" if failed else "pass"))
+    return 1 if failed else 0
+
+
+def main(argv):
+    args = argv[1:]
+    if args and args[0] == "--gain":
+        if len(args) < 4:
+            print("usage: score.py --gain PLAIN_DUMP DUMP [DUMP ...] SCENARIO_FOLDER")
+            return 1
+        return main_gain(args[1], args[2:-1], args[-1])
+    if len(args) not in (2, 3):
+        print("usage: score.py DUMP SCENARIO_FOLDER [CHANNEL]")
+        return 1
+    channel = None
+    if len(args) == 3:
+        try:
+            channel = int(args[2])
+        except ValueError:
+            print("score: FAIL: channel %s is not a number" % args[2])
+            return 1
+    return main_channel(args[0], args[1], channel)
 
 
 if __name__ == "__main__":

@@ -14,6 +14,8 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import channel as ch  # noqa: E402
+import dbp  # noqa: E402
+import fiber  # noqa: E402
 import fftref  # noqa: E402
 import gen  # noqa: E402
 import probe  # noqa: E402
@@ -23,6 +25,7 @@ import score  # noqa: E402
 
 # Register values of the scenarios: faster ADC loops and MIMO steps than the reset values
 SCENARIO_REGISTERS = {"ADC_LOOP": 0x00070868, "MIMO_CTRL": 0x00066600, "MIMO_UPDATES": 0x00300030}
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 
 def band_limited(rng, n, fraction):
@@ -422,6 +425,174 @@ def test_score_end_to_end():
         assert score.main(["score", bad, folder]) == 1
         open(bad, "w").write("\n".join(noisy[:-1]) + "\n")
         assert score.main(["score", bad, folder]) == 1
+
+
+# ----------------------------------------------------------------------------
+# Backpropagation step
+# ----------------------------------------------------------------------------
+def dbp_integer_phase(xr, xq, yr, yq, valid, taps, xi):
+    """PHI of every sample by the exact integer arithmetic of the unit's document."""
+    words = valid.size
+    p = (xr * xr + xq * xq + yr * yr + yq * yq) // (1 << 10)
+    p = p * np.repeat(valid, ch.LANES)
+    pad = np.concatenate([np.zeros(8, dtype=np.int64), p, np.zeros(8, dtype=np.int64)])
+    n = p.size
+    s = taps[0] * p
+    for k in range(1, 9):
+        s = s + taps[k] * (pad[8 - k:8 - k + n] + pad[8 + k:8 + k + n])
+    q = np.clip(s // (1 << 14), -(1 << 17), (1 << 17) - 1)
+    qbar = 0
+    after = []
+    for w in range(words):
+        if valid[w]:
+            total = int(np.sum(q[w * ch.LANES:(w + 1) * ch.LANES]))
+            qbar = qbar + (8 * total - qbar) // (1 << 10)
+        after.append(qbar)
+    used = np.array([after[w - 8] if w >= 8 else 0 for w in range(words)], dtype=np.int64)
+    d = 16 * q - np.repeat(used, ch.LANES) // (1 << 6)
+    return (xi * d // (1 << 16)) % (1 << 16)
+
+
+def test_dbp_matches_integer_arithmetic():
+    rng = np.random.default_rng(71)
+    words = 40
+    n = words * ch.LANES
+    comps = np.clip(np.round(rng.standard_normal((4, n)) * 1448 * (1 + 0.5 * np.sin(np.arange(n) / 37.0))),
+                    -32768, 32767).astype(np.int64)
+    taps = dbp.quantize_taps(fiber.gaussian_taps(2.5))
+    for xi in (4096, -3000, 2 ** 17 - 1):
+        valid = np.ones(words, dtype=np.int8)
+        phi = dbp_integer_phase(*comps, valid, taps, xi)
+        x = comps[0] + 1j * comps[1]
+        y = comps[2] + 1j * comps[3]
+        en = np.ones(words, dtype=np.int8)
+        ox, oy, peak = dbp.apply(x, y, en, np.full(words, xi), taps)
+        turns = np.angle(ox * np.conj(x)) / (2 * np.pi)
+        same = np.angle(oy * np.conj(y)) / (2 * np.pi)
+        diff = np.mod(turns - phi / 65536.0 + 0.5, 1.0) - 0.5
+        # The floor of q (one unit of 2^10 squared codes) and of PHI bound the difference
+        limit = 2.0 ** -15 + 3 * abs(xi) * 2.0 ** -28
+        assert np.max(np.abs(diff)) < limit, "XI %d: phase off by %.2e turns" % (xi, np.max(np.abs(diff)))
+        assert np.allclose(np.mod(turns - same + 0.5, 1.0) - 0.5, 0, atol=1e-9)
+        assert peak < 1.0
+    # Disabled words pass unchanged
+    ox, oy, _ = dbp.apply(x, y, np.zeros(words, dtype=np.int8), np.full(words, 4096), taps)
+    assert np.array_equal(ox, x) and np.array_equal(oy, y)
+
+
+def test_dbp_registers():
+    d = dbp.decode(dbp.REGISTER_RESET)
+    assert d["en"] == 0 and d["xi"] == 0 and d["taps"].tolist() == [1 << 14] + [0] * 8
+    taps = dbp.quantize_taps(fiber.gaussian_taps(3.0))
+    assert taps[0] + 2 * np.sum(taps[1:]) == 1 << 14
+    regs = dict(dbp.REGISTER_RESET, DBP_CTRL=1, DBP_XI=(-5000) & 0x3FFFF)
+    regs.update(dbp.encode_taps(taps))
+    d = dbp.decode(regs)
+    assert d["en"] == 1 and d["xi"] == -5000 and np.array_equal(d["taps"], taps)
+    en, xi, _ = dbp.schedule(dict(regs, DBP_CTRL=0), 100, on_clock=40, scale_clock=60)
+    assert en[39] == 0 and en[40] == 1 and xi[59] == -5000 and xi[60] == -20000
+    en, _, _ = dbp.schedule(regs, 100, plain=True)
+    assert not np.any(en)
+
+
+def test_dbp_definition_checks():
+    base = {"name": "d", "seed": 1, "clocks": 1000, "score_windows": [[500, 990]],
+            "registers": {"DBP_CTRL": 1, "DBP_XI": 4096}}
+    p = scn.resolve(base)
+    assert p["dbp_used"] and p["dbp_plain_channel"] == -1
+    rows = scn.config_lines(p, 10, [0], 0)
+    keys = [r.split()[0] for r in rows]
+    at = keys.index("pattern")
+    assert keys[at + 1:at + 4] == ["dbp_plain_channel", "dbp_on_clock", "dbp_scale_clock"]
+    assert keys[-7:] == ["reg_" + name for name in dbp.REGISTER_ORDER]
+    for bad in ({"dbp": {"on_clock": 100}},
+                {"dbp": {"plain_channel": 2}},
+                {"dbp": {"min_gain_db": 1.0}},
+                {"build": "large", "dbp": {"on_clock": 102}, "registers": {"DBP_XI": 4096}},
+                {"dbp": {"scale_clock": 100}, "registers": {"DBP_XI": 40000}},
+                {"link": {"spans": 1}, "disp_ps_nm": 1000}):
+        try:
+            scn.resolve(dict(base, **bad))
+        except ValueError:
+            continue
+        raise AssertionError("definition %s was accepted" % bad)
+
+
+# ----------------------------------------------------------------------------
+# Fiber link
+# ----------------------------------------------------------------------------
+def test_fiber_soliton():
+    # A fundamental soliton of the Manakov equation keeps its shape over 40 dispersion
+    # lengths, which fixes the sign and the 8/9 factor of the Kerr step
+    link = fiber.resolve_link({"span_km": 200.0, "alpha_db_km": 1e-9, "steps_per_span": 200, "os": 8,
+                               "pattern_log2": 8})
+    n = 256 * 8
+    t = (np.arange(n) - n // 2) / (8 * ch.RS)
+    width = 10e-12
+    beta2 = 17e-6 * ch.LAMBDA ** 2 / (2 * np.pi * ch.LIGHT) * 1e3
+    peak = beta2 / (fiber.MANAKOV * link["gamma_w_km"] * width ** 2)
+    a = np.zeros((2, n), dtype=complex)
+    a[0] = np.sqrt(peak) / np.cosh(t / width)
+    out = fiber.propagate(a, link, None, noise=False)
+    assert np.max(np.abs(np.abs(out[0]) - np.abs(a[0]))) < 0.01 * np.sqrt(peak)
+    weak = fiber.propagate(a * 1e-4, link, None, noise=False) * 1e4
+    assert np.max(np.abs(np.abs(weak[0]) - np.abs(a[0]))) > 0.5 * np.sqrt(peak)
+
+
+def test_fiber_linear_limits():
+    # Without noise at low power ideal compensation returns the symbols; with noise
+    # the SNR is the amplifiers' ASE limit
+    link = fiber.resolve_link({"spans": 3, "launch_dbm": -20.0, "steps_per_span": 4, "pattern_log2": 13})
+    run = fiber.run_link(link, 5, ch.MOD_16QAM, noise=False)
+    assert fiber.ideal_snr_db(fiber.ideal_samples(run["field"], link), run["symbols"]) > 45.0
+    run = fiber.run_link(link, 5, ch.MOD_16QAM)
+    snr = fiber.ideal_snr_db(fiber.ideal_samples(run["field"], link), run["symbols"])
+    assert abs(snr - fiber.ase_snr_db(link)) < 0.3, "%.2f dB against %.2f dB" % (snr, fiber.ase_snr_db(link))
+
+
+def test_fiber_step_halving():
+    # The steps of the nonlinear scenario, on a shorter pattern
+    definition = scn.load(os.path.join(CASES, "dbp_nl.json"))
+    link = fiber.resolve_link(dict(definition["link"], pattern_log2=13))
+    out = fiber.step_check(link, 3, ch.MOD_16QAM, fiber.gaussian_taps(1.0), 0.07)
+    assert out["cdc_shift_db"] < fiber.STEP_SHIFT_LIMIT_DB, out
+    assert out["dbp_shift_db"] < fiber.STEP_SHIFT_LIMIT_DB, out
+
+
+def test_dbp_gain_end_to_end():
+    # The model gains on a nonlinear link, the model's own soft symbols pass the gain
+    # check, and a design whose step does nothing fails it
+    regs = dict(SCENARIO_REGISTERS, FOE_CTRL=0x10A, BPS_CTRL=0x1C0F, DBP_XI=4300)
+    regs.update(dbp.encode_taps(dbp.quantize_taps(fiber.gaussian_taps(1.5))))
+    definition = {"name": "nl", "seed": 81, "clocks": 4200, "modulation": "16qam", "esn0_db": None,
+                  "link": {"spans": 1, "launch_dbm": 12.0, "steps_per_span": 8},
+                  "dbp": {"plain_channel": 1, "min_gain_db": 1.0, "on_clock": 3400},
+                  "score_windows": [[3600, 4190]], "registers": regs}
+    with tempfile.TemporaryDirectory() as tmp:
+        folder = os.path.join(tmp, "nl")
+        results, _ = gen.build(definition, folder)
+        assert results["windows"][0]["gain_db"] > 1.0, results["windows"][0]
+        with_step = os.path.join(folder, "model_soft.txt")
+        alone = os.path.join(folder, "model_soft_plain.txt")
+        assert score.main(["score", with_step, folder, "0"]) == 0
+        assert score.main(["score", alone, folder, "1"]) == 0
+        assert score.main(["score", with_step, folder]) == 1
+        assert score.main(["score", "--gain", alone, with_step, folder]) == 0
+        assert score.main(["score", "--gain", alone, alone, folder]) == 1
+
+        # A quarter turn from word 3900 on costs no SNR but fails the quadrant check
+        lines = open(with_step).read().split("\n")[:-1]
+        turned = []
+        for j, line in enumerate(lines):
+            x, y = scn.parse_soft_line(line)
+            if j >= 3900:
+                x = x * 1j
+                y = y * 1j
+            turned.append(scn.soft_line(x.real.astype(np.int64), x.imag.astype(np.int64),
+                                        y.real.astype(np.int64), y.imag.astype(np.int64)))
+        bad = os.path.join(tmp, "turned.txt")
+        open(bad, "w").write("\n".join(turned) + "\n")
+        assert score.main(["score", bad, folder, "0"]) == 1
 
 
 TESTS = [v for k, v in sorted(globals().items()) if k.startswith("test_") and callable(v)]
