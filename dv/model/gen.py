@@ -186,7 +186,7 @@ def describe(results):
 # ----------------------------------------------------------------------------
 # Backpropagation settings and the link's step check
 # ----------------------------------------------------------------------------
-def tune(definition, scales=(0.8, 0.9, 1.0, 1.1, 1.2)):
+def tune(definition, scales=(0.6, 0.7, 0.8, 0.9, 1.0, 1.1, 1.2)):
     """Taps and XI of the highest model SNR for a link scenario.
 
     The taps and xi come from a least-squares fit of each symbol's phase error to the
@@ -243,6 +243,25 @@ def step_check(definition):
     return out
 
 
+def launch_sweep(definition, powers):
+    """Ideal SNR of compensation alone at each launch power, to find the link's
+    linear optimum."""
+    p = scn.resolve(definition)
+    if not p["link"]:
+        raise ValueError("the launch sweep needs a link")
+    rows = []
+    for power in powers:
+        link = dict(p["link"], launch_dbm=power)
+        run = fiber.run_link(link, p["seed"], p["modulation"])
+        snr = fiber.ideal_snr_db(fiber.ideal_samples(run["field"], link), run["symbols"])
+        rows.append((snr, power))
+        print("%-16s %+5.1f dBm: compensation alone %.2f dB, ASE limit %.2f dB"
+              % (p["name"], power, snr, fiber.ase_snr_db(link)), flush=True)
+    snr, power = max(rows)
+    print("%-16s linear optimum %+.1f dBm at %.2f dB" % (p["name"], power, snr))
+    return power
+
+
 def job(args):
     path, outroot = args
     definition = scn.load(path)
@@ -262,11 +281,16 @@ def main():
     ap.add_argument("--step-check", action="store_true",
                     help="propagate each link with its steps and with half steps and compare")
     ap.add_argument("--tune", action="store_true", help="print the backpropagation registers of best SNR")
+    ap.add_argument("--launch-sweep", metavar="LOW:HIGH:STEP",
+                    help="ideal SNR of compensation alone over launch powers in dBm")
     args = ap.parse_args()
-    if args.step_check or args.tune:
+    if args.step_check or args.tune or args.launch_sweep:
         failed = 0
         for path in args.cases:
-            if args.tune:
+            if args.launch_sweep:
+                low, high, step = (float(v) for v in args.launch_sweep.split(":"))
+                launch_sweep(scn.load(path), np.arange(low, high + step / 2, step))
+            elif args.tune:
                 tune(scn.load(path))
             else:
                 out = step_check(scn.load(path))
