@@ -138,11 +138,13 @@ test-top:
 # Scenario runs scored against the model, on the binary that test-top built.
 # CI runs LONG_TESTS, which keep at least one scenario of every feature:
 # dispersion at both limits and zero, QPSK and 16QAM, offsets at both capture
-# edges, timing drift, ADC impairments, phase noise, a phase step and a
-# modulation change. test-long-extra runs the rest, outside CI.
+# edges, timing drift, ADC impairments, phase noise, a phase step, a
+# modulation change, backpropagation on a nonlinear link and a backpropagation
+# coefficient step. test-long-extra runs the rest, outside CI.
 LONG_TESTS       ?= qam16_cd disp_max_neg zero_disp qpsk_fo_m2 qam16_fo_p2 timing_drift \
-                    adc_impair phase_noise phase_step mod_change
-LONG_EXTRA_TESTS ?= disp_max_pos qpsk_fo_0 qpsk_fo_p1 qpsk_fo_m1 qpsk_fo_p2 timing_drift_neg
+                    adc_impair phase_noise phase_step mod_change dbp_nl dbp_xi_step
+LONG_EXTRA_TESTS ?= disp_max_pos qpsk_fo_0 qpsk_fo_p1 qpsk_fo_m1 qpsk_fo_p2 timing_drift_neg \
+                    dbp_long
 LONG_TARGETS     := $(addprefix long-,$(LONG_TESTS) $(LONG_EXTRA_TESTS))
 .PHONY: $(LONG_TARGETS)
 
@@ -185,6 +187,23 @@ test-front-level:
 test-mimo-reduced:
 	@BMJ_CHECK_DIRS=$(BUILD)/unit/mimo-reduced $(CHECK) unit-mimo-reduced bash dv/unit/mimo/run.sh \
 	  $(BUILD)/unit/mimo-reduced reduced || true
+
+# The model's self-tests and the fiber link's step-halving check, outside CI
+DBP_LINK_CASES ?= dbp_nl dbp_xi_step dbp_nl_large dbp_long dbp_long_large
+
+.PHONY: test-model model-step-check model-scenarios
+
+test-model:
+	@$(CHECK) model-test python3 dv/model/test_model.py || true
+
+model-step-check:
+	@$(CHECK) model-step-check python3 dv/model/gen.py --step-check \
+	  $(patsubst %,dv/tests/cases/%.json,$(DBP_LINK_CASES)) || true
+
+# Scenario folders with the model's SNRs, gains and generation times
+model-scenarios:
+	@$(CHECK) model-scenarios python3 dv/model/gen.py --out $(BUILD)/model \
+	  $(patsubst %,dv/tests/cases/%.json,$(DBP_LINK_CASES)) || true
 
 # ----------------------------------------------------------------------------
 # Formal proofs and coverage

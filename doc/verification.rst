@@ -165,6 +165,49 @@ the window's first word and the closing SNAPSHOT at the edge that samples the wo
 last, and the count holds exactly the window's words. The channels start their streams four
 clocks apart, so that every snapshot falls on the exact edge of its own channel's word.
 
+Backpropagation gain
+--------------------
+
+The backpropagation scenarios send the signal through the model's fiber link (scenario format
+document, section Fiber link) and set the ``DBP`` registers to the taps and ``XI`` of the model's
+highest SNR. In a scenario with a plain channel, that channel writes ``DBP_CTRL`` = 0 and
+compensates dispersion alone. ``score.py`` holds the plain channel's dump to the model's receiver
+of compensation alone and every other dump to the receiver with backpropagation, each within
+0.3 dB. ``score.py --gain`` then takes the dumps of every channel and checks, in every window,
+that each channel's gain over the plain channel is at least the model's gain less 0.3 dB, and in
+the nonlinear scenarios that the model's own gain is at least 1 dB. A design whose nonlinear step
+does nothing gains nothing and fails by the model's gain. In ``dbp_xi_step`` backpropagation is
+enabled and ``DBP_XI`` is then scaled by four, each by a write and COMMIT under traffic, and
+``score.py`` also requires the quadrant of the output to hold from the first window to the last,
+as the model counts no slip there.
+
+The following table lists the scenarios and the model's SNRs in their scoring windows, written by
+``make model-scenarios``. The linear optimum is the launch power, on a 1 dB grid, of the highest
+SNR after ideal compensation alone, with that SNR (``gen.py --launch-sweep``). The scenario format
+document, section Fiber link, gives the step-halving check and the generation times.
+
+==================  =====  ========================  =======  ===============  ===============  ========  =======
+Scenario            Build  Link                      Launch   Optimum          With step        Alone     Gain
+==================  =====  ========================  =======  ===============  ===============  ========  =======
+``dbp_nl``          small  1 x 80 km, 1,360 ps/nm    +12 dBm  +1 dBm, 34.0 dB  19.15 dB         15.91 dB  3.24 dB
+``dbp_xi_step``     small  As ``dbp_nl``             +12 dBm  +1 dBm, 34.0 dB  17.07, 19.07 dB  15.84 dB  none
+``dbp_nl_large``    large  1 x 100 km, 1,700 ps/nm   +12 dBm  +2 dBm, 31.3 dB  19.13 dB         15.90 dB  3.24 dB
+``dbp_long``        small  7 x 100 km, 11,900 ps/nm  +2 dBm   0 dBm, 20.8 dB   20.16 dB         20.05 dB  0.11 dB
+``dbp_long_large``  large  36 x 80 km, 48,960 ps/nm  -1 dBm   -2 dBm, 15.5 dB  15.17 dB         15.16 dB  0.00 dB
+==================  =====  ========================  =======  ===============  ===============  ========  =======
+
+In ``dbp_xi_step`` the SNR with the step is that of the window at a quarter of the best ``XI`` and
+of the window after the scaling, and the SNR alone that of the window before the unit is enabled.
+All windows count zero slips in the model except that of ``dbp_long_large``, which counts one.
+
+The long links gain little, because one step with a 17-tap filter cannot follow the
+nonlinearity that dispersion spreads over hundreds of samples, so those scenarios report the gain
+and check the penalty without a floor. In ``dbp_xi_step`` the unit is enabled at a quarter of the
+best ``XI``, which the scaling then brings to the best. Its mean phase moves by about 22 degrees
+at the scaling, too little to carry the phase search into another quadrant, so this scenario would
+not catch a design without the running mean. Starting from ``XI`` = 3200 instead, which the
+scaling takes to 2.4 times the best, left the model at 13.1 dB with 37 slips after the change.
+
 Loop lock at reset settings
 ---------------------------
 
@@ -419,6 +462,18 @@ sweep_all          small   30    Every channel requesting while one resets, gran
 qam16_fo_p2_large  large   37,   The model's ``qam16_fo_p2_large`` and ``qam16_fo_m2_large`` scenarios:
 qam16_fo_m2_large          38    16QAM at Es/N0 = 18 dB, 50,000 ps/nm, +2 GHz and -2 GHz offset, scored
                                  in words 4000 to 5988 against the model (0.3 dB)
+dbp_nl             small   41    The model's ``dbp_nl`` scenario: 16QAM over one 80 km span at +12 dBm,
+                                 channel 1 with dispersion compensation alone; penalty of both channels
+                                 in words 4000 to 5990, gain check with a floor of 1 dB
+dbp_xi_step        small   42    The model's ``dbp_xi_step`` scenario on the link of ``dbp_nl``, in
+                                 decision-directed mode: backpropagation enabled at word 3200 and
+                                 ``DBP_XI`` scaled by four at word 4400 under traffic; penalty in three
+                                 windows, zero slips, quadrant held
+dbp_long           small   43    The model's ``dbp_long`` scenario: seven 100 km spans (11,900 ps/nm) at
+                                 +2 dBm; penalty of both channels, gain reported and checked against the
+                                 model's less 0.3 dB
+dbp_nl_large       large   44    ``dbp_nl`` in the large build over one 100 km span
+dbp_long_large     large   45    36 spans of 80 km (48,960 ps/nm) at -1 dBm, as ``dbp_long``
 sweep_large        large   31    ``sweep`` in the large build with the model's ``sweep_large`` scenario
                                  (``run.sh`` group ``large_sweep``)
 sweep_all_large    large   32    ``sweep_all`` in the large build (group ``large_sweep``)
@@ -570,13 +625,18 @@ recorded there.
 
 ``make test`` builds the small top once in Verilator and runs the fifteen tests of the small list
 (the ten short tests, ``idle_reset``, ``stats``, ``slip_pattern``, ``apply_blocks`` and ``gaps``) and
-the ten long scenarios of CI on that binary, several at a time, then four short tests
+the twelve long scenarios of CI on that binary, several at a time, then four short tests
 (``latency``, ``random_a``, ``channel_reset_a`` and ``idle_reset``) in the event-driven simulator
 of the tool flow, which also runs every bound checker. ``make test-long-sim2`` runs the long
 scenarios in that simulator and ``make test-large`` the large build, both outside CI.
 
 ``make tb-test-loops`` builds the small top and runs ``loops_reset`` outside CI, because its
 32,768 words take ten to fifteen minutes in Verilator after the build.
+
+Three targets outside CI run the model alone. ``make test-model`` runs the model's self-tests
+(``dv/model/test_model.py``), ``make model-step-check`` the step-halving check of every
+backpropagation scenario's link, and ``make model-scenarios`` writes those scenarios into
+``build/model`` and prints the model's SNRs, gains and generation times.
 
 Two unit checks of low input levels also run outside CI. ``make test-front-level`` runs the timing
 detector's open and closed loop at the nominal bin level and at 1/2 to 1/128 of it in both

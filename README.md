@@ -54,12 +54,12 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, with the bound checkers |
-| `make test` | Unit testbenches (line and branch coverage recorded), the band-edge tone check, the register header check, the small-build top-level tests, ten long scenario tests in Verilator, and four short top-level tests again in the second simulator |
+| `make test` | Unit testbenches (line and branch coverage recorded), the band-edge tone check, the register header check, the small-build top-level tests, twelve long scenario tests in Verilator, and four short top-level tests again in the second simulator |
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
 | `make coverage` | Line and branch coverage of the unit tests run by `make test` in the same build folder, and the test plan's cover points over the top-level runs |
 | `make mutants` | The mutant table, each test run clean first and then against each of its mutants, and the equivalence proof of a survivor whose row has one |
-| `make test-long-extra` | The other six long scenarios (outside CI) |
+| `make test-long-extra` | The other seven long scenarios (outside CI) |
 | `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator (outside CI) |
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
 | `make tb-test-sweep`, `make tb-cover-sweep` | Small-build dispersion sweeps to their result under traffic, and the cover points with the sweep bins (outside CI, about an hour) |
@@ -71,6 +71,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make test-est-lanes` | One small-build estimator case with a narrower engine (`EST_ENGINE_LANES`, 16 by default) (outside CI) |
 | `make test-est-level`, `make test-front-level` | The estimator and the timing detector at input levels below nominal (outside CI) |
 | `make test-mimo-reduced` | The equalizer at one and two gradient symbols (outside CI) |
+| `make test-model`, `make model-step-check`, `make model-scenarios` | The model's self-tests, the step-halving check of the fiber link and the backpropagation scenarios with the model's SNRs and gains (outside CI) |
 | `make synth` | Full-size synthesis and timing of every unit, part and glue row (outside CI) |
 | `make pnr` | Layout of the units of `tools/README.rst`, some at reduced widths or in parts (outside CI) |
 | `make gls`, `make gls-routed` | Synthesized netlists of every unit from unknown state against a reset check and their unit testbenches, a small-build top-level test with the units that fit in memory as netlists, and routed netlists (outside CI) |
