@@ -29,7 +29,7 @@ endif
 SMALL_PARAMS := -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000
 LARGE_PARAMS := -GNUM_CHANNELS=4 -GFFT_POINTS=1024 -GDISP_MAX=50000
 
-UNITS := fft cd front mimo carrier regs est ram
+UNITS := fft cd front mimo carrier regs est ram dbp
 
 include tools/tools.mk
 include dv/tb/tests.mk

@@ -309,6 +309,17 @@ def case_invalid(rng):
     return s
 
 
+def case_mean_range(rng):
+    """q held at each saturation limit until the mean nears the ends of its range."""
+    s = Stream(rng, 4)
+    s.reset(3)
+    for taps in ([dm.TAP_MAX] * dm.TAPS, [dm.TAP_MIN] * dm.TAPS):
+        for _ in range(600):
+            cfg = config(1, int(rng.integers(-2048, 2049)), taps)
+            s.block(cfg, gaussian_words(rng, 4, 2 * NOMINAL_LEVEL), valid_flags(rng, 4, 0.95))
+    return s
+
+
 CASES = {
     "nominal": case_nominal,
     "limits": case_limits,
@@ -316,6 +327,7 @@ CASES = {
     "enable": case_enable,
     "reset": case_reset,
     "invalid": case_invalid,
+    "mean_range": case_mean_range,
 }
 
 
@@ -573,6 +585,10 @@ def check_content(r, case, exp, stim, sat):
                 "%d reset lines" % stim["in_reset"].sum())
     if case == "invalid":
         r.check("content", int(np.sum(~valid)) > 100, "%d invalid words" % np.sum(~valid))
+    if case == "mean_range":
+        qbar = exp["qbar_after"]
+        r.check("content", qbar.max() > 1 << 26 and qbar.min() < -(1 << 26),
+                "QBAR from %d to %d, 2^27 is %d" % (qbar.min(), qbar.max(), 1 << 27))
     if case == "enable":
         r.check("content", np.any(stim["en"] == 0) and np.any(enabled),
                 "%d enabled and %d disabled words" % (enabled.sum(), np.sum(stim["en"] == 0)))

@@ -22,7 +22,7 @@ export PYTHONDONTWRITEBYTECODE=1
 source "$root/dv/coverage/hooks.sh"
 
 # DBP_CASES selects cases by name, all by default
-all_cases="nominal limits saturation enable reset invalid"
+all_cases="nominal limits saturation enable reset invalid mean_range"
 cases=${DBP_CASES:-$all_cases}
 for case in $cases; do
   case " $all_cases " in
