@@ -156,7 +156,7 @@ def main():
         next_id += 1
 
     with TABLE.open("w", newline="") as f:
-        writer = csv.DictWriter(f, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(f, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"{len(drawn)} rows added for {args.unit}")
