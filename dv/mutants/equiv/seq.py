@@ -133,6 +133,27 @@ PROOFS = {
                     "out_gain <= GAIN_W'((gain_state_q + GSTATE_W'(1 << (GAIN_DROP - 1))) >>> GAIN_DROP);",
                     "out_gain <= out_gain;"),
     },
+    # The loop's extra pass writes an element past the end of the filter
+    # output, which is ignored. The control moves that write onto sample 0
+    # in both copies with a zero value, where the mutant's extra pass then
+    # shows. Its operands lie past the end too and are undefined, which
+    # synthesis may take as any value, so the control does not use them.
+    # The model at 128 samples per clock ran out of memory, so the proof runs
+    # at 16 and 32, where the extra pass is the same edit.
+    "M36": {
+        "harness": "bmj_dbp_filter_seq.sv",
+        "chain": [],
+        "level": "bmj_dbp_filter",
+        "method": "whole",
+        "params": [{"SAMPLES": 16}, {"SAMPLES": 32}],
+        "engine": "smtbmc yices",
+        "depth": 10,
+        "control_depth": 10,
+        "control": ("rtl/dbp/bmj_dbp_filter.sv",
+                    "filter_s7[n] <= (FILTER_W'(partial_s6[n][0]) + FILTER_W'(partial_s6[n][1]))",
+                    "filter_s7[(n == SAMPLES) ? 0 : n] <= (n == SAMPLES) ? '0 : "
+                    "(FILTER_W'(partial_s6[n][0]) + FILTER_W'(partial_s6[n][1]))"),
+    },
     # The load bit is set in more clocks, and every register it enables
     # reloads a function of the unchanged step
     "M24": dict(FOE_LOAD,
