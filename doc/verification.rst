@@ -428,6 +428,92 @@ loops_reset        small   35    The model's ``loops_reset`` scenario, 32,768 wo
 
 Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``.
 
+Backpropagation unit test
+=========================
+
+The backpropagation unit has a testbench of its own (``dv/unit/dbp``, run by ``make unit-dbp``).
+``tb_dbp.sv`` drives ``bmj_dbp`` at 128 samples per clock from a stimulus file written by
+``dbp_test.py`` and dumps the outputs of every clock. ``dbp_model.py`` is the reference, written
+from the unit document of the backpropagation unit and not from the RTL. It computes the
+intensity, the filter with its saturation, the running mean with its lag of eight words and the
+phase in exact integers, the rotation in floating point, and the saturation event of each block.
+Every flop of the unit starts from a random value, every case starts with a reset, and a
+watchdog ends the simulation 64 clocks after the last stimulus word. The bound checker of the
+unit runs in the same simulation.
+
+The following table lists the checks, which ``dbp_test.py`` makes on every case.
+
+=================  ===================================================================================
+Check              Rule
+=================  ===================================================================================
+``sideband``       Every word that no reset meets leaves with its sideband exactly 14 clocks later,
+                   and 14 is the only lag from 0 to 40 at which every such word matches
+``reset_valid``    A word that a reset meets between its entry and its exit leaves with its valid
+                   mark low, and no valid mark leaves in the first 14 clocks
+``out_sat``        ``out_sat`` of every output clock against the model's event of the word leaving,
+                   and no pulse for a word that a reset met
+``bypass``         Every disabled word, valid or not, leaves bit for bit
+``sqnr``           SQNR of the enabled valid words of both polarizations against the exact rotation
+                   by the model's ``PHI``, at least 50 dB in total and in every sixteenth of the turn
+                   that holds 2,000 samples or more
+``phase``          On enabled valid samples of magnitude 1,024 or more whose rotation does not
+                   saturate, the phase of the output over the input is within 4.7e-3 rad plus
+                   ``1/|x|`` of ``PHI``
+``content``        Each case held what it was written for, counted by the model (saturated words,
+                   pulses, phases in every sixteenth of the turn, invalid words, reset lines)
+=================  ===================================================================================
+
+The 50 dB figure holds for every ``PHI``, so a rotation error that all samples of one phase share
+is at most 3.2e-3 rad. The phase check allows 1.5 times that, and ``1/|x|`` for the output
+rounding. It catches a wrong ``PHI`` on single samples, where the SQNR of a whole case would
+dilute it.
+
+The following table lists the cases. Each runs from its own stimulus file with its own random
+initial state, and the words of a block carry one set of settings.
+
+==============  ====================================================================================
+Case            Content
+==============  ====================================================================================
+nominal         1,040 words in blocks of four, random settings per block (enabled in 85 % of the
+                blocks, ``XI`` up to 16,384 and in 30 % of the blocks over its whole range, low-pass
+                taps of random width), Gaussian samples at the nominal level with steps of plus and
+                minus 3 dB, 85 % of the words valid
+limits          Blocks of one word: each tap alone at 32,767 and at -32,768, all taps at either
+                limit and the unit impulse, each with ``XI`` at 131,071 and at -131,072, then ``XI``
+                of 1, -1 and 0; phases over the whole turn, ``q`` saturated
+saturation      Blocks of four words, then of one word after a reset: saturation in a valid word,
+                in an invalid word, with the unit disabled, across a block edge in both directions
+                where the taps of the other block count, only in an invalid word, at the most
+                negative taps, and in a block whose last word is invalid
+enable          The enable set at random per block, in blocks of four and then of one word, with
+                Gaussian, full-scale and random full-range samples, 75 % of the words valid
+reset           Resets of 1, 3, 20 and 2 clocks in mid-traffic, each cutting a saturated block
+                and a block begun, with a valid word in the first clock after each release
+invalid         Blocks of one word, runs of valid words between runs of 1 to 23 invalid words that
+                hold random full-range samples
+mean_range      2,400 blocks of four words at twice the nominal level, the first half with every
+                tap at 32,767 and the second with every tap at -32,768, so ``q`` saturates and
+                ``QBAR`` runs to 89 % of its positive range and then to 80 % of its negative range
+==============  ====================================================================================
+
+``make unit-dbp`` ran on this tree with every case passing in 49 seconds, the build included. The
+following table gives its figures. The SQNR over each case lies 15 dB or more above the limit, and
+every output word, sideband and ``out_sat`` clock matched the model exactly where the rules above
+ask for it.
+
+==============  ==========  ===============  ===============  ========================  ==========
+Case            Words       SQNR (dB)        Worst phase bin  Largest phase error       Pulses
+                                             (dB)             (rad)
+==============  ==========  ===============  ===============  ========================  ==========
+nominal         1,063       65.7             65.2             1.38e-3                   0
+limits          291         65.9             65.4             1.35e-3                   23
+saturation      174         65.0             62.8             1.24e-3                   16
+enable          423         66.4             63.2             1.35e-3                   80
+reset           650         65.6             65.2             1.36e-3                   0
+invalid         661         65.5             65.3             1.33e-3                   0
+mean_range      4,823       66.7             66.3             1.37e-3                   1,200
+==============  ==========  ===============  ===============  ========================  ==========
+
 Cover points
 ============
 
@@ -730,8 +816,10 @@ when the machine is loaded.
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults on lines that
-``draw_mutants.py`` drew with ``shuf`` across the units, half of them in control logic. Each row
+The mutant table ``dv/mutants/mutants.tsv`` holds 34 one-line faults on lines that
+``draw_mutants.py`` drew with ``shuf`` across the units, half of them in control logic. The first
+30 were drawn across six units, and M34 to M37 were added in the backpropagation unit when its
+unit test first passed, two of them in control logic. Each row
 gives the old and new text, the test that should catch it, and a waiver or a proof command where
 one applies. ``make mutants`` applies each row to its own copy of the tree and runs its test. A
 copy that does not build, a wall-clock time-out and a test that died of the host (full disk,
@@ -772,17 +860,27 @@ reset returns both copies to a state that the unrolled run starts from. Besides 
 which must fail in the unrolled run, a second control shortens the sideband delay of the mutated
 copy by one clock and must leave the induction unproved.
 
+M36 lets the last loop of the backpropagation filter run one pass past its end. That pass writes
+an element beyond the filter output, and such a write is ignored, so no output changes.
+``equiv/seq.py`` proves it with a SymbiYosys miter of the filter and its mutated copy, which take
+the same inputs and share one power-up state, with every output equal at every clock, by
+k-induction to depth 10 at 16 and at 32 samples per clock. The model at the unit's 128 samples
+per clock ran out of memory while it was prepared, and the extra pass is the same edit at every
+size. Its control writes a zero from the extra pass onto sample 0 in both copies.
+
 Every proof is paired with a control run, in which an edit that exposes the difference is applied,
 and which must be refuted, so a setup that proves everything cannot pass. An eqy control ends at
 its first partition found not equivalent.
 
-The following table gives the outcome of the last CI run of all 30 rows.
+The following table gives the outcome of the last CI run of the first 30 rows, and of M34 to M37,
+which ran alone against ``make unit-dbp``'s test (``run_mutants.py --only``) and have not yet run
+in a CI run.
 
 ==================  =====  =======================================================================
 Outcome             Rows   Mutants
 ==================  =====  =======================================================================
-Killed              21     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33
-Proved equivalent   7      M01, M11, M16 (sequential miters), M13, M14, M17, M31 (eqy)
+Killed              24     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33 to M35, M37
+Proved equivalent   8      M01, M11, M16, M36 (sequential miters), M13, M14, M17, M31 (eqy)
 Waived              2      M24, M32 (frequency estimator load enable; miters pass, netlist queries
                            not finished)
 Survived            0      none
@@ -794,8 +892,9 @@ Planted faults
 The faults below are deliberate test bugs. Each was applied to one line of a copy of ``rtl/``
 in the build folder, never to the product, and the named test was run against that copy to show
 that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, and P3
-to P14 in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
-build), and P12 to P14 the estimator's meet testbench (``make unit-est-meet``). P8 to P11 were
+to P18 in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
+build), P12 to P14 the estimator's meet testbench (``make unit-est-meet``), and P15 to P18 the
+backpropagation unit test (``make unit-dbp``). P8 to P11 were
 built as one copy with each fault behind its own plusarg, so that copy is not a pure one-line
 change. The following table lists them and their outcome.
 
@@ -834,6 +933,21 @@ P13    SWEEP state of                 A start is taken as the grant ends        
        ``bmj_est_capture``                                                                      fell
 P14    Pointer reset of               The round robin starts at the last channel     meet       Failed: first grant to channel 1,
        ``bmj_est_sched``                                                                        expected 0
+P15    Angle output of                The phase is zero on every sample, so ``XI``   unit-dbp   Failed ``sqnr``, ``sqnr_per_phase``
+       ``bmj_dbp_phase``              is never applied                                          and ``phase`` in all seven cases:
+                                                                                                nominal -1.0 dB, ``PHI`` 15,099 at
+                                                                                                word 3, 0 seen
+P16    Mean product of                ``QBAR`` is not subtracted                     unit-dbp   Failed ``sqnr`` and ``phase`` in all
+       ``bmj_dbp_phase``                                                                        seven cases: nominal 2.4 dB
+P17    Pre-add of ``bmj_dbp_filter``  ``TAP3`` takes ``p[n+3]`` twice instead of     unit-dbp   Failed ``sqnr`` and ``phase`` in all
+                                      ``p[n-3] + p[n+3]``                                       seven cases: limits 6.1 dB,
+                                                                                                nominal 10.0 dB
+P18    Enable input of the phase      Each word takes the enable of the word after   unit-dbp   With the bound checker, its
+       stage in ``bmj_dbp``           it, so a new enable takes effect on the last              ``disabled_exact_delay`` assertion
+                                      word of the block before                                  stopped three cases. Without it,
+                                                                                                ``bypass`` failed in nominal,
+                                                                                                saturation and enable, and
+                                                                                                ``phase`` in five cases
 =====  =============================  =============================================  =========  ===================================
 
 P7 also shows that the MIMO unit test ends at its first failed scenario. It prints that

@@ -99,6 +99,7 @@ it.
 | Estimator sweep, large build | within 333,000 clocks | 243,107 clocks, in the unit test and in a top-level sweep under traffic (result -31,260 ps/nm for -31,250 applied, equal to the model) | `make test-est-large`, `make tb-test-sweep-large` |
 | Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks | `make test-est-lanes` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more in the unit test, 57.9 dB or more at the top level | `make test` |
+| Backpropagation rotation SQNR against the exact formula, unit test | 50 dB or more | 65.0 dB or more over each case, 62.8 dB or more in every sixteenth of the turn that holds 2,000 samples | `make unit-dbp` |
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
@@ -106,7 +107,7 @@ it.
 | Cover points of the test plan, top-level runs | all hit | 91 of 91 enforced bins (small build); 15 bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 9 of 9 tasks | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
+| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived of the first 30 rows; of M34 to M37 (backpropagation unit, run alone), 3 killed and 1 proved equivalent | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 25.4 minutes on 8 cores with a job limit of 5, and about 152 CPU minutes, so about 76 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
