@@ -10,15 +10,15 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
 ## Block diagram
 
 ```
-                 +------------------------------------ bmj_channel (one per channel) ------------------------------------+
- adc_data  ----->| ADC lane  -> overlap-save -> FFT x2 -> dispersion -> IFFT x2 -> discard -> Farrow -> 2x2 MIMO -> FOE ->|
- adc_valid       | interface     framer                  multiplier                             ^          |             |
-                 |                                        |    ^      +--> timing-error ---mu---+          |             |
-                 |                                        |  coefficient    detector --> synth_word       |             |
-                 |                                        |  generator                                   v             |
- fec_x/fec_y <---| FEC output framer <------------------------------------------ blind phase search <-----+             |
- fec_frame_valid |                                             (decisions and phase returned to the MIMO)                  |
-                 +---------------------------------------------------------------------------------------------------------+
+                 +------------------------------------ bmj_channel (one per channel) ------------------------------------------------+
+ adc_data  ----->| ADC lane  -> overlap-save -> FFT x2 -> dispersion -> IFFT x2 -> discard -> backprop -> Farrow -> 2x2 MIMO -> FOE ->|
+ adc_valid       | interface     framer                  multiplier                           nonlinear     ^          |             |
+                 |                                        |    ^      +--> timing-error ---mu---------------+          |             |
+                 |                                        |  coefficient    detector --------------> synth_word       |             |
+                 |                                        |  generator                                               v             |
+ fec_x/fec_y <---| FEC output framer <------------------------------------------------------ blind phase search <-----+             |
+ fec_frame_valid |                                                         (decisions and phase returned to the MIMO)                  |
+                 +---------------------------------------------------------------------------------------------------------------------+
  APB4 ---------> bmj_apb_regs: configuration shadows, COMMIT and APPLY, status, statistics, interrupt
 ```
 
@@ -30,6 +30,10 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
 - Dispersion coefficients from a second-order phase accumulator and a quarter-wave table, double
   banked and swapped hitlessly at a block boundary, with a programmable band edge past which the
   group delay folds back.
+- Single-step digital backpropagation. The dispersion multiplier makes the linear step, and a
+  nonlinear step after the discard turns both polarizations of every sample by a programmable
+  coefficient times the 17-tap filtered intensity less its running mean. Disabled, it passes the
+  samples bit for bit with the same latency.
 - Frequency-domain Godard timing detector with feed-forward Farrow correction and a type-2 loop
   driving the clock synthesizer word. The Farrow clamps and flags at ±0.5 sample and never slips.
 - 2x2 T/2 MIMO, 15 taps, with CMA, radius-directed and decision-directed block updates.
@@ -106,7 +110,7 @@ it.
 | Line and branch coverage of the RTL, unit tests | 90% | 94.8% of lines, 93.1% of branches | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 91 of 91 enforced bins (small build); 15 bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
-| Formal proofs | all proved | 9 of 9 tasks | `make formal` |
+| Formal proofs | all proved | 11 of 11 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived of the first 30 rows; of M34 to M37 (backpropagation unit, run alone), 3 killed and 1 proved equivalent | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 25.4 minutes on 8 cores with a job limit of 5, and about 152 CPU minutes, so about 76 minutes on 2, estimated (listed) | `make ci` |
 
