@@ -439,7 +439,9 @@ intensity, the filter with its saturation, the running mean with its lag of eigh
 phase in exact integers, the rotation in floating point, and the saturation event of each block.
 Every flop of the unit starts from a random value, every case starts with a reset, and a
 watchdog ends the simulation 64 clocks after the last stimulus word. The bound checker of the
-unit runs in the same simulation.
+unit runs in the same simulation. The cases run at the shipped 128 samples per clock, and all but
+``mean_range`` again at 8, the narrowest width that the unit document allows, where the filter
+reaches across a whole word into each neighbour.
 
 The following table lists the checks, which ``dbp_test.py`` makes on every case.
 
@@ -455,7 +457,7 @@ Check              Rule
 ``bypass``         Every disabled word, valid or not, leaves bit for bit
 ``sqnr``           SQNR of the enabled valid words of both polarizations against the exact rotation
                    by the model's ``PHI``, at least 50 dB in total and in every sixteenth of the turn
-                   that holds 2,000 samples or more
+                   that holds 1,000 samples or more
 ``phase``          On enabled valid samples of magnitude 1,024 or more whose rotation does not
                    saturate, the phase of the output over the input is within 4.7e-3 rad plus
                    ``1/|x|`` of ``PHI``
@@ -484,7 +486,8 @@ limits          Blocks of one word: each tap alone at 32,767 and at -32,768, all
 saturation      Blocks of four words, then of one word after a reset: saturation in a valid word,
                 in an invalid word, with the unit disabled, across a block edge in both directions
                 where the taps of the other block count, only in an invalid word, at the most
-                negative taps, and in a block whose last word is invalid
+                negative taps, in a block whose last word is invalid, and in words after a reset
+                before the first flag of block 0, which belong to no block
 enable          The enable set at random per block, in blocks of four and then of one word, with
                 Gaussian, full-scale and random full-range samples, 75 % of the words valid
 reset           Resets of 1, 3, 20 and 2 clocks in mid-traffic, each cutting a saturated block
@@ -496,10 +499,11 @@ mean_range      2,400 blocks of four words at twice the nominal level, the first
                 ``QBAR`` runs to 89 % of its positive range and then to 80 % of its negative range
 ==============  ====================================================================================
 
-``make unit-dbp`` ran on this tree with every case passing in 49 seconds, the build included. The
-following table gives its figures. The SQNR over each case lies 15 dB or more above the limit, and
-every output word, sideband and ``out_sat`` clock matched the model exactly where the rules above
-ask for it.
+``make unit-dbp`` ran on this tree with every case passing at both widths in 76 seconds, both
+builds included. The following table gives its figures at 128 samples per clock. The SQNR of each
+case lies 15 dB or more above the limit, and every output word, sideband and ``out_sat`` clock
+matched the model exactly where the rules above ask for it. At 8 samples per clock the SQNR of
+each case was 65.5 to 66.6 dB and the largest phase error 1.33e-3 rad.
 
 ==============  ==========  ===============  ===============  ========================  ==========
 Case            Words       SQNR (dB)        Worst phase bin  Largest phase error       Pulses
@@ -507,7 +511,7 @@ Case            Words       SQNR (dB)        Worst phase bin  Largest phase erro
 ==============  ==========  ===============  ===============  ========================  ==========
 nominal         1,063       65.7             65.2             1.38e-3                   0
 limits          291         65.9             65.4             1.35e-3                   23
-saturation      174         65.0             62.8             1.24e-3                   16
+saturation      176         65.1             62.7             1.23e-3                   16
 enable          423         66.4             63.2             1.35e-3                   80
 reset           650         65.6             65.2             1.36e-3                   0
 invalid         661         65.5             65.3             1.33e-3                   0

@@ -7,7 +7,8 @@
 The intensity, the filter with its saturation, the running mean and the
 phase are exact integers. The rotation is the exact one in floating point,
 saturated to the output range, and the saturation event is given per block.
-Arrays are indexed [word, sample], sample 0 the earliest of its word.
+Arrays are indexed [word, sample], sample 0 the earliest of its word, and
+a word holds SAMPLES samples or, at a reduced width, as many as the arrays.
 """
 
 import numpy as np
@@ -52,11 +53,11 @@ def filter_intensity(p, taps):
 
     taps is [word, k], the taps of the word that holds the sample. Samples
     before the first word and after the last are zero."""
-    words = p.shape[0]
+    words, samples = p.shape
     stream = np.concatenate([np.zeros(REACH, np.int64), p.reshape(-1),
                              np.zeros(REACH, np.int64)])
-    count = words * SAMPLES
-    taps_per_sample = np.repeat(np.asarray(taps, np.int64), SAMPLES, axis=0)
+    count = words * samples
+    taps_per_sample = np.repeat(np.asarray(taps, np.int64), samples, axis=0)
     s = taps_per_sample[:, 0] * stream[REACH:REACH + count]
     for k in range(1, TAPS):
         pair = stream[REACH - k:REACH - k + count] + stream[REACH + k:REACH + k + count]
@@ -64,8 +65,8 @@ def filter_intensity(p, taps):
     scaled = s >> TAP_FRAC
     saturated = (scaled < Q_MIN) | (scaled > Q_MAX)
     q = np.clip(scaled, Q_MIN, Q_MAX)
-    return (s.reshape(words, SAMPLES), q.reshape(words, SAMPLES),
-            saturated.reshape(words, SAMPLES))
+    return (s.reshape(words, samples), q.reshape(words, samples),
+            saturated.reshape(words, samples))
 
 
 def running_mean(q, valid, in_reset):
@@ -73,8 +74,11 @@ def running_mean(q, valid, in_reset):
 
     A word whose line holds the reset clears the mean and updates nothing.
     Word w is turned by the mean after the updates of the valid words that
-    entered at w - MEAN_LAG or earlier and after the last reset."""
-    words = q.shape[0]
+    entered at w - MEAN_LAG or earlier and after the last reset. The word
+    sum is scaled to the word mean in units of 2^-10 of q, which is 8 times
+    the sum at 128 samples a word."""
+    words, samples = q.shape
+    scale = (1 << QBAR_SHIFT) // samples
     after = np.zeros(words, np.int64)
     qbar = 0
     sums = q.sum(axis=1)
@@ -82,7 +86,7 @@ def running_mean(q, valid, in_reset):
         if in_reset[w]:
             qbar = 0
         elif valid[w]:
-            qbar = qbar + ((8 * int(sums[w]) - qbar) >> QBAR_SHIFT)
+            qbar = qbar + ((scale * int(sums[w]) - qbar) >> QBAR_SHIFT)
         after[w] = qbar
     used = np.zeros(words, np.int64)
     last_reset = -1 << 40
@@ -115,23 +119,25 @@ def rotate(x, phi):
 def block_events(first, valid, enable, saturated, in_reset):
     """Expected out_sat of every word, as the word leaves, and whether it is known.
 
-    A word is the last of its block when the next word is out of reset and
-    has its first flag set. A word followed by a reset line ends no block,
-    so its pulse is not known. The block's words are those from its first
-    word on, and only valid words count."""
+    A block opens with a word whose first flag is set, and words after a
+    reset before such a word belong to no block. A word is the last of its
+    block when the next word is out of reset and has its first flag set, and
+    the enable of that last word decides the event. A word followed by a
+    reset line ends no block, so its pulse is not known. Only valid words
+    count."""
     words = len(first)
     event = np.zeros(words, bool)
     known = np.ones(words, bool)
-    start = None
+    open_block = False
     hit = False
     for w in range(words):
         if in_reset[w]:
-            start = None
+            open_block = False
             hit = False
             known[w] = False
             continue
-        if first[w] or start is None:
-            start = w
+        if first[w]:
+            open_block = True
             hit = False
         hit = hit or (bool(valid[w]) and bool(saturated[w].any()))
         nxt = w + 1
@@ -139,7 +145,7 @@ def block_events(first, valid, enable, saturated, in_reset):
             known[w] = False
             continue
         if first[nxt]:
-            event[w] = hit and bool(enable[w])
+            event[w] = open_block and hit and bool(enable[w])
     return event, known
 
 

@@ -3,8 +3,9 @@
 # dbp_test.py
 # Backpropagation stimulus, expected results and checks
 # ============================================================================
-"""gen DIR [CASE ...] writes each case's stimulus into DIR/CASE, and
-check DIR [CASE ...] compares the testbench's dump with the model.
+"""gen DIR [--samples N] [CASE ...] writes each case's stimulus into
+DIR/CASE, and check DIR [--samples N] [CASE ...] compares the testbench's
+dump with the model. N is the unit's SAMPLES, 128 unless given.
 
 Line t of a stimulus file is driven in the clock before rising edge t, and
 record t of the dump is what the unit drives in that same clock, so word w
@@ -28,7 +29,7 @@ LAG_SEARCH = 40
 # Checks
 SQNR_MIN_DB = 50.0
 PHI_BINS = 16
-PHI_BIN_SAMPLES = 2000
+PHI_BIN_SAMPLES = 1000
 # The 50 dB figure holds for every PHI, so a rotation error that is the same
 # for every sample of one phase is at most 10^(-50/20) radians. The phase
 # check allows 1.5 times that, plus the output rounding of the sample.
@@ -84,6 +85,13 @@ class Stream:
             flag = 1 if valid is None else int(valid[index])
             self.words.append({"in_reset": 0, "valid": flag, "first": int(index == 0),
                                **side, **cfg, "x": x, "y": y})
+
+    def orphans(self, cfg, data):
+        """Words after a reset before the first flag of block 0, in no block."""
+        side = self.side_fields()
+        for x, y in data:
+            self.words.append({"in_reset": 0, "valid": 1, "first": 0, **side, **cfg,
+                               "x": x, "y": y})
 
     def flush(self):
         """Idle blocks with the unit disabled, so the last words leave."""
@@ -188,8 +196,8 @@ def case_limits(rng):
 def spike_word(rng, position, level=256.0):
     """A quiet word with one sample at p = 2^20, far past saturation."""
     x, y = gaussian(rng, level), gaussian(rng, level)
-    x[position] = 16384 + 16384j
-    y[position] = -16384 + 16384j
+    x[position % SAMPLES] = 16384 + 16384j
+    y[position % SAMPLES] = -16384 + 16384j
     return x, y
 
 
@@ -243,6 +251,7 @@ def case_saturation(rng):
     s.reset(3)
     sat_blocks(s, rng)
     s.reset(3, block_words=1)
+    s.orphans(config(1, 3000), [spike_word(rng, 20), spike_word(rng, 90)])
     sat_blocks(s, rng)
     return s
 
@@ -410,6 +419,7 @@ class Result:
         self.case = case
         self.failures = []
         self.notes = []
+        self.phase_bins = 0
 
     def check(self, name, ok, text):
         line = "%s %s: %s" % (self.case, name, text)
@@ -440,6 +450,9 @@ def discarded_words(in_reset, words):
 def check_case(case, folder):
     stim = dict(np.load(folder / "stimulus.npz"))
     words = len(stim["valid"])
+    if stim["x"].shape[1] != SAMPLES:
+        raise ValueError("stimulus of %d samples a word, %d expected" % (stim["x"].shape[1],
+                                                                     SAMPLES))
     exp = dm.run(stim)
     side, sat, out_x, out_y = read_dump(folder, words)
     r = Result(case)
@@ -536,9 +549,11 @@ def check_phi_bins(r, ref, got, phi):
             continue
         checked += 1
         worst = min(worst, sqnr_db(ref[sel], got[sel]))
-    r.check("sqnr_per_phase", checked == 0 or worst >= SQNR_MIN_DB,
-            "%d of %d phase bins held %d samples, worst %.1f dB" % (checked, PHI_BINS,
-                                                                   PHI_BIN_SAMPLES, worst))
+    text = "%d of %d phase bins held %d samples" % (checked, PHI_BINS, PHI_BIN_SAMPLES)
+    if checked:
+        text += ", worst %.1f dB" % worst
+    r.check("sqnr_per_phase", checked == 0 or worst >= SQNR_MIN_DB, text)
+    r.phase_bins = checked
 
 
 def check_phase(r, source, ref, got, phi, turned):
@@ -571,6 +586,9 @@ def check_content(r, case, exp, stim, sat):
     valid = (stim["valid"] == 1) & (stim["in_reset"] == 0)
     enabled = (stim["en"] == 1) & valid
     sat_words = exp["saturated"].any(axis=1) & valid
+    if case == "nominal" and SAMPLES == dm.SAMPLES:
+        r.check("content", r.phase_bins == PHI_BINS,
+                "%d of %d phase bins checked" % (r.phase_bins, PHI_BINS))
     if case == "limits":
         phi = exp["phi"][enabled]
         r.check("content", np.unique(phi >> 12).size == 16 and sat_words.any(),
@@ -598,16 +616,21 @@ def check_content(r, case, exp, stim, sat):
 # Main
 # ----------------------------------------------------------------------------
 def main():
-    if len(sys.argv) < 3 or sys.argv[1] not in ("gen", "check"):
-        print("usage: dbp_test.py gen|check DIR [CASE ...]", file=sys.stderr)
+    global SAMPLES
+    args = sys.argv[1:]
+    if len(args) >= 4 and args[2] == "--samples":
+        SAMPLES = int(args[3])
+        args = args[:2] + args[4:]
+    if len(args) < 2 or args[0] not in ("gen", "check"):
+        print("usage: dbp_test.py gen|check DIR [--samples N] [CASE ...]", file=sys.stderr)
         return 2
-    root = pathlib.Path(sys.argv[2])
-    names = sys.argv[3:] or list(CASES)
+    root = pathlib.Path(args[1])
+    names = args[2:] or list(CASES)
     for name in names:
         if name not in CASES:
             print("unknown case %s" % name, file=sys.stderr)
             return 2
-    if sys.argv[1] == "gen":
+    if args[0] == "gen":
         for index, name in enumerate(CASES):
             if name in names:
                 stream = CASES[name](np.random.default_rng(SEED + index))

@@ -7,23 +7,25 @@ module tb_dbp;
 
   import bmj_pkg::*;
 
+  parameter int SAMPLES = LANES;
+
   localparam int SIDE_W = $bits(side_t);
   localparam int CFG_W = $bits(dbp_cfg_t);
   localparam int WATCHDOG_MARGIN = 64;
 
   logic                   clk;
   logic                   rst_n;
-  cpx_t     [LANES-1:0]   in_x;
-  cpx_t     [LANES-1:0]   in_y;
+  cpx_t     [SAMPLES-1:0] in_x;
+  cpx_t     [SAMPLES-1:0] in_y;
   side_t                  in_side;
   dbp_cfg_t               in_cfg;
-  cpx_t     [LANES-1:0]   out_x;
-  cpx_t     [LANES-1:0]   out_y;
+  cpx_t     [SAMPLES-1:0] out_x;
+  cpx_t     [SAMPLES-1:0] out_y;
   side_t                  out_side;
   logic                   out_sat;
 
   bmj_dbp #(
-      .SAMPLES(LANES)
+      .SAMPLES(SAMPLES)
   ) dut (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -62,16 +64,16 @@ module tb_dbp;
   // File-driven stimulus, one line per clock word
   // --------------------------------------------------------------------------
   initial begin
-    string              dir;
-    int                 in_file;
-    int                 out_file;
-    int                 code;
-    int                 words;
-    logic  [SIDE_W-1:0] side_bits;
-    logic  [ CFG_W-1:0] cfg_bits;
-    logic               rst_bit;
-    cpx_t  [ LANES-1:0] word_x;
-    cpx_t  [ LANES-1:0] word_y;
+    string               dir;
+    int                  in_file;
+    int                  out_file;
+    int                  code;
+    int                  words;
+    logic  [ SIDE_W-1:0] side_bits;
+    logic  [  CFG_W-1:0] cfg_bits;
+    logic                rst_bit;
+    cpx_t  [SAMPLES-1:0] word_x;
+    cpx_t  [SAMPLES-1:0] word_y;
 
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "no +dir");
     in_file  = $fopen({dir, "/dbp_in.txt"}, "r");

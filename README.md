@@ -103,7 +103,7 @@ it.
 | Estimator sweep, large build | within 333,000 clocks | 243,107 clocks, in the unit test and in a top-level sweep under traffic (result -31,260 ps/nm for -31,250 applied, equal to the model) | `make test-est-large`, `make tb-test-sweep-large` |
 | Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks | `make test-est-lanes` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more in the unit test, 57.9 dB or more at the top level | `make test` |
-| Backpropagation rotation SQNR against the exact formula, unit test | 50 dB or more | 65.0 dB or more over each case, 62.8 dB or more in every sixteenth of the turn that holds 2,000 samples | `make unit-dbp` |
+| Backpropagation rotation SQNR against the exact formula, unit test | 50 dB or more | 65.1 dB or more over each case at 128 and at 8 samples per clock, 62.7 dB or more in every sixteenth of the turn that holds 1,000 samples | `make unit-dbp` |
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
