@@ -503,7 +503,11 @@ mean_range      2,400 blocks of four words at twice the nominal level, the first
 builds included. The following table gives its figures at 128 samples per clock. The SQNR of each
 case lies 15 dB or more above the limit, and every output word, sideband and ``out_sat`` clock
 matched the model exactly where the rules above ask for it. At 8 samples per clock the SQNR of
-each case was 65.5 to 66.6 dB and the largest phase error 1.33e-3 rad.
+each case was 65.5 to 66.6 dB and the largest phase error 1.33e-3 rad. Run once with line and
+branch coverage, outside ``make coverage``, the test reached 58 of the 60 points of ``rtl/dbp``.
+The two others are a line and a branch of ``bmj_dbp_rotate`` (lines 113 and 115), which the
+enable case does not reach although 4,792 of its output components saturate at the negative
+limit.
 
 ==============  ==========  ===============  ===============  ========================  ==========
 Case            Words       SQNR (dB)        Worst phase bin  Largest phase error       Pulses

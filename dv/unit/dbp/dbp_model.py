@@ -87,6 +87,8 @@ def running_mean(q, valid, in_reset):
             qbar = 0
         elif valid[w]:
             qbar = qbar + ((scale * int(sums[w]) - qbar) >> QBAR_SHIFT)
+            if not -(1 << (QBAR_W - 1)) <= qbar < 1 << (QBAR_W - 1):
+                raise ValueError("QBAR %d of word %d outside its %d bits" % (qbar, w, QBAR_W))
         after[w] = qbar
     used = np.zeros(words, np.int64)
     last_reset = -1 << 40

@@ -39,7 +39,6 @@ PHASE_MIN_MAGNITUDE = 1024.0
 SIDE_FIELDS = (("valid", 1), ("first", 1), ("fft_shift", 10), ("ifft_shift", 10),
                ("modulation", 1), ("mu", 12))
 SIDE_W = sum(width for _, width in SIDE_FIELDS)
-CFG_W = 1 + 18 + 16 * dm.TAPS
 DEFAULT_TAPS = [1 << dm.TAP_FRAC] + [0] * (dm.TAPS - 1)
 
 
