@@ -10,8 +10,8 @@ module bmj_dbp_filter_seq
     parameter int SAMPLES = LANES
 ) (
     input logic                    clk,
-    input cpx_t     [SAMPLES-1:0]  in_x,
-    input cpx_t     [SAMPLES-1:0]  in_y,
+    input cpx_t     [ SAMPLES-1:0] in_x,
+    input cpx_t     [ SAMPLES-1:0] in_y,
     input logic                    in_valid_s1,
     input dbp_tap_t [DBP_TAPS-1:0] in_taps_s4
 );
