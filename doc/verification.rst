@@ -1023,3 +1023,9 @@ The following items are not covered by the tests above.
   value.
 * Apart from ``slip_pattern``, no top-level scenario produces a cycle slip, so a slip count with
   noise and a window wider than one symbol is compared only in the carrier unit test.
+* The backpropagation unit test does not check the outputs of invalid words with the unit
+  enabled, which the unit document leaves undefined. It runs at 128 and 8 samples per clock
+  only, and its running mean comes within 11 % of the positive end of its range and 20 % of the
+  negative end, not to the ends.
+* The unit test does not reach a line and a branch of ``bmj_dbp_rotate`` (lines 113 and 115),
+  whether they can be reached is not shown.
