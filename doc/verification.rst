@@ -1028,4 +1028,4 @@ The following items are not covered by the tests above.
   only, and its running mean comes within 11 % of the positive end of its range and 20 % of the
   negative end, not to the ends.
 * The unit test does not reach a line and a branch of ``bmj_dbp_rotate`` (lines 113 and 115),
-  whether they can be reached is not shown.
+  and whether they can be reached has not been shown.
