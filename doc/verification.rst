@@ -432,8 +432,8 @@ Backpropagation unit test
 =========================
 
 The backpropagation unit has a testbench of its own (``dv/unit/dbp``, run by ``make unit-dbp``).
-``tb_dbp.sv`` drives ``bmj_dbp`` at 128 samples per clock from a stimulus file written by
-``dbp_test.py`` and dumps the outputs of every clock. ``dbp_model.py`` is the reference, written
+``tb_dbp.sv`` drives ``bmj_dbp`` from a stimulus file written by ``dbp_test.py`` and dumps the
+outputs of every clock. ``dbp_model.py`` is the reference, written
 from the unit document of the backpropagation unit and not from the RTL. It computes the
 intensity, the filter with its saturation, the running mean with its lag of eight words and the
 phase in exact integers, the rotation in floating point, and the saturation event of each block.
