@@ -11,6 +11,7 @@ class bmj_tb_cfg;
   int          log2_points;
   int          latency;  // bmj_build_pkg::latency(FFT_POINTS)
   int          latency_target;  // the specification's target
+  int          latency_stated;  // the interface specification's L
   string       test_name;
   string       scenario;
   string       root;
@@ -29,6 +30,7 @@ class bmj_tb_cfg;
     this.block_clocks = bmj_pkg::block_clocks(fft_points);
     this.log2_points = log2_int(fft_points);
     this.latency_target = (fft_points == LARGE_FFT_POINTS) ? 200 : 150;
+    this.latency_stated = (fft_points == LARGE_FFT_POINTS) ? 137 : 121;
     test_name = "latency";
     scenario = "";
     root = ".";

@@ -8,6 +8,7 @@ class bmj_tb_reg_model;
   bit        [31:0] channel_regs      [NUM_CHANNELS_MAX][bit [7:0]];
   bit        [31:0] scratch;
   bit        [31:0] irq_enable;
+  bit        [31:0] irq2_enable;
   int               transfers_checked;
 
   function new(bmj_tb_cfg cfg);
@@ -18,6 +19,7 @@ class bmj_tb_reg_model;
   function void reset();
     scratch    = 0;
     irq_enable = 0;
+    irq2_enable = 0;
     for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
       channel_regs[c].delete();
       channel_regs[c][CH_CTRL] = 0;
@@ -31,6 +33,14 @@ class bmj_tb_reg_model;
     bit [31:0] mask;
     mask = 0;
     for (int c = 0; c < cfg.num_channels; c++) mask[8*c+:8] = 8'hFF;
+    return mask;
+  endfunction
+
+  // The second pair holds event 0 of each channel only
+  function bit [31:0] irq2_mask();
+    bit [31:0] mask;
+    mask = 0;
+    for (int c = 0; c < cfg.num_channels; c++) mask[8*c] = 1'b1;
     return mask;
   endfunction
 
@@ -116,6 +126,9 @@ class bmj_tb_reg_model;
       if (page == -1 && address == REG_IRQ_ENABLE) begin
         irq_enable = (irq_enable & ~mask) | (wdata & mask & irq_mask());
       end
+      if (page == -1 && address == REG_IRQ2_ENABLE) begin
+        irq2_enable = (irq2_enable & ~mask) | (wdata & mask & irq2_mask());
+      end
       if (page >= 0 && access == ACC_RW) begin
         channel_regs[page][offset] = (channel_regs[page][offset] & ~mask) |
             (wdata & mask & ch_mask(offset));
@@ -126,19 +139,25 @@ class bmj_tb_reg_model;
     // Reads
     if (page == -1) begin
       case (address)
-        REG_ID:         expected = ID_VALUE;
-        REG_VERSION:    expected = VERSION_VALUE;
-        REG_BUILD:      expected = 32'(cfg.num_channels) | (32'(cfg.log2_points) << 8);
-        REG_DISP_MAX:   expected = 32'(cfg.disp_max);
-        REG_LATENCY:    expected = 32'(cfg.latency);
-        REG_IRQ_ENABLE: expected = irq_enable;
-        REG_SCRATCH:    expected = scratch;
+        REG_ID:          expected = ID_VALUE;
+        REG_VERSION:     expected = VERSION_VALUE;
+        REG_BUILD:       expected = 32'(cfg.num_channels) | (32'(cfg.log2_points) << 8);
+        REG_DISP_MAX:    expected = 32'(cfg.disp_max);
+        REG_LATENCY:     expected = 32'(cfg.latency);
+        REG_IRQ_ENABLE:  expected = irq_enable;
+        REG_IRQ2_ENABLE: expected = irq2_enable;
+        REG_SCRATCH:     expected = scratch;
         REG_IRQ_STATUS: begin
           if ((rdata & ~irq_mask()) != 0)
             return $sformatf("IRQ_STATUS 0x%08h sets undefined bits", rdata);
           return "";
         end
-        default:        return "";
+        REG_IRQ2_STATUS: begin
+          if ((rdata & ~irq2_mask()) != 0)
+            return $sformatf("IRQ2_STATUS 0x%08h sets undefined bits", rdata);
+          return "";
+        end
+        default:         return "";
       endcase
       if (rdata != expected)
         return $sformatf("read 0x%03h: 0x%08h, expected 0x%08h", address, rdata, expected);
@@ -147,6 +166,7 @@ class bmj_tb_reg_model;
     if (access == ACC_RW) begin
       expected = channel_regs[page][offset];
       if (offset == CH_DISP) expected = sign_extend(expected, DISP_W);
+      if (offset == CH_DBP_XI) expected = sign_extend(expected, DBP_XI_W);
       if (rdata != expected)
         return $sformatf("read 0x%03h: 0x%08h, expected 0x%08h", address, rdata, expected);
       return "";

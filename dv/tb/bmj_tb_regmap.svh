@@ -14,6 +14,8 @@ localparam bit [11:0] REG_LATENCY = 12'h010;
 localparam bit [11:0] REG_IRQ_STATUS = 12'h014;
 localparam bit [11:0] REG_IRQ_ENABLE = 12'h018;
 localparam bit [11:0] REG_SCRATCH = 12'h01C;
+localparam bit [11:0] REG_IRQ2_STATUS = 12'h020;
+localparam bit [11:0] REG_IRQ2_ENABLE = 12'h024;
 
 localparam bit [31:0] ID_VALUE = 32'h424D_4A43;
 localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -56,6 +58,14 @@ localparam bit [7:0] CH_EST_COST = 8'h88;
 localparam bit [7:0] CH_EST_FREQ = 8'h8C;
 localparam bit [7:0] CH_EST_CYCLES = 8'h90;
 localparam bit [7:0] CH_EST_OVF = 8'h94;
+localparam bit [7:0] CH_DBP_SATS = 8'h7C;
+localparam bit [7:0] CH_DBP_CTRL = 8'h98;
+localparam bit [7:0] CH_DBP_XI = 8'h9C;
+localparam bit [7:0] CH_DBP_TAP01 = 8'hA0;
+localparam bit [7:0] CH_DBP_TAP23 = 8'hA4;
+localparam bit [7:0] CH_DBP_TAP45 = 8'hA8;
+localparam bit [7:0] CH_DBP_TAP67 = 8'hAC;
+localparam bit [7:0] CH_DBP_TAP8 = 8'hB0;
 
 localparam bit [31:0] CMD_APPLY = 32'h01;
 localparam bit [31:0] CMD_COMMIT = 32'h02;
@@ -76,8 +86,10 @@ typedef enum int {
   ACC_W1C
 } acc_e;
 
-// Configuration shadows, in map order, for random writes
-localparam bit [7:0] CH_CFG_OFFSETS[14] = '{
+// Configuration shadows, in map order, for random writes. The first 14 are
+// those of the scenario format's first register keys.
+localparam int CH_CFG_BASE = 14;
+localparam bit [7:0] CH_CFG_OFFSETS[21] = '{
     CH_DISP,
     CH_MODE,
     CH_DESKEW,
@@ -91,11 +103,29 @@ localparam bit [7:0] CH_CFG_OFFSETS[14] = '{
     CH_FOE_CTRL,
     CH_BPS_CTRL,
     CH_FEC_SCALE,
-    CH_CD_BAND
+    CH_CD_BAND,
+    CH_DBP_CTRL,
+    CH_DBP_XI,
+    CH_DBP_TAP01,
+    CH_DBP_TAP23,
+    CH_DBP_TAP45,
+    CH_DBP_TAP67,
+    CH_DBP_TAP8
+};
+
+// Backpropagation shadows
+localparam bit [7:0] CH_DBP_OFFSETS[7] = '{
+    CH_DBP_CTRL,
+    CH_DBP_XI,
+    CH_DBP_TAP01,
+    CH_DBP_TAP23,
+    CH_DBP_TAP45,
+    CH_DBP_TAP67,
+    CH_DBP_TAP8
 };
 
 // Read-only registers of a channel page
-localparam bit [7:0] CH_STATUS_OFFSETS[18] = '{
+localparam bit [7:0] CH_STATUS_OFFSETS[19] = '{
     CH_STATUS,
     CH_DISP_ACTIVE,
     CH_TED_TAU,
@@ -109,6 +139,7 @@ localparam bit [7:0] CH_STATUS_OFFSETS[18] = '{
     CH_WORDS_INVALID,
     CH_CYCLE_SLIPS,
     CH_FEC_SATS,
+    CH_DBP_SATS,
     CH_EST_DISP,
     CH_EST_COST,
     CH_EST_FREQ,
@@ -120,19 +151,20 @@ function automatic acc_e ch_access(bit [7:0] offset);
   case (offset)
     CH_CTRL, CH_DISP, CH_MODE, CH_DESKEW, CH_ADC_LOOP, CH_GAIN_TARGET, CH_FFT_SCALE, CH_TED_CTRL,
     CH_FARROW_CTRL, CH_MIMO_CTRL, CH_MIMO_UPDATES, CH_FOE_CTRL, CH_BPS_CTRL, CH_FEC_SCALE,
-    CH_CD_BAND:
+    CH_CD_BAND, CH_DBP_CTRL, CH_DBP_XI, CH_DBP_TAP01, CH_DBP_TAP23, CH_DBP_TAP45, CH_DBP_TAP67,
+    CH_DBP_TAP8:
     return ACC_RW;
     CH_CMD: return ACC_WO;
     CH_STATUS, CH_DISP_ACTIVE, CH_TED_TAU, CH_SYNTH, CH_FOE_STEP, CH_MIMO_COUNT, CH_BANK_SWAPS,
     CH_FFT_OVF, CH_IFFT_OVF, CH_FARROW_CLAMPS, CH_WORDS_INVALID, CH_CYCLE_SLIPS, CH_FEC_SATS,
-    CH_EST_DISP, CH_EST_COST, CH_EST_FREQ, CH_EST_CYCLES, CH_EST_OVF:
+    CH_DBP_SATS, CH_EST_DISP, CH_EST_COST, CH_EST_FREQ, CH_EST_CYCLES, CH_EST_OVF:
     return ACC_RO;
     CH_EST_STATUS: return ACC_W1C;
     default: return ACC_NONE;
   endcase
 endfunction
 
-// Defined bits of a channel register (DISP is stored as 18 bits)
+// Defined bits of a channel register (DISP and DBP_XI are stored as 18 bits)
 function automatic bit [31:0] ch_mask(bit [7:0] offset);
   case (offset)
     CH_CTRL:         return 32'h0000_0001;
@@ -151,6 +183,9 @@ function automatic bit [31:0] ch_mask(bit [7:0] offset);
     CH_BPS_CTRL:     return 32'h0000_FF0F;
     CH_FEC_SCALE:    return 32'h0000_FFFF;
     CH_CD_BAND:      return 32'h0000_03FF;
+    CH_DBP_CTRL:     return 32'h0000_0001;
+    CH_DBP_XI:       return 32'h0003_FFFF;
+    CH_DBP_TAP8:     return 32'h0000_FFFF;
     default:         return 32'hFFFF_FFFF;
   endcase
 endfunction
@@ -168,6 +203,7 @@ function automatic bit [31:0] ch_reset_value(bit [7:0] offset, int fft_points);
     CH_FEC_SCALE:    return 32'h0000_0060;
     CH_CD_BAND:      return 32'h0000_0134;
     CH_SYNTH:        return 32'h0000_8000;
+    CH_DBP_TAP01:    return 32'h0000_4000;
     default:         return 32'h0;
   endcase
 endfunction
@@ -176,8 +212,8 @@ function automatic acc_e global_access(bit [7:0] offset);
   case (offset)
     REG_ID[7:0], REG_VERSION[7:0], REG_BUILD[7:0], REG_DISP_MAX[7:0], REG_LATENCY[7:0]:
     return ACC_RO;
-    REG_IRQ_STATUS[7:0]: return ACC_W1C;
-    REG_IRQ_ENABLE[7:0], REG_SCRATCH[7:0]: return ACC_RW;
+    REG_IRQ_STATUS[7:0], REG_IRQ2_STATUS[7:0]: return ACC_W1C;
+    REG_IRQ_ENABLE[7:0], REG_SCRATCH[7:0], REG_IRQ2_ENABLE[7:0]: return ACC_RW;
     default: return ACC_NONE;
   endcase
 endfunction

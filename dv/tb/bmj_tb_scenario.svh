@@ -32,7 +32,10 @@ class bmj_tb_scenario;
       "mod_after",
       "score_windows",
       "expect_slips_run",
-      "pattern"
+      "pattern",
+      "dbp_plain_channel",
+      "dbp_on_clock",
+      "dbp_scale_clock"
   };
   static
   string
@@ -51,9 +54,21 @@ class bmj_tb_scenario;
       "reg_BPS_CTRL",
       "reg_FEC_SCALE"
   };
+  static
+  string
+  dbp_reg_names[$] = '{
+      "reg_DBP_CTRL",
+      "reg_DBP_XI",
+      "reg_DBP_TAP01",
+      "reg_DBP_TAP23",
+      "reg_DBP_TAP45",
+      "reg_DBP_TAP67",
+      "reg_DBP_TAP8"
+  };
 
   static function bit [7:0] reg_offset(string key);
     foreach (reg_names[i]) if (reg_names[i] == key) return CH_CFG_OFFSETS[i];
+    foreach (dbp_reg_names[i]) if (dbp_reg_names[i] == key) return CH_DBP_OFFSETS[i];
     return 8'hFF;
   endfunction
 
@@ -64,11 +79,17 @@ class bmj_tb_scenario;
     if (key.len() > 13 && key.substr(0, 12) == "expect_slips_") return 1;
     if (key.len() > 5 && key.substr(0, 4) == "lock_") return 1;
     foreach (reg_names[i]) if (reg_names[i] == key) return 1;
+    foreach (dbp_reg_names[i]) if (dbp_reg_names[i] == key) return 1;
     return 0;
   endfunction
 
   function bit has(string key);
     return values.exists(key);
+  endfunction
+
+  // A key that older scenarios leave out, with its meaning when absent
+  function int get_or(string key, int absent);
+    return values.exists(key) ? values[key] : absent;
   endfunction
 
   function int get(string key);

@@ -101,6 +101,13 @@ virtual class bmj_tb_test;
         if (measured != cfg.latency)
           tb_error($sformatf(
                    "channel %0d: measured latency %0d, build says %0d", c, measured, cfg.latency));
+        if (measured != cfg.latency_stated)
+          tb_error($sformatf(
+                   "channel %0d: measured latency %0d, the interface specification states %0d",
+                   c,
+                   measured,
+                   cfg.latency_stated
+                   ));
         if (measured > cfg.latency_target)
           tb_error($sformatf(
                    "channel %0d: latency %0d above the target %0d", c, measured, cfg.latency_target
@@ -116,6 +123,39 @@ virtual class bmj_tb_test;
     if (offset == CH_DISP) value = 32'(rng.range(-cfg.disp_max - 3000, cfg.disp_max + 3000));
     return value;
   endfunction
+
+  // Backpropagation settings with every tap and XI often at a limit
+  function int random_limit(int least, int most, int spread);
+    case (rng.range(
+        0, 5
+    ))
+      0: return most;
+      1: return least;
+      2: return 0;
+      3: return rng.range(least, most);
+      default: return rng.range(-spread, spread);
+    endcase
+  endfunction
+
+  task program_dbp(int c, bit en, int xi, int taps[DBP_TAPS], bit commit = 1);
+    env.apb.write(ch_addr(c, CH_DBP_XI), 32'(xi));
+    env.apb.write(ch_addr(c, CH_DBP_TAP01), {16'(taps[1]), 16'(taps[0])});
+    env.apb.write(ch_addr(c, CH_DBP_TAP23), {16'(taps[3]), 16'(taps[2])});
+    env.apb.write(ch_addr(c, CH_DBP_TAP45), {16'(taps[5]), 16'(taps[4])});
+    env.apb.write(ch_addr(c, CH_DBP_TAP67), {16'(taps[7]), 16'(taps[6])});
+    env.apb.write(ch_addr(c, CH_DBP_TAP8), 32'(taps[8]));
+    env.apb.write(ch_addr(c, CH_DBP_CTRL), 32'(en));
+    if (commit) command(c, CMD_COMMIT);
+  endtask
+
+  task random_dbp(int c, bit en);
+    int xi;
+    int taps[DBP_TAPS];
+    xi = random_limit(DBP_XI_LEAST, DBP_XI_MOST, 8192);
+    if (en && xi == 0) xi = rng.range(1, 4096);
+    foreach (taps[k]) taps[k] = random_limit(DBP_TAP_LEAST, DBP_TAP_MOST, 4096);
+    program_dbp(c, en, xi, taps);
+  endtask
 
   task command(int c, bit [31:0] bits, expect_e expectation = EXP_OK);
     env.apb.write(ch_addr(c, CH_CMD), bits, 4'hF, expectation);
@@ -156,7 +196,7 @@ class bmj_tb_test_apb_regs extends bmj_tb_test;
     traffic(0.1, 60);
 
     // Global page, then every channel page at reset
-    for (int offset = 0; offset < 32; offset += 4) env.apb.read(12'(offset), value);
+    for (int offset = 0; offset <= 'h24; offset += 4) env.apb.read(12'(offset), value);
     for (int c = 0; c < cfg.num_channels; c++) begin
       env.apb.read(ch_addr(c, CH_CTRL), value);
       env.apb.read(ch_addr(c, CH_CMD), value);
@@ -173,8 +213,9 @@ class bmj_tb_test_apb_regs extends bmj_tb_test;
       int       c;
       bit [7:0] offset;
       bit [3:0] strobe;
-      c      = rng.range(0, cfg.num_channels - 1);
-      offset = CH_CFG_OFFSETS[rng.range(0, 12)];
+      c = rng.range(0, cfg.num_channels - 1);
+      offset = rng.chance(0.3) ? CH_DBP_OFFSETS[rng.range(0, $size(CH_DBP_OFFSETS)-1)] :
+          CH_CFG_OFFSETS[rng.range(0, 12)];
       strobe = 4'(rng.range(0, 15));
       env.apb.write(ch_addr(c, offset), 32'(rng.next()), strobe);
       env.apb.read(ch_addr(c, offset), value);
@@ -183,6 +224,8 @@ class bmj_tb_test_apb_regs extends bmj_tb_test;
         env.apb.read(REG_SCRATCH, value);
         env.apb.write(REG_IRQ_ENABLE, 32'(rng.next()), 4'(rng.range(0, 15)));
         env.apb.read(REG_IRQ_ENABLE, value);
+        env.apb.write(REG_IRQ2_ENABLE, 32'(rng.next()), 4'(rng.range(0, 15)));
+        env.apb.read(REG_IRQ2_ENABLE, value);
       end
     end
 
@@ -202,12 +245,12 @@ class bmj_tb_test_apb_regs extends bmj_tb_test;
     end
 
     // Unmapped addresses and pages of absent channels
-    for (int offset = 'h20; offset < 'h100; offset += 4) begin
+    for (int offset = 'h28; offset < 'h100; offset += 4) begin
       if (rng.chance(0.3)) env.apb.expect_error(rng.chance(0.5), 12'(offset), 32'(rng.next()));
     end
     for (int c = 0; c < cfg.num_channels; c++) begin
       bit [7:0] holes[6];
-      holes = '{8'h58, 8'h5C, 8'h7C, 8'h98, 8'hC0, 8'hFC};
+      holes = '{8'h58, 8'h5C, 8'hB4, 8'hB8, 8'hC0, 8'hFC};
       foreach (holes[i]) begin
         env.apb.expect_error(0, ch_addr(c, holes[i]));
         env.apb.expect_error(1, ch_addr(c, holes[i]), 32'(rng.next()));
@@ -228,6 +271,9 @@ class bmj_tb_test_apb_regs extends bmj_tb_test;
     // Interrupt status clears by writing ones
     env.apb.read(REG_IRQ_STATUS, value);
     env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    env.apb.read(REG_IRQ2_STATUS, value);
+    env.apb.write(REG_IRQ2_STATUS, 32'hFFFF_FFFF);
+    env.apb.read(REG_IRQ2_STATUS, value);
     env.clocks(4);
   endtask
 endclass
@@ -247,13 +293,18 @@ class bmj_tb_test_random extends bmj_tb_test;
     env.commit_check_on = 1;
     traffic(0.2, 90);
     for (int c = 0; c < NUM_CHANNELS_MAX; c++) last_disp[c] = 0;
+
+    // Backpropagation on with a nonzero XI on one channel in every run
+    random_dbp(int'(cfg.seed % cfg.num_channels), 1);
+    for (int c = 0; c < cfg.num_channels; c++)
+      if (c != int'(cfg.seed % cfg.num_channels) && rng.chance(0.5)) random_dbp(c, rng.chance(0.5));
     repeat (operations) begin
       int        c;
       int        choice;
       bit [ 7:0] offset;
       bit [31:0] value;
       c      = rng.range(0, cfg.num_channels - 1);
-      choice = rng.range(0, 9);
+      choice = rng.range(0, 10);
       case (choice)
         0, 1: begin
           offset = CH_CFG_OFFSETS[rng.range(1, 12)];
@@ -289,6 +340,7 @@ class bmj_tb_test_random extends bmj_tb_test;
           env.apb.read(ch_addr(c, offset), value);
         end
         8: command(c, CMD_APPLY | CMD_COMMIT);
+        9: random_dbp(c, rng.chance(0.6));
         default: env.apb.write(ch_addr(c, CH_CMD), 32'(rng.range(0, 31)), 4'h0);
       endcase
       env.clocks(rng.range(0, 2 * cfg.block_clocks + 1));
@@ -435,9 +487,13 @@ class bmj_tb_test_global_reset extends bmj_tb_test;
       for (int c = 0; c < cfg.num_channels; c++) begin
         env.apb.write(ch_addr(c, CH_FEC_SCALE), 32'(rng.range(1, 255)));
         env.apb.write(ch_addr(c, CH_MODE), 32'h1);
+        env.apb.write(ch_addr(c, CH_DBP_CTRL), 32'h1);
+        env.apb.write(ch_addr(c, CH_DBP_XI), 32'(rng.next()));
+        env.apb.write(ch_addr(c, CH_DBP_TAP45), 32'(rng.next()));
         command(c, CMD_COMMIT);
       end
       env.apb.write(REG_SCRATCH, 32'(rng.next()));
+      env.apb.write(REG_IRQ2_ENABLE, 32'(rng.next()));
       env.clocks(rng.range(cfg.latency / 2, cfg.latency + 20));
 
       // Asynchronous assertion inside a clock, synchronous release
@@ -454,7 +510,7 @@ class bmj_tb_test_global_reset extends bmj_tb_test;
       env.apb.access_at(release_edge + 3, 0, REG_SCRATCH, 0, EXP_OK, value, error);
 
       // Every register is back at its reset value
-      for (int offset = 0; offset < 32; offset += 4) env.apb.read(12'(offset), value);
+      for (int offset = 0; offset <= 'h24; offset += 4) env.apb.read(12'(offset), value);
       for (int c = 0; c < cfg.num_channels; c++) begin
         foreach (CH_CFG_OFFSETS[i]) env.apb.read(ch_addr(c, CH_CFG_OFFSETS[i]), value);
         env.apb.read(ch_addr(c, CH_CTRL), value);
@@ -559,6 +615,14 @@ class bmj_tb_test_scenario extends bmj_tb_test;
   localparam int EVENT_MODE = 0;
   localparam int EVENT_COMMIT = 1;
   localparam int EVENT_SNAPSHOT = 2;
+  localparam int EVENT_DBP_ON = 3;
+  localparam int EVENT_DBP_SCALE = 4;
+
+  // Backpropagation keys: the channel left without it, and the words from
+  // which it turns on and from which XI is four times larger
+  int plain_channel;
+  int dbp_on;
+  int dbp_scale;
 
   // Clocks between the streams of two channels, at least two APB transfers
   localparam int MIN_STAGGER = 4;
@@ -578,9 +642,12 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       tb_error("scenario could not be loaded");
       return;
     end
-    words   = scenario.get("clocks");
-    change  = scenario.get("mod_change_clock");
-    pattern = scenario.get("pattern") == 1;
+    words         = scenario.get("clocks");
+    change        = scenario.get("mod_change_clock");
+    plain_channel = scenario.get_or("dbp_plain_channel", -1);
+    dbp_on        = scenario.get_or("dbp_on_clock", -1);
+    dbp_scale     = scenario.get_or("dbp_scale_clock", -1);
+    pattern       = scenario.get("pattern") == 1;
 
     // Reset every channel, program it, wait for its bank
     env.port_vif.cb.ch_rst_n <= '0;
@@ -589,8 +656,10 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     for (int c = 0; c < cfg.num_channels; c++) env.wait_out_of_reset(c);
     for (int c = 0; c < cfg.num_channels; c++) begin
       foreach (scenario.reg_keys[i]) begin
-        env.apb.write(ch_addr(c, bmj_tb_scenario::reg_offset(scenario.reg_keys[i])),
-                      32'(scenario.values[scenario.reg_keys[i]]));
+        bit [31:0] value;
+        value = 32'(scenario.values[scenario.reg_keys[i]]);
+        if (c == plain_channel && scenario.reg_keys[i] == "reg_DBP_CTRL") value = 0;
+        env.apb.write(ch_addr(c, bmj_tb_scenario::reg_offset(scenario.reg_keys[i])), value);
       end
       command(c, CMD_COMMIT | CMD_APPLY);
     end
@@ -646,6 +715,8 @@ class bmj_tb_test_scenario extends bmj_tb_test;
         end
       end
     end
+    add_dbp_change(dbp_on, EVENT_DBP_ON);
+    add_dbp_change(dbp_scale, EVENT_DBP_SCALE);
     add_window_snapshots();
     if (cfg.slip_trace > 0) add_trace_snapshots(words);
     events.sort() with (item.at);
@@ -688,6 +759,39 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       if (pattern) for (int c = 0; c < cfg.num_channels; c++) command(c, CMD_APPLY);
     end
   endtask
+
+  // A backpropagation setting written before word m and committed two
+  // clocks before the edge that samples it, as for the modulation change.
+  // The write comes four clocks before the modulation's, and a COMMIT that
+  // another change already makes at that edge is not issued twice.
+  function void add_dbp_change(int m, int kind);
+    if (m < 0) return;
+    if (m % cfg.block_clocks != 0)
+      tb_error($sformatf("backpropagation change at word %0d is not on a block boundary", m));
+    if (kind == EVENT_DBP_SCALE) begin
+      longint scaled;
+      scaled = 4 * longint'(int'($signed(18'(scenario.get("reg_DBP_XI")))));
+      if (scaled > DBP_XI_MOST || scaled < DBP_XI_LEAST)
+        tb_error($sformatf("DBP_XI %0d out of range after scaling by four", scaled));
+    end
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      bit committed;
+      if (c == plain_channel) continue;
+      add_event(stream_start[c] + m - 44, c, kind);
+      committed = 0;
+      foreach (events[i])
+      if (events[i].kind == EVENT_COMMIT && events[i].channel == c &&
+            events[i].at == stream_start[c] + m - 2)
+        committed = 1;
+      if (!committed) add_event(stream_start[c] + m - 2, c, EVENT_COMMIT);
+    end
+  endfunction
+
+  // First word from which the backpropagation settings change, or -1
+  function int dbp_change_word();
+    if (dbp_on >= 0 && dbp_scale >= 0) return dbp_on < dbp_scale ? dbp_on : dbp_scale;
+    return dbp_on >= 0 ? dbp_on : dbp_scale;
+  endfunction
 
   function bit streams_done();
     for (int c = 0; c < cfg.num_channels; c++) if (!env.adc[c].scenario_done()) return 0;
@@ -764,17 +868,29 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     bit [31:0] rdata;
     bit        error;
     bit [31:0] value;
+    bit [ 7:0] offset;
     if (item.at < edge_now() + 2) begin
       tb_error($sformatf("timed command for edge %0d comes too late", item.at));
       return;
     end
+    offset = CH_CMD;
     case (item.kind)
-      EVENT_MODE:   value = 32'(scenario.get("mod_after"));
+      EVENT_MODE: begin
+        value  = 32'(scenario.get("mod_after"));
+        offset = CH_MODE;
+      end
+      EVENT_DBP_ON: begin
+        value  = 32'(scenario.get("reg_DBP_CTRL")) | 32'h1;
+        offset = CH_DBP_CTRL;
+      end
+      EVENT_DBP_SCALE: begin
+        value  = 32'(4 * int'($signed(18'(scenario.get("reg_DBP_XI")))));
+        offset = CH_DBP_XI;
+      end
       EVENT_COMMIT: value = CMD_COMMIT;
       default:      value = item.clear ? (CMD_SNAPSHOT | CMD_CLEAR) : CMD_SNAPSHOT;
     endcase
-    env.apb.access_at(item.at, 1, ch_addr(item.channel, item.kind == EVENT_MODE ? CH_MODE : CH_CMD),
-                      value, EXP_OK, rdata, error);
+    env.apb.access_at(item.at, 1, ch_addr(item.channel, offset), value, EXP_OK, rdata, error);
   endtask
 
   task read_snapshot(timed_event_t item);
@@ -796,7 +912,15 @@ class bmj_tb_test_scenario extends bmj_tb_test;
                   $sformatf("expect_slips_%0d", k)
               )
               ));
-      if (scenario.get($sformatf("expect_slips_%0d", k)) == 0 && value != 0) begin
+      if (dbp_change_word() >= 0 && scenario.score_first[k] >= dbp_change_word() && value != 0)
+        tb_error($sformatf(
+                 "channel %0d: %0d cycle slips in window %0d, after the backpropagation change at word %0d",
+                 c,
+                 value,
+                 k,
+                 dbp_change_word()
+                 ));
+      else if (scenario.get($sformatf("expect_slips_%0d", k)) == 0 && value != 0) begin
         tb_error($sformatf(
                  "channel %0d: %0d cycle slips in window %0d, the model counts none", c, value, k));
       end
@@ -839,6 +963,17 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     end
     if (scenario.get("mod_change_clock") >= 0 && env.modulation_checked == 0)
       tb_error("modulation change not observed");
+    if (dbp_change_word() >= 0) begin
+      int after;
+      after = 0;
+      foreach (scenario.score_first[k]) if (scenario.score_first[k] >= dbp_change_word()) after++;
+      tb_info($sformatf(
+              "backpropagation change from word %0d, %0d scoring windows after it",
+              dbp_change_word(),
+              after
+              ));
+      if (after == 0) tb_error("no scoring window after the backpropagation change");
+    end
     if (lock != null) lock.report();
 
     // Counters after the run
