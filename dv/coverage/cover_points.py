@@ -72,7 +72,8 @@ PLAN = {
     },
     "counter_cg": {
         "counter_cp": [f"{c}_{v}" for c in ("bank_swaps", "fft_ovf", "ifft_ovf", "farrow_clamps",
-                                             "words_invalid", "cycle_slips", "fec_sats")
+                                             "words_invalid", "cycle_slips", "fec_sats",
+                                             "dbp_sats")
                        for v in ("zero", "counted")],
     },
     "stats_cg": {
@@ -81,7 +82,20 @@ PLAN = {
     "irq_cg": {
         "source_cp": ["bank_swap", "fft_saturated", "ifft_saturated", "farrow_clamped",
                       "cycle_slip", "soft_saturated", "word_invalid", "sweep_result",
-                      "clear_meets_event"],
+                      "clear_meets_event", "dbp_saturated"],
+    },
+    "dbp_enable_cg": {
+        "change_cp": ["off_to_on_at_boundary", "on_to_off_at_boundary"],
+    },
+    "dbp_word_cg": {
+        "q_high_cp": ["saturated"],
+        "q_low_cp": ["saturated"],
+        "wrap_over_cp": ["wrapped"],
+        "wrap_under_cp": ["wrapped"],
+    },
+    "dbp_limit_cg": {
+        "limit_cp": [f"{field}_{end}" for field in [f"tap{k}" for k in range(9)] + ["xi"]
+                     for end in ("most", "least")],
     },
     "sweep_cg": {
         "sweep_cp": ["start_refused", "result_checked", "result_after_wait", "request_dropped",

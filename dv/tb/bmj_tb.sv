@@ -127,6 +127,7 @@ module bmj_tb;
     if (test == null) test = create_est_test(cfg.test_name, env);
     if (test == null) test = create_review_test(cfg.test_name, env);
     if (test == null) test = create_gaps_test(cfg.test_name, env);
+    if (test == null) test = create_dbp_test(cfg.test_name, env);
     if (test == null) begin
       tb_error($sformatf("no test named %s", cfg.test_name));
     end else begin

@@ -165,6 +165,8 @@ class bmj_tb_coverage;
       bins cycle_slips_counted    = {{CH_CYCLE_SLIPS, 1'b1}};
       bins fec_sats_zero          = {{CH_FEC_SATS, 1'b0}};
       bins fec_sats_counted       = {{CH_FEC_SATS, 1'b1}};
+      bins dbp_sats_zero          = {{CH_DBP_SATS, 1'b0}};
+      bins dbp_sats_counted       = {{CH_DBP_SATS, 1'b1}};
     }
   endgroup
 
@@ -195,6 +197,60 @@ class bmj_tb_coverage;
       bins word_invalid     = {6};
       bins sweep_result     = {7};
       bins clear_meets_event = {8};
+      bins dbp_saturated     = {9};
+    }
+  endgroup
+
+  // --------------------------------------------------------------------------
+  // Backpropagation, from the probe's check of the unit
+  // --------------------------------------------------------------------------
+  // Enable changes between consecutive valid words, on a first word of a block
+  covergroup dbp_enable_cg with function sample (bit en, bit first);
+    option.per_instance = 1;
+
+    change_cp: coverpoint {en, first} {
+      bins off_to_on_at_boundary = {2'b11};
+      bins on_to_off_at_boundary = {2'b01};
+    }
+  endgroup
+
+  // Checked words with the unit enabled
+  covergroup dbp_word_cg with function sample (
+      bit q_high, bit q_low, bit wrap_over, bit wrap_under
+  );
+    option.per_instance = 1;
+
+    q_high_cp: coverpoint q_high {bins saturated = {1'b1};}
+    q_low_cp: coverpoint q_low {bins saturated = {1'b1};}
+    wrap_over_cp: coverpoint wrap_over {bins wrapped = {1'b1};}
+    wrap_under_cp: coverpoint wrap_under {bins wrapped = {1'b1};}
+  endgroup
+
+  // Each tap (0 to 8) and XI (9) at its most positive and most negative
+  covergroup dbp_limit_cg with function sample (int field, bit high);
+    option.per_instance = 1;
+
+    limit_cp: coverpoint {4'(field), high} {
+      bins tap0_most  = {{4'd0, 1'b1}};
+      bins tap0_least = {{4'd0, 1'b0}};
+      bins tap1_most  = {{4'd1, 1'b1}};
+      bins tap1_least = {{4'd1, 1'b0}};
+      bins tap2_most  = {{4'd2, 1'b1}};
+      bins tap2_least = {{4'd2, 1'b0}};
+      bins tap3_most  = {{4'd3, 1'b1}};
+      bins tap3_least = {{4'd3, 1'b0}};
+      bins tap4_most  = {{4'd4, 1'b1}};
+      bins tap4_least = {{4'd4, 1'b0}};
+      bins tap5_most  = {{4'd5, 1'b1}};
+      bins tap5_least = {{4'd5, 1'b0}};
+      bins tap6_most  = {{4'd6, 1'b1}};
+      bins tap6_least = {{4'd6, 1'b0}};
+      bins tap7_most  = {{4'd7, 1'b1}};
+      bins tap7_least = {{4'd7, 1'b0}};
+      bins tap8_most  = {{4'd8, 1'b1}};
+      bins tap8_least = {{4'd8, 1'b0}};
+      bins xi_most    = {{4'd9, 1'b1}};
+      bins xi_least   = {{4'd9, 1'b0}};
     }
   endgroup
 
@@ -215,14 +271,17 @@ class bmj_tb_coverage;
   // verilog_format: on
 
   function new();
-    apb_cg     = new();
-    command_cg = new();
-    reset_cg   = new();
-    word_cg    = new();
-    counter_cg = new();
-    stats_cg = new();
-    irq_cg     = new();
-    sweep_cg   = new();
+    apb_cg        = new();
+    command_cg    = new();
+    reset_cg      = new();
+    word_cg       = new();
+    counter_cg    = new();
+    stats_cg      = new();
+    irq_cg        = new();
+    sweep_cg      = new();
+    dbp_enable_cg = new();
+    dbp_word_cg   = new();
+    dbp_limit_cg  = new();
   endfunction
 
   // get_inst_coverage() is not reliable in Verilator, so the bins are read

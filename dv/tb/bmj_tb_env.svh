@@ -9,6 +9,7 @@ typedef struct {
   logic [LOG2N_MAX-1:0] fft_shift;
   logic [LOG2N_MAX-1:0] ifft_shift;
   bit                   modulation;
+  dbp_cfg_t             dbp;
 } commit_t;
 
 class bmj_tb_env;
@@ -30,6 +31,11 @@ class bmj_tb_env;
   int                    probe_valid_errors  [NUM_CHANNELS_MAX];
   int                    probe_valid_checked [NUM_CHANNELS_MAX];
   int                    farrow_offset;
+  int                    dbp_offset;
+  int                    dbp_cfg_errors      [NUM_CHANNELS_MAX];
+  int                    dbp_cfg_checked     [NUM_CHANNELS_MAX];
+  dbp_cfg_t              last_dbp_cfg        [NUM_CHANNELS_MAX];
+  bit                    last_dbp_valid      [NUM_CHANNELS_MAX];
   int                    modulation_expect   [NUM_CHANNELS_MAX][longint];
   int                    modulation_checked;
 
@@ -56,7 +62,9 @@ class bmj_tb_env;
       scoreboard[c] = new(c, cfg);
     end
     farrow_offset = cfg.latency - LAT_MIMO - LAT_FOE - LAT_BPS - LAT_FEC;
+    dbp_offset    = farrow_offset - LAT_FARROW - DBP_LATENCY;
     bmj_tb_probe_hub::start(cfg.fft_points);
+    for (int c = 0; c < NUM_CHANNELS_MAX; c++) bmj_tb_probe_hub::dbp[c].coverage = coverage;
     reset_commits();
   endfunction
 
@@ -64,11 +72,13 @@ class bmj_tb_env;
     for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
       commit_t initial_set;
       bit [31:0] scale;
-      scale                  = ch_reset_value(CH_FFT_SCALE, cfg.fft_points);
-      initial_set.edge_done  = -1;
-      initial_set.fft_shift  = scale[9:0];
-      initial_set.ifft_shift = scale[25:16];
-      initial_set.modulation = 0;
+      scale                   = ch_reset_value(CH_FFT_SCALE, cfg.fft_points);
+      initial_set.edge_done   = -1;
+      initial_set.fft_shift   = scale[9:0];
+      initial_set.ifft_shift  = scale[25:16];
+      initial_set.modulation  = 0;
+      initial_set.dbp         = '0;
+      initial_set.dbp.taps[0] = DBP_TAP_ONE;
       commits[c].delete();
       commits[c].push_back(initial_set);
     end
@@ -141,6 +151,7 @@ class bmj_tb_env;
                          port_vif.cb.fec_x[c], port_vif.cb.fec_y[c], adc[c].presented_word);
       if (adc[c].presented_word >= 0) adc[c].synth.advance(port_vif.cb.synth_word[c]);
       check_probes(c, sample - 1);
+      check_dbp_input(c, sample - 1);
     end
 
     // Next clock
@@ -170,17 +181,24 @@ class bmj_tb_env;
                            resets.unknown);
     if (message != "") tb_error(message);
 
-    // irq is formed from the status and enable flops that the read shows
-    if (!write && !error && address == REG_IRQ_STATUS) begin
-      bit expected_irq;
-      expected_irq = |(apb_vif.cb.prdata & regs.irq_enable);
+    // irq is the OR of both pairs' enabled status flops. A read shows one
+    // pair, so irq is decided exactly only while the other has no enabled bit.
+    if (!write && !error && (address == REG_IRQ_STATUS || address == REG_IRQ2_STATUS)) begin
+      bit        expected_irq;
+      bit [31:0] enable;
+      bit [31:0] other_enable;
+      enable       = address == REG_IRQ_STATUS ? regs.irq_enable : regs.irq2_enable;
+      other_enable = address == REG_IRQ_STATUS ? regs.irq2_enable : regs.irq_enable;
+      expected_irq = |(apb_vif.cb.prdata & enable);
       irq_reads_checked++;
-      if (port_vif.cb.irq !== expected_irq) begin
+      if (port_vif.cb.irq !== expected_irq && (other_enable == 0 || expected_irq)) begin
         tb_error($sformatf(
-                 "irq %0b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h",
+                 "irq %0b with %s 0x%08h, enables 0x%08h and 0x%08h",
                  port_vif.cb.irq,
+                 address == REG_IRQ_STATUS ? "IRQ_STATUS" : "IRQ2_STATUS",
                  apb_vif.cb.prdata,
-                 regs.irq_enable
+                 regs.irq_enable,
+                 regs.irq2_enable
                  ));
       end
     end
@@ -199,7 +217,7 @@ class bmj_tb_env;
     if (!write && !error && page >= 0) begin
       case (address[7:0])
         CH_BANK_SWAPS, CH_FFT_OVF, CH_IFFT_OVF, CH_FARROW_CLAMPS, CH_WORDS_INVALID, CH_CYCLE_SLIPS,
-        CH_FEC_SATS:
+        CH_FEC_SATS, CH_DBP_SATS:
         coverage.counter_cg.sample(address[7:0], apb_vif.cb.prdata != 0);
         CH_EST_STATUS: if (apb_vif.cb.prdata[1]) coverage.sweep_cg.sample(SWEEP_START_REFUSED);
         default: ;
@@ -209,6 +227,10 @@ class bmj_tb_env;
       for (int c = 0; c < cfg.num_channels; c++) begin
         for (int e = 0; e < 8; e++) if (apb_vif.cb.prdata[8*c+e]) coverage.irq_cg.sample(e);
       end
+    end
+    if (!write && !error && address == REG_IRQ2_STATUS) begin
+      for (int c = 0; c < cfg.num_channels; c++)
+      if (apb_vif.cb.prdata[8*c]) coverage.irq_cg.sample(9);
     end
 
     // Commands
@@ -228,9 +250,23 @@ class bmj_tb_env;
         set.fft_shift  = scale[9:0];
         set.ifft_shift = scale[25:16];
         set.modulation = regs.channel_regs[page][CH_MODE][0];
+        set.dbp        = dbp_shadows(page);
         commits[page].push_back(set);
       end
     end
+  endfunction
+
+  // Backpropagation settings as the shadow registers hold them
+  function dbp_cfg_t dbp_shadows(int c);
+    dbp_cfg_t set;
+    bit [31:0] value;
+    set.en = regs.channel_regs[c][CH_DBP_CTRL][0];
+    set.xi = regs.channel_regs[c][CH_DBP_XI][DBP_XI_W-1:0];
+    for (int k = 0; k < DBP_TAPS; k++) begin
+      value = regs.channel_regs[c][CH_DBP_OFFSETS[2+k/2]];
+      set.taps[k] = value[16*(k%2)+:16];
+    end
+    return set;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -298,6 +334,78 @@ class bmj_tb_env;
       end
     end
     last_adcif_side[c] = side;
+  endfunction
+
+  // Backpropagation input: the valid mark DBP offset clocks after the port,
+  // and the settings of one whole committed set, changing only on a first
+  // word of a block
+  function void check_dbp_input(int c, longint at);
+    side_t    side;
+    dbp_cfg_t set;
+    bit       expected;
+    longint   entered;
+    int       newest_sure;
+    int       newest_possible;
+    bit       found;
+    if (!bmj_tb_probe_hub::dbp_side[c].exists(at)) return;
+    side = bmj_tb_probe_hub::dbp_side[c][at];
+    set  = bmj_tb_probe_hub::dbp_cfg[c][at];
+    bmj_tb_probe_hub::dbp_side[c].delete(at);
+    bmj_tb_probe_hub::dbp_cfg[c].delete(at);
+    if (at - scoreboard[c].first_sample < cfg.latency + 2) return;
+    expected = scoreboard[c].expected_valid(at, dbp_offset);
+    if (side.valid !== expected) begin
+      dbp_cfg_errors[c]++;
+      if (dbp_cfg_errors[c] <= 5)
+        tb_error($sformatf(
+                 "channel %0d: backpropagation input valid %0d at %0d, expected %0d (%0d clocks after the port)",
+                 c,
+                 side.valid,
+                 at,
+                 expected,
+                 dbp_offset
+                 ));
+    end
+    if (!side.valid) return;
+
+    entered         = at - dbp_offset;
+    newest_sure     = 0;
+    newest_possible = 0;
+    for (int k = 0; k < commits[c].size(); k++) begin
+      if (commits[c][k].edge_done <= entered - cfg.block_clocks - 1) newest_sure = k;
+      if (commits[c][k].edge_done <= entered - 2) newest_possible = k;
+    end
+    found = 0;
+    for (int k = newest_sure; k <= newest_possible; k++) if (set == commits[c][k].dbp) found = 1;
+    dbp_cfg_checked[c]++;
+    if (!found) begin
+      dbp_cfg_errors[c]++;
+      if (dbp_cfg_errors[c] <= 5)
+        tb_error($sformatf(
+                 "channel %0d: word entered at %0d reaches backpropagation with EN %0d XI %0d taps %h, not commit %0d..%0d (EN %0d XI %0d taps %h)",
+                 c,
+                 entered,
+                 set.en,
+                 set.xi,
+                 set.taps,
+                 newest_sure,
+                 newest_possible,
+                 commits[c][newest_possible].dbp.en,
+                 commits[c][newest_possible].dbp.xi,
+                 commits[c][newest_possible].dbp.taps
+                 ));
+    end
+    if (!side.first && last_dbp_valid[c] && set != last_dbp_cfg[c]) begin
+      dbp_cfg_errors[c]++;
+      if (dbp_cfg_errors[c] <= 5)
+        tb_error($sformatf(
+                 "channel %0d: backpropagation settings changed inside a block at word entered at %0d",
+                 c,
+                 entered
+                 ));
+    end
+    last_dbp_cfg[c]   = set;
+    last_dbp_valid[c] = 1;
   endfunction
 
   // The word that entered at edge entered carries one whole committed set:
@@ -391,6 +499,18 @@ class bmj_tb_env;
               probe_valid_errors[c],
               commit_checked_words[c]
               ));
+      tb_info($sformatf(
+              "channel %0d: backpropagation settings checked on %0d words, %0d wrong",
+              c,
+              dbp_cfg_checked[c],
+              dbp_cfg_errors[c]
+              ));
+      bmj_tb_probe_hub::dbp[c].report();
+      if (scoreboard[c].accepted_words > 0 && dbp_cfg_checked[c] == 0)
+        tb_error($sformatf("channel %0d: no valid word reached the backpropagation input", c));
+      if (scoreboard[c].accepted_words > 0 &&
+          bmj_tb_probe_hub::dbp[c].words_exact + bmj_tb_probe_hub::dbp[c].words_rotated == 0)
+        tb_error($sformatf("channel %0d: no backpropagation output compared", c));
     end
     tb_info($sformatf(
             "APB: %0d transfers checked against the register model, longest COMMIT wait %0d",

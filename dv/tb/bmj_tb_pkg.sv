@@ -16,6 +16,7 @@ package bmj_tb_pkg;
   `include "bmj_tb_log.svh"
   `include "bmj_tb_regmap.svh"
   `include "bmj_tb_cfg.svh"
+  `include "bmj_tb_dbp_check.svh"
   `include "bmj_tb_probe_hub.svh"
   `include "bmj_tb_reset_model.svh"
   `include "bmj_tb_reg_model.svh"
@@ -31,4 +32,5 @@ package bmj_tb_pkg;
   `include "bmj_tb_tests_est.svh"
   `include "bmj_tb_tests_review.svh"
   `include "bmj_tb_tests_gaps.svh"
+  `include "bmj_tb_tests_dbp.svh"
 endpackage

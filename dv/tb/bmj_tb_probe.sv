@@ -7,25 +7,33 @@ module bmj_tb_probe
   import bmj_pkg::*;
   import bmj_tb_pkg::*;
 (
-    input logic                  clk,
-    input cpx_t  [    LANES-1:0] adcif_x,
-    input cpx_t  [    LANES-1:0] adcif_y,
-    input side_t                 adcif_side,
-    input cpx_t  [FFT_LANES-1:0] fft_in_x,
-    input cpx_t  [FFT_LANES-1:0] fft_in_y,
-    input side_t                 fft_in_side,
-    input cpx_t  [FFT_LANES-1:0] fft_out_x,
-    input cpx_t  [FFT_LANES-1:0] fft_out_y,
-    input side_t                 fft_out_side,
-    input cpx_t  [FFT_LANES-1:0] ifft_in_x,
-    input cpx_t  [FFT_LANES-1:0] ifft_in_y,
-    input side_t                 ifft_in_side,
-    input cpx_t  [FFT_LANES-1:0] ifft_out_x,
-    input cpx_t  [FFT_LANES-1:0] ifft_out_y,
-    input side_t                 ifft_out_side,
-    input cpx_t  [    LANES-1:0] farrow_x,
-    input cpx_t  [    LANES-1:0] farrow_y,
-    input side_t                 farrow_side
+    input logic                     clk,
+    input logic                     rst_n,
+    input cpx_t     [    LANES-1:0] adcif_x,
+    input cpx_t     [    LANES-1:0] adcif_y,
+    input side_t                    adcif_side,
+    input cpx_t     [FFT_LANES-1:0] fft_in_x,
+    input cpx_t     [FFT_LANES-1:0] fft_in_y,
+    input side_t                    fft_in_side,
+    input cpx_t     [FFT_LANES-1:0] fft_out_x,
+    input cpx_t     [FFT_LANES-1:0] fft_out_y,
+    input side_t                    fft_out_side,
+    input cpx_t     [FFT_LANES-1:0] ifft_in_x,
+    input cpx_t     [FFT_LANES-1:0] ifft_in_y,
+    input side_t                    ifft_in_side,
+    input cpx_t     [FFT_LANES-1:0] ifft_out_x,
+    input cpx_t     [FFT_LANES-1:0] ifft_out_y,
+    input side_t                    ifft_out_side,
+    input cpx_t     [    LANES-1:0] dbp_in_x,
+    input cpx_t     [    LANES-1:0] dbp_in_y,
+    input side_t                    dbp_in_side,
+    input dbp_cfg_t                 dbp_in_cfg,
+    input cpx_t     [    LANES-1:0] dbp_out_x,
+    input cpx_t     [    LANES-1:0] dbp_out_y,
+    input side_t                    dbp_out_side,
+    input cpx_t     [    LANES-1:0] farrow_x,
+    input cpx_t     [    LANES-1:0] farrow_y,
+    input side_t                    farrow_side
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -52,6 +60,8 @@ module bmj_tb_probe
       longint sample;
       sample = edge_now();
       bmj_tb_probe_hub::record_side(channel, sample, adcif_side, farrow_side);
+      bmj_tb_probe_hub::record_dbp(channel, sample, rst_n, dbp_in_x, dbp_in_y, dbp_in_side,
+                                   dbp_in_cfg, dbp_out_x, dbp_out_y, dbp_out_side);
       if (bmj_tb_probe_hub::tap_on[channel])
         bmj_tb_probe_hub::record_tap(channel, sample, adcif_x, adcif_y, adcif_side.valid);
       if (bmj_tb_probe_hub::wants_data()) begin
@@ -68,6 +78,7 @@ endmodule
 
 bind bmj_channel bmj_tb_probe u_tb_probe (
     .clk          (clk),
+    .rst_n        (rst_n),
     .adcif_x      (adcif_framer_x_s0),
     .adcif_y      (adcif_framer_y_s0),
     .adcif_side   (adcif_framer_side_s0),
@@ -83,6 +94,13 @@ bind bmj_channel bmj_tb_probe u_tb_probe (
     .ifft_out_x   (ifft_discard_x_s0),
     .ifft_out_y   (ifft_discard_y_s0),
     .ifft_out_side(ifft_discard_side_s0),
+    .dbp_in_x     (discard_dbp_x_s0),
+    .dbp_in_y     (discard_dbp_y_s0),
+    .dbp_in_side  (discard_dbp_side_s0),
+    .dbp_in_cfg   (discard_dbp_cfg_s0),
+    .dbp_out_x    (dbp_farrow_x_s0),
+    .dbp_out_y    (dbp_farrow_y_s0),
+    .dbp_out_side (dbp_farrow_side_s0),
     .farrow_x     (farrow_mimo_x_s0),
     .farrow_y     (farrow_mimo_y_s0),
     .farrow_side  (farrow_mimo_side_s0)

@@ -94,6 +94,12 @@ class bmj_tb_probe_hub;
   // Block builders per channel and point
   static bmj_tb_block_builder builders        [NUM_CHANNELS_MAX]          [7];
 
+  // Backpropagation unit per channel, and its input sideband and settings
+  // by sample for the committed-set check
+  static bmj_tb_dbp_check     dbp             [NUM_CHANNELS_MAX];
+  static side_t               dbp_side        [NUM_CHANNELS_MAX][longint];
+  static dbp_cfg_t            dbp_cfg         [NUM_CHANNELS_MAX][longint];
+
   // Unity round trip sums
   static real                 signal_power    [NUM_CHANNELS_MAX];
   static real                 error_power     [NUM_CHANNELS_MAX];
@@ -130,6 +136,7 @@ class bmj_tb_probe_hub;
       builders[c][PROBE_IFFT_OUT] = new(fft_points, FFT_LANES);
       builders[c][PROBE_FARROW]   = new(fft_points / 2, LANES);
       builders[c][PROBE_ROUNDTRIP] = new(fft_points, FFT_LANES);
+      dbp[c] = new(c);
     end
     enabled = 1;
   endfunction
@@ -157,14 +164,23 @@ class bmj_tb_probe_hub;
     probe_samples[channel]++;
   endfunction
 
+  static function void record_dbp(int channel, longint sample, bit rst_n, cpx_t [LANES-1:0] in_x,
+                                  cpx_t [LANES-1:0] in_y, side_t in_side, dbp_cfg_t in_cfg,
+                                  cpx_t [LANES-1:0] out_x, cpx_t [LANES-1:0] out_y,
+                                  side_t out_side);
+    dbp_side[channel][sample] = in_side;
+    dbp_cfg[channel][sample]  = in_cfg;
+    dbp[channel].step(sample, rst_n, in_x, in_y, in_side, in_cfg, out_x, out_y, out_side);
+  endfunction
+
   static function void record_tap(int channel, longint sample, cpx_t [LANES-1:0] x,
                                   cpx_t [LANES-1:0] y, bit valid);
     bmj_tb_tap_word word;
     if (sample < tap_from[channel] || sample > tap_until[channel]) return;
-    word              = new();
-    word.x            = x;
-    word.y            = y;
-    word.valid        = valid;
+    word                  = new();
+    word.x                = x;
+    word.y                = y;
+    word.valid            = valid;
     taps[channel][sample] = word;
   endfunction
 

@@ -45,6 +45,7 @@ tests=(
   "slip_pattern     small slips          39 slip_pattern -"
   "apply_blocks     small apply_blocks   40 -        -"
   "gaps             small gaps           40 -        -"
+  "dbp              small dbp            41 -        -"
   "latency_large    large latency        1  -        +CLOCKS=260"
   "random_large     large random         34 -        +CLOCKS=600"
   "apb_regs_large   large apb_regs       2  -        -"
