@@ -231,13 +231,13 @@ class bmj_tb_dbp_check;
       side_checked++;
       if (out_side !== word.side)
         fail($sformatf(
-             "sideband at the output %h, expected %h from the word that entered at %0d",
+             "sideband at the output %h, expected %h from the unit input at %0d",
              out_side,
              word.side,
              w
              ));
     end else if (out_side.valid === 1'b1 && word.side.valid !== 1'b1) begin
-      fail($sformatf("valid output for the word that entered at %0d invalid", w));
+      fail($sformatf("valid output for the invalid word at the unit input at %0d", w));
     end
 
     // Bit for bit with the unit disabled, valid or not
@@ -248,7 +248,7 @@ class bmj_tb_dbp_check;
         for (int i = 0; i < LANES; i++) begin
           if (out_x[i] !== word.x[i] || out_y[i] !== word.y[i]) begin
             fail($sformatf(
-                 "disabled unit changed sample %0d of the word that entered at %0d: x %h to %h, y %h to %h",
+                 "disabled unit changed sample %0d of the word at the unit input at %0d: x %h to %h, y %h to %h",
                  i,
                  w,
                  word.x[i],
@@ -326,7 +326,7 @@ class bmj_tb_dbp_check;
           bad++;
           if (bad == 1)
             fail($sformatf(
-                 "sample %0d of the word that entered at %0d, component %0d: %0.1f, formula %0.1f (PHI %0d)",
+                 "sample %0d of the word at the unit input at %0d, component %0d: %0.1f, formula %0.1f (PHI %0d)",
                  i,
                  w,
                  k,

@@ -41,6 +41,7 @@ class bmj_tb_env;
 
   longint                sample;
   bit                    running;
+  bit                    global_reset_noted;
 
   // Edges of the interrupt line
   bit                    irq_level;
@@ -68,18 +69,21 @@ class bmj_tb_env;
     reset_commits();
   endfunction
 
-  function void reset_commits();
+  // A global reset adds the reset set as a commit rather than replacing the
+  // list, so that words entered before it and still in flight are checked
+  // against the sets that they carry
+  function void reset_commits(longint at = -1);
     for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
       commit_t initial_set;
       bit [31:0] scale;
       scale                   = ch_reset_value(CH_FFT_SCALE, cfg.fft_points);
-      initial_set.edge_done   = -1;
+      initial_set.edge_done   = at < 0 ? -1 : at - 2;
       initial_set.fft_shift   = scale[9:0];
       initial_set.ifft_shift  = scale[25:16];
       initial_set.modulation  = 0;
       initial_set.dbp         = '0;
       initial_set.dbp.taps[0] = DBP_TAP_ONE;
-      commits[c].delete();
+      if (at < 0) commits[c].delete();
       commits[c].push_back(initial_set);
     end
   endfunction
@@ -123,7 +127,10 @@ class bmj_tb_env;
     resets.step(sample, port_vif.cb.rst_n_mon, port_vif.cb.ch_rst_n_mon, ctrl_write, ctrl_value);
     if (!port_vif.cb.rst_n_mon) begin
       regs.reset();
-      reset_commits();
+      if (!global_reset_noted) reset_commits(sample);
+      global_reset_noted = 1;
+    end else begin
+      global_reset_noted = 0;
     end
 
     // Register transfers

@@ -1018,10 +1018,29 @@ class bmj_tb_test_scenario extends bmj_tb_test;
         int    status;
         command_line =
             $sformatf("python3 %s/dv/model/score.py %s %s", cfg.root, dump_paths[c], cfg.scenario);
+        if (plain_channel >= 0) command_line = $sformatf("%s %0d", command_line, c);
         tb_info(command_line);
         status = $system(command_line);
         if (status != 0) tb_error($sformatf("channel %0d: score.py exited with %0d", c, status));
       end
+    end
+
+    // Gain of backpropagation over the plain channel, design against model
+    if (plain_channel >= 0) begin
+      string command_line;
+      int    status;
+      if (plain_channel >= cfg.num_channels) begin
+        tb_error($sformatf("plain channel %0d is not in the build", plain_channel));
+        return;
+      end
+      command_line =
+          $sformatf("python3 %s/dv/model/score.py --gain %s", cfg.root, dump_paths[plain_channel]);
+      for (int c = 0; c < cfg.num_channels; c++)
+      if (c != plain_channel) command_line = {command_line, " ", dump_paths[c]};
+      command_line = {command_line, " ", cfg.scenario};
+      tb_info(command_line);
+      status = $system(command_line);
+      if (status != 0) tb_error($sformatf("score.py --gain exited with %0d", status));
     end
   endtask
 endclass
