@@ -139,9 +139,10 @@ test-top:
 # CI runs LONG_TESTS, which keep at least one scenario of every feature:
 # dispersion at both limits and zero, QPSK and 16QAM, offsets at both capture
 # edges, timing drift, ADC impairments, phase noise, a phase step and a
-# modulation change. test-long-extra runs the rest, outside CI.
+# modulation change, and both backpropagation scenarios. test-long-extra runs
+# the rest, outside CI.
 LONG_TESTS       ?= qam16_cd disp_max_neg zero_disp qpsk_fo_m2 qam16_fo_p2 timing_drift \
-                    adc_impair phase_noise phase_step mod_change
+                    adc_impair phase_noise phase_step mod_change dbp_nl dbp_xi_step
 LONG_EXTRA_TESTS ?= disp_max_pos qpsk_fo_0 qpsk_fo_p1 qpsk_fo_m1 qpsk_fo_p2 timing_drift_neg
 LONG_TARGETS     := $(addprefix long-,$(LONG_TESTS) $(LONG_EXTRA_TESTS))
 .PHONY: $(LONG_TARGETS)

@@ -76,6 +76,8 @@ tests=(
   "phase_noise      long  scenario       24 phase_noise  -"
   "phase_step       long  scenario       25 phase_step   -"
   "adc_impair       long  scenario       26 adc_impair   -"
+  "dbp_nl           long  scenario       42 dbp_nl       -"
+  "dbp_xi_step      long  scenario       43 dbp_xi_step  -"
   "qam16_cd_large   large scenario       27 qam16_cd_large -"
   "qam16_fo_p2_large large scenario      37 qam16_fo_p2_large -"
   "qam16_fo_m2_large large scenario      38 qam16_fo_m2_large -"
