@@ -393,12 +393,16 @@ class bmj_tb_env;
                  c,
                  entered,
                  set.en,
-                 set.xi,
+                 int'($signed(
+                     set.xi
+                 )),
                  set.taps,
                  newest_sure,
                  newest_possible,
                  commits[c][newest_possible].dbp.en,
-                 commits[c][newest_possible].dbp.xi,
+                 int'($signed(
+                     commits[c][newest_possible].dbp.xi
+                 )),
                  commits[c][newest_possible].dbp.taps
                  ));
     end
