@@ -119,3 +119,42 @@ C10    The phase search's minimum search covered 32 test phases, its   Low      
        unwrap 64 and its window 16 to 64 symbols, with no check at                phases a power of two to 32, window 16 to 64          outside CI
        other sizes.                                                               symbols).
 =====  ==============================================================  ========  ====================================================  ==============================================
+
+Backpropagation review
+======================
+
+Single-step backpropagation was reviewed before its design work in the same way as the plan, by a
+reviewer who had no part in it. The following table lists the findings. Each names the checks
+that cover it as the summary of ``make ci`` prints them, ``top-small`` with the test of the small
+list in parentheses.
+
+=====  ==============================================================  ========  ====================================================  ==============================================
+ID     Failing case                                                    Severity  Fix                                                   Covered by
+=====  ==============================================================  ========  ====================================================  ==============================================
+B1     16QAM in decision-directed mode with a mean nonlinear phase of  High      The phase is ``xi * (q - qbar)``, with ``qbar`` a     ``top-dbp_xi_step`` (enabled at word 3200,
+       0.4 rad, and xi scaled by four in one COMMIT: the mean phase              slow mean of ``q`` over valid words, cleared by the   ``XI`` scaled by four at word 4400, in
+       steps by 69 degrees and the phase search settles a quarter                channel reset, in the unit and in the model.          decision-directed mode: every word conserved
+       turn off with no slip counted.                                                                                                  at ``L``, zero slips in the windows after the
+                                                                                                                                       change, penalty within 0.3 dB, quadrant count
+                                                                                                                                       of ``score.py``); the probe's ``QBAR`` in
+                                                                                                                                       every top-level test
+B2     On a weak link a design whose ``xi`` never reaches the unit     High      The nonlinear scenario gains at least 1 dB in the     ``top-dbp_nl`` (model gain at least 1 dB,
+       passes a gain check of the model's gain less 0.3 dB, and the              model, and a probe checks the unit's output on every  design gain within 0.3 dB of it); the
+       unit test never sees the top-level wiring.                                valid word at the top level.                          backpropagation probe and settings check in
+                                                                                                                                       every test of ``top-small``; planted faults
+                                                                                                                                       P15 and P16
+B3     Split-step propagation of the whole record over 37 spans takes  Medium    One periodic pattern of 2^16 symbols is propagated,   ``top-dbp_nl`` and ``top-dbp_xi_step``
+       about 30 minutes per seed, and the step-halving check triples             repeated to length, and the receiver's impairments    generate their links in about 30 s each; the
+       it.                                                                       are added after it.                                   step-halving check is ``gen.py --step-check``
+                                                                                                                                       (scenario format document, section Fiber link)
+B4     Comparing the existing tests' soft symbols with those of the    Medium    The existing tests run against their model            Every test of ``top-small`` and the long
+       old design fails a correct design, because 14 more words in               expectations at the new latency, and bypass is        scenarios at ``L`` = 121; the probe's
+       flight change what a channel reset or MIMO_REINIT meets.                  checked bit for bit.                                  bit-for-bit check with ``EN`` clear on every
+                                                                                                                                       word of every top-level test
+B5     The saturation event has no interrupt bit, because              Medium    A second interrupt status and enable pair, ``irq``    ``unit-regs`` and ``regs-header`` for the
+       ``IRQ_STATUS`` and ``IRQ_ENABLE`` are full.                               the OR of both, and a counter per channel.            pair; ``top-small`` (dbp): ``DBP_SATS``
+                                                                                                                                       against the probe's events, the bit set only
+                                                                                                                                       with the unit on, ``irq`` with and without
+                                                                                                                                       ``IRQ2_ENABLE``, no event from a channel in
+                                                                                                                                       reset
+=====  ==============================================================  ========  ====================================================  ==============================================

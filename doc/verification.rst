@@ -92,7 +92,8 @@ Registers
 ---------
 
 Every completed APB transfer is checked against a register mirror. The mirror gives the reset
-value, the defined bits of every register, the byte strobes, sign extension of ``DISP``, the
+value, the defined bits of every register, the byte strobes, sign extension of ``DISP`` and
+``DBP_XI``, the bits of ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` that exist (event 0 of each channel), the
 constant registers (``ID``, ``VERSION``, ``BUILD``, ``DISP_MAX``, ``LATENCY``) and
 ``pslverr`` for unmapped addresses, addresses off the word grid, absent channel pages, writes to
 read-only registers, and, while the channel is in reset, reads of status, counter and estimator
@@ -150,6 +151,43 @@ limits are those of the FFT section of the datapath specification (quantization 
 test drives random codes that the gain loop brings to the ADC interface's output level, close to
 the Gaussian input at which the limits are stated.
 
+Backpropagation unit
+--------------------
+
+The probe bound into every channel also takes the backpropagation unit's input
+(``discard_dbp_x_s0``, ``discard_dbp_y_s0``, ``discard_dbp_side_s0`` and ``discard_dbp_cfg_s0``),
+its output (``dbp_farrow_x_s0``, ``dbp_farrow_y_s0`` and ``dbp_farrow_side_s0``) and the
+channel's reset, on every clock of every test. ``bmj_tb_dbp_check.svh`` applies the exact integer
+arithmetic of the backpropagation unit document to the input words: the intensity, with every
+sample of an invalid word taken as zero, the 17-tap filter across the edges of the neighbouring
+words with its saturation, the running mean ``QBAR`` over valid words, cleared by the channel's
+reset and used eight clocks late, and the phase ``PHI`` modulo one turn, each with the settings of
+the word that holds the sample. The rotation is then made in double precision, clamped to the
+16-bit range, and compared with the output 14 clocks later.
+
+With ``EN`` clear, the output must equal the input bit for bit on every word, valid or not. With
+``EN`` set, every component of every valid word must lie within 4 codes plus 1/64 of its input
+sample's magnitude of the formula (about 0.9 degrees of phase), so a wrong phase fails on the word
+that carries it. The errors are also summed over the valid words whose mean ``|x|^2+|y|^2`` is at
+least 2^16 squared codes, 18 dB below the nominal level, and that SQNR must be at least 50 dB, the
+unit document's limit for the rotation. The sideband at the output must equal that of the input
+14 clocks earlier, valid mark included. Words whose mean or reach meet a channel reset (from 12
+clocks before the word to its output) are not compared, except that an output marked valid must
+come from a valid input word.
+
+Independently of the unit, the environment checks the input of the unit against the registers. Its
+valid mark must follow the port by ``L - 14 - LAT_FARROW - LAT_MIMO - LAT_FOE - LAT_BPS - LAT_FEC``
+clocks, and the settings of every valid word must be those of one whole committed set, chosen by
+the rule of the section Committed settings, and change only on the first word of a block. A
+setting that the channel does not deliver to the unit therefore fails here even where the unit's
+own arithmetic is right. Both checks run in every top-level test, and each fails a test in which
+no word reached it.
+
+The probe also forms the unit's saturation events. A block whose ``EN`` is set and in which a
+sample of a valid word saturated in the filter makes one event as its last word leaves the unit,
+and an event is dropped when the channel is reset before it. The ``dbp`` test reads ``DBP_SATS``
+and ``IRQ2_STATUS`` against these events (section Tests).
+
 Soft-symbol SNR
 ---------------
 
@@ -164,6 +202,26 @@ specification, section Commands), so the SNAPSHOT with CLEAR completes at the ed
 the window's first word and the closing SNAPSHOT at the edge that samples the word after its
 last, and the count holds exactly the window's words. The channels start their streams four
 clocks apart, so that every snapshot falls on the exact edge of its own channel's word.
+
+Backpropagation scenarios
+-------------------------
+
+The model's nonlinear scenarios carry the ``DBP`` registers among their register keys, written in
+file order like the others, and the keys ``dbp_plain_channel``, ``dbp_on_clock`` and
+``dbp_scale_clock`` (scenario format document, section Configuration file). The plain channel
+writes ``DBP_CTRL`` = 0 in place of its register key. A change at word ``m`` is written to
+``DBP_CTRL`` (``EN`` set) or ``DBP_XI`` (four times the register key) on every other channel 44
+clocks before the edge that samples word ``m`` of that channel, and committed two clocks before
+it, as the modulation change is. A COMMIT that another change already makes at that edge is not
+repeated. The committed-set check of the backpropagation input then holds every word of the
+channel to the set in force when it entered.
+
+With a plain channel every dump is scored by ``score.py`` with its channel number, and then once
+with ``--gain``, the plain channel's dump first, which fails when the model's gain falls below
+its floor or a design's gain below the model's gain less 0.3 dB. In a scenario with a change,
+every scoring window that begins at or after the change must count zero cycle slips whatever the
+model counts, at least one window must begin there, and ``score.py`` adds its quadrant count over
+the windows.
 
 Loop lock at reset settings
 ---------------------------
@@ -237,14 +295,18 @@ it by forcing every counter close to the limit (register block unit document).
 Interrupt
 ---------
 
-Every ``IRQ_STATUS`` read checks that ``irq``, sampled at the same edge, is the OR of the status
-read and the ``IRQ_ENABLE`` mirror. The ``stats`` test checks events 0, 1, 2, 3, 5 and 6 of
+Every ``IRQ_STATUS`` or ``IRQ2_STATUS`` read checks ``irq``, sampled at the same edge, against the
+status read and the enable mirror of its pair. ``irq`` is the OR of both pairs, so it must be high
+when the read pair has an enabled bit set, and it must equal that pair's OR when the other pair's
+enable mirror is zero. With both enables nonzero and no enabled bit in the read pair, ``irq`` is
+not decided by that read. The ``stats`` test checks events 0, 1, 2, 3, 5 and 6 of
 channel 0: the status bit is set after its event, ``irq`` follows the enable mask, and a write
 of one clears the bit where the event does not recur. For event 6 the clock of the event is
 taken from the rise of ``irq`` one clock after the status bit sets. A later dropped word is
 then met by a write of one completing at the edge that sets the bit, which must leave the bit
 set, and another by a write one clock later, which must clear it. Event 7 is checked in the sweep
-tests. Event 4 is checked by the ``slips`` test, in the next section.
+tests. Event 4 is checked by the ``slips`` test, in the next section. The backpropagation event of
+``IRQ2_STATUS`` is checked by the ``dbp`` test (section Tests).
 
 Cycle slips
 -----------
@@ -367,8 +429,10 @@ apb_regs           small   2     Reset values of every register, 200 random writ
                                  channel pages, soft-reset bit, interrupt status
 random_a, _b       small   3, 4  Traffic with gaps; random shadow writes, COMMIT pairs with shadow writes in
                                  between, MODE changes, APPLY storms on consecutive transfers at random
-                                 block phases, SNAPSHOT and CLEAR, zero-strobe commands; committed-set
-                                 check; last APPLY active; latency measurement
+                                 block phases, SNAPSHOT and CLEAR, zero-strobe commands, backpropagation
+                                 settings with every tap and ``XI`` often at a limit, committed; committed-set
+                                 check; last APPLY active; latency measurement. Channel ``seed mod 2``
+                                 starts with the unit on and a nonzero ``XI``
 channel_reset_a,   small   5, 6  Eight channel resets by pin, soft-reset bit or both under traffic on every
 _b                               channel; a command at the last edge before reset (accepted) or the first
                                  edge in reset (``pslverr``); commands and status reads in reset refused,
@@ -405,6 +469,17 @@ gaps               small   40    Requests that meet, against the rules of the in
                                  refused at the first, a ``DISP`` write without APPLY), MIMO_REINIT timed
                                  against ``MIMO_COUNT`` and ``MIMO_MODE`` reads, and with a COMMIT of a
                                  forced mode in the same write
+dbp                small   41    Channel 0 with each of the nine taps and ``XI`` at its most positive and
+                                 most negative value in turn, then every tap at each limit (filter saturated
+                                 high and low), the enable off and on again, while channel 1 turns its unit
+                                 on and off with every setting; every word through the backpropagation
+                                 probe, at least 100 words at the nominal level. Saturating blocks with the
+                                 unit on in channel 0 and off in channel 1: ``DBP_SATS`` between two
+                                 snapshots against the probe's events, ``IRQ2_STATUS`` bit set only for
+                                 channel 0, ``irq`` low with ``IRQ2_ENABLE`` clear or enabling channel 1
+                                 only, high with channel 0's bit enabled, low after a write of one.
+                                 Channel 1 held in reset under saturating words flags nothing; after its
+                                 release its bit sets and ``DBP_SATS`` counts the probe's events
 latency_large      large   1     Tagged traffic, latency measurement against 200 clocks
 random_large       large   34    ``random`` over 600 clocks, for the block phases and held COMMITs
 random_large_long  large   36    ``random`` over 4,000 clocks
@@ -416,6 +491,12 @@ sweep              small   29    One sweep under traffic, START while pending, r
                                  model, APPLY of the result (group ``sweep``)
 sweep_all          small   30    Every channel requesting while one resets, grant order and bound
                                  (group ``sweep``)
+dbp_nl             small   42    The model's ``dbp_nl`` scenario: 16QAM over one 80 km span at +12 dBm,
+                                 channel 0 with backpropagation, channel 1 plain, scored in words 4000
+                                 to 5990 (group ``long``); gain of each channel over the plain one
+dbp_xi_step        small   43    The model's ``dbp_xi_step`` scenario: the same link in decision-directed
+                                 mode, backpropagation turned on at word 3200 and ``XI`` scaled by four
+                                 at word 4400 on both channels, three scoring windows (group ``long``)
 qam16_fo_p2_large  large   37,   The model's ``qam16_fo_p2_large`` and ``qam16_fo_m2_large`` scenarios:
 qam16_fo_m2_large          38    16QAM at Es/N0 = 18 dB, 50,000 ps/nm, +2 GHz and -2 GHz offset, scored
                                  in words 4000 to 5988 against the model (0.3 dB)
@@ -444,39 +525,47 @@ of a channel page, its ``CMD`` register, its status registers (types RO and W1C,
 included) and the pages of channels that the build does not have. The following table lists the
 points.
 
-===============  ========================  ===================================================================
-Group            Coverpoint                Bins
-===============  ========================  ===================================================================
-``apb_cg``       ``access_cp``             Global read, write and write error; configuration read and
-                                           write; command read, write and write error; status read, read
-                                           error, write and write error; unmapped and absent channel read
-                                           error and write error (16 bins)
-\                ``region_reset_cp``       Configuration, command, status and unmapped accesses on a channel
-                                           page with the channel out of reset and in reset; global and absent
-                                           channel accesses (10 bins)
-\                ``waits_cp``              No wait state, one or two wait states
-``command_cg``   ``apply_cp`` to           APPLY, COMMIT, SNAPSHOT, CLEAR, MIMO_REINIT and SWEEP_START, each
-                 ``sweep_start_cp``        issued
-\                ``phase_cp``              Block phase 0 to 3 of an issued command, also crossed with APPLY
-                                           (``apply_phase``) and with COMMIT (``commit_phase``)
-\                ``in_reset_cp``           Command written while its channel is in reset
-\                ``first_after_cp``        Command completing in the first clock after the channel's release
-``reset_cg``     ``kind_traffic``          Channel reset by pin, by soft-reset bit and by both, and global
-                                           reset, each with and without traffic on the channel (8 bins); the
-                                           two coverpoints alone (6 bins)
-``word_cg``      ``valid_reset``           All lanes valid, none and partial, each with the channel out of
-                                           reset and in reset (6 bins); the two coverpoints alone (5 bins)
-``port_chk``     ``accepted_word_cover``   Accepted word followed ``L`` clocks later by ``fec_frame_valid``,
-                                           one bin per channel
-``counter_cg``   ``counter_cp``            Each of the seven counter snapshots read as zero and as a count
-                                           (14 bins)
-``stats_cg``     ``statistics_cp``         SNAPSHOT alone, CLEAR alone, both, as issued
-``irq_cg``       ``source_cp``             Each of the eight events seen set in ``IRQ_STATUS``, and a write
-                                           of one that met its event in the same clock (9 bins)
-``sweep_cg``     ``sweep_cp``              A start refused while busy; a sweep result checked against the
-                                           model; a result after waiting for another channel's sweep; a
-                                           request dropped by a channel reset; a result applied
-===============  ========================  ===================================================================
+==================  ========================  ===================================================================
+Group               Coverpoint                Bins
+==================  ========================  ===================================================================
+``apb_cg``          ``access_cp``             Global read, write and write error; configuration read and
+                                              write; command read, write and write error; status read, read
+                                              error, write and write error; unmapped and absent channel read
+                                              error and write error (16 bins)
+\                   ``region_reset_cp``       Configuration, command, status and unmapped accesses on a channel
+                                              page with the channel out of reset and in reset; global and absent
+                                              channel accesses (10 bins)
+\                   ``waits_cp``              No wait state, one or two wait states
+``command_cg``      ``apply_cp`` to           APPLY, COMMIT, SNAPSHOT, CLEAR, MIMO_REINIT and SWEEP_START, each
+                    ``sweep_start_cp``        issued
+\                   ``phase_cp``              Block phase 0 to 3 of an issued command, also crossed with APPLY
+                                              (``apply_phase``) and with COMMIT (``commit_phase``)
+\                   ``in_reset_cp``           Command written while its channel is in reset
+\                   ``first_after_cp``        Command completing in the first clock after the channel's release
+``reset_cg``        ``kind_traffic``          Channel reset by pin, by soft-reset bit and by both, and global
+                                              reset, each with and without traffic on the channel (8 bins); the
+                                              two coverpoints alone (6 bins)
+``word_cg``         ``valid_reset``           All lanes valid, none and partial, each with the channel out of
+                                              reset and in reset (6 bins); the two coverpoints alone (5 bins)
+``port_chk``        ``accepted_word_cover``   Accepted word followed ``L`` clocks later by ``fec_frame_valid``,
+                                              one bin per channel
+``counter_cg``      ``counter_cp``            Each of the eight counter snapshots read as zero and as a count
+                                              (16 bins)
+``stats_cg``        ``statistics_cp``         SNAPSHOT alone, CLEAR alone, both, as issued
+``irq_cg``          ``source_cp``             Each of the eight events seen set in ``IRQ_STATUS``, a write of
+                                              one that met its event in the same clock, and the backpropagation
+                                              event seen set in ``IRQ2_STATUS`` (10 bins)
+``dbp_enable_cg``   ``change_cp``             ``EN`` turned on and turned off between two valid words at the
+                                              unit's input, on the first word of a block (2 bins)
+``dbp_word_cg``     ``q_high_cp`` to          A checked word with ``EN`` set in which the filter saturated
+                    ``wrap_under_cp``         high, saturated low, the phase passed a whole turn upwards
+                                              (``XI * d / 2^16`` at least 2^16) and downwards (below -2^16)
+``dbp_limit_cg``    ``limit_cp``              A checked word with ``EN`` set and each of the nine taps and
+                                              ``XI`` at its most positive and most negative value (20 bins)
+``sweep_cg``        ``sweep_cp``              A start refused while busy; a sweep result checked against the
+                                              model; a result after waiting for another channel's sweep; a
+                                              request dropped by a channel reset; a result applied
+==================  ========================  ===================================================================
 
 The following combinations are not bins, or are bins that the small build does not enforce, for
 the reasons given.
@@ -514,23 +603,30 @@ data hold a bin of a plan group that the plan does not list, and when it finds n
 Result
 ------
 
-The following table gives the result of ``cover_points.py --build small`` in the last CI run, over
-the 25 coverage files of the fifteen tests of the small list and the ten long scenarios of CI.
+The following table gives the result of ``cover_points.py --build small`` over the 28 coverage
+files of the sixteen tests of the small list and the twelve long scenarios of CI, run on this
+tree with ``dv/tb/run.sh`` as ``make test-top`` and ``make test-long`` run it.
 
-==============  ========  ========  ===========
-Group           Enforced  Hit       Left out
-==============  ========  ========  ===========
-``apb_cg``      27        27        1
-``command_cg``  11        11        9
-``reset_cg``    14        14        0
-``word_cg``     11        11        0
-``counter_cg``  14        14        0
-``stats_cg``    3         3         0
-``irq_cg``      8         8         1
-``sweep_cg``    1         1         4
-``port_chk``    2         2         0
-==============  ========  ========  ===========
+=================  ========  ========  ===========
+Group              Enforced  Hit       Left out
+=================  ========  ========  ===========
+``apb_cg``         27        27        1
+``command_cg``     11        11        9
+``reset_cg``       14        14        0
+``word_cg``        11        11        0
+``counter_cg``     16        16        0
+``stats_cg``       3         3         0
+``irq_cg``         9         9         1
+``dbp_enable_cg``  2         2         0
+``dbp_word_cg``    4         4         0
+``dbp_limit_cg``   20        20        0
+``sweep_cg``       1         1         4
+``port_chk``       2         2         0
+=================  ========  ========  ===========
 
+The ``dbp`` test alone hits every bin of the three backpropagation groups, and so do the other
+files without it. ``DBP_SATS`` read as a count and the backpropagation event seen in
+``IRQ2_STATUS`` come from ``dbp`` only.
 Without ``idle_reset`` the small list leaves six bins without a hit: an unmapped access while the
 channel is in reset, MIMO_REINIT and SWEEP_START issued, and a reset by pin, soft-reset bit and
 both on a channel with no traffic. ``idle_reset`` covers each of them at least once. Block phases 1 to 3
@@ -568,9 +664,9 @@ With ``BMJ_TB_REUSE`` set, the Verilator binary already in the build folder is r
 fails when there is none. With ``BMJ_TB_COVERAGE`` set to a folder, the cover points are
 recorded there.
 
-``make test`` builds the small top once in Verilator and runs the fifteen tests of the small list
-(the ten short tests, ``idle_reset``, ``stats``, ``slip_pattern``, ``apply_blocks`` and ``gaps``) and
-the ten long scenarios of CI on that binary, several at a time, then four short tests
+``make test`` builds the small top once in Verilator and runs the sixteen tests of the small list
+(the ten short tests, ``idle_reset``, ``stats``, ``slip_pattern``, ``apply_blocks``, ``gaps`` and
+``dbp``) and the twelve long scenarios of CI, ``dbp_nl`` and ``dbp_xi_step`` among them, on that binary, several at a time, then four short tests
 (``latency``, ``random_a``, ``channel_reset_a`` and ``idle_reset``) in the event-driven simulator
 of the tool flow, which also runs every bound checker. ``make test-long-sim2`` runs the long
 scenarios in that simulator and ``make test-large`` the large build, both outside CI.
@@ -604,8 +700,9 @@ target that ran it.
 =====================  ==========  =======  ==============================================================
 Test                   Simulator   Result   Measured
 =====================  ==========  =======  ==============================================================
-latency                Verilator   pass     ``L`` = 107 on both channels over about 300 tagged words each,
-                                            one lag fits, equal to ``LATENCY``; target 150
+latency                Verilator   pass     ``L`` = 121 on both channels over about 300 tagged words each,
+                                            one lag fits, equal to ``LATENCY`` and to the interface
+                                            specification; target 150
 apb_regs, random_a,    Verilator   pass     Register mirror, committed sets and latency on every word
 random_b,
 global_reset
@@ -617,7 +714,17 @@ unity                  Verilator   pass     Round trip 57.9 dB on both channels,
 pattern                Verilator   pass     Every mark exactly ``L`` clocks later, across bank swaps
 idle_reset             Verilator   pass     MIMO_REINIT, SWEEP_START, resets of an idle channel
 10 long scenarios      Verilator   pass     Penalty at most 0.01 dB in every scoring window (limit 0.3 dB);
-                                            zero slips wherever the model counts none
+                                            zero slips wherever the model counts none; rerun at ``L`` = 121
+                                            with every word through the backpropagation probe bit for bit
+dbp_nl                 Verilator   pass     Channel 0 19.15 dB against 19.15 dB of the model, plain channel 1
+                                            15.91 dB against 15.91 dB, penalty 0.00 dB; gain 3.25 dB against
+                                            the model's 3.24 dB (design limit 2.94 dB, model floor 1 dB);
+                                            6,000 rotated words at 65.5 dB SQNR; 0 slips (96 s)
+dbp_xi_step            Verilator   pass     Penalty -0.01, 0.00 and 0.01 dB in the windows before the enable,
+                                            after it and after ``XI`` was scaled by four (15.85, 17.07 and
+                                            19.06 dB); 0 slips in each, no quadrant change; both channels'
+                                            settings exact on all 6,000 words; 2,800 rotated words a
+                                            channel at 65.6 dB SQNR (96 s)
 qam16_cd               Verilator   pass     17.32 dB against 17.33 dB of the model, penalty 0.01 dB
 phase_step             Verilator   pass     Two adjacent windows at the step, 0 slips each, penalty 0.00 dB
 mod_change             Verilator   pass     Modulation changes exactly with word 3000 on both channels
@@ -637,6 +744,15 @@ apply_blocks           Verilator   pass     1,970 multiplier blocks each equal t
                                             the first after release (26 to 54 s)
 gaps                   Verilator   pass     892 checks and 1,005 transfers against the register model
                                             (67 to 86 s)
+dbp                    Verilator   pass     3,715 and 1,908 rotated words within the bound (worst 0.12 of
+                                            it), SQNR 65.6 and 65.5 dB (limit 50 dB), 331 and 2,413 words
+                                            bit for bit, 30 enable changes; ``DBP_SATS`` 157 and 0 against
+                                            the probe's 157 and 0, then 144 after the channel reset against
+                                            144; 12 register and interrupt checks (102 s)
+random_a, random_b,    Verilator   pass     Backpropagation on a channel in each run: 228 to 746 rotated
+random_xinit,                               words a channel, SQNR 64.8 to 67.4 dB, worst error 0.12 of the
+global_reset                                bound, up to 274 saturation events; settings of every valid word
+                                            equal to one committed set
 sweep                  Verilator   pass     Result 4,260 ps/nm for 4,250 applied, model 4,260; ``EST_FREQ``
                                             2,017, model 2,017; cost within 0.05 % of the model;
                                             ``EST_CYCLES`` 101,951 (passes alone 101,808, limit 333,000);
@@ -687,6 +803,14 @@ sweep_large            Verilator   pass     Result -31,260 ps/nm for -31,250 app
 sweep_all_large        Verilator   not run  About 1,000,000 clocks, about six hours at 47 clocks a second
 =====================  ==========  =======  ==============================================================
 
+The rows of ``latency``, ``dbp``, the random and reset tests, the ten long scenarios,
+``dbp_nl`` and ``dbp_xi_step`` come from one run of this tree with ``dv/tb/run.sh``, the small list
+and then the twelve long scenarios of CI on one binary, not from ``make ci``. Every large-build
+row, and every row of the sweeps and of ``loops_reset``, comes from the tree before the
+backpropagation unit, when ``L`` was 123 clocks in the large build and 107 in the small
+one. None of those runs has been repeated since, and the large build's ``L`` is now 137 clocks by
+the build function. Every other test of the small list passed on this tree with the
+backpropagation probe taking every word bit for bit and the settings check on every valid word.
 The other large-build rows in Verilator come from ``make tb-test-large``, which ran all thirteen
 tests of the large group twice on this tree with the same figures, in 35 and 44 minutes with a
 cold compiler cache, the build included. The times in the table are those of an earlier run of
@@ -794,7 +918,8 @@ Planted faults
 The faults below are deliberate test bugs. Each was applied to one line of a copy of ``rtl/``
 in the build folder, never to the product, and the named test was run against that copy to show
 that it fails on the fault. P1 and P2 ran in the event-driven simulator of the tool flow, and P3
-to P14 in Verilator. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
+to P19 in Verilator. P15 to P19 ran the top-level test named in the small build, each on a copy
+of ``rtl/`` and ``dv/`` with the one line changed. P4 to P6 ran the register unit test (``make unit-regs``, three seeds in each
 build), and P12 to P14 the estimator's meet testbench (``make unit-est-meet``). P8 to P11 were
 built as one copy with each fault behind its own plusarg, so that copy is not a pure one-line
 change. The following table lists them and their outcome.
@@ -834,6 +959,27 @@ P13    SWEEP state of                 A start is taken as the grant ends        
        ``bmj_est_capture``                                                                      fell
 P14    Pointer reset of               The round robin starts at the last channel     meet       Failed: first grant to channel 1,
        ``bmj_est_sched``                                                                        expected 0
+P15    Settings port of the           The unit takes ``XI`` as zero, the other       random_a   Failed, 12 errors: 950 of 974
+       backpropagation unit in        settings as delivered                                     rotated words off the formula, SQNR
+       ``bmj_channel``                                                                          -0.5 and -2.4 dB
+P16    Settings delay line of         ``XI`` enters the delay line as zero, so the   random_a   Failed, 10 errors: the settings
+       ``bmj_channel``                unit's input shows it as zero                             check found 966 of 1,484 valid
+                                                                                                words at the unit's input without
+                                                                                                the committed XI, while the unit's
+                                                                                                output matched the formula on its
+                                                                                                input
+P17    Rotation enable of             The rotation stage takes the enable of the     ``dbp``    Failed at the first change of
+       ``bmj_dbp``                    next word, so a change takes effect one word              ``EN`` from on to off: the last
+                                      early, off its block boundary                             word with ``EN`` set came out off
+                                                                                                the formula. The unit's bound
+                                                                                                checker (``disabled_exact_delay``)
+                                                                                                then stopped the run
+P18    Mean term of                   ``xi * qbar`` is zero, so ``qbar`` is not      ``dbp``    Failed, 12 errors: 5,430 of 5,623
+       ``bmj_dbp_phase``              subtracted                                                rotated words off the formula, SQNR
+                                                                                                1.7 and 10.5 dB
+P19    Tap products of                Tap ``k`` of the pair products is taken as     ``dbp``    Failed, 12 errors: 4,618 of 5,623
+       ``bmj_dbp_filter``             tap ``9 - k``, the outer taps mirrored onto               rotated words off the formula, SQNR
+                                      the inner ones                                            5.4 and 32.5 dB
 =====  =============================  =============================================  =========  ===================================
 
 P7 also shows that the MIMO unit test ends at its first failed scenario. It prints that

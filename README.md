@@ -87,8 +87,8 @@ it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, small build | 150 clocks or fewer | 107 clocks, on every word of every test | `make test` |
-| Latency, large build | 200 clocks or fewer | 123 clocks, on every word of the thirteen large-build tests and the large-build sweep | `make tb-test-large`, `make tb-test-sweep-large` |
+| Latency, small build | 150 clocks or fewer | 121 clocks, on every word of every test | `make test` |
+| Latency, large build | 200 clocks or fewer | 137 clocks by the build function with the backpropagation unit, not yet measured; 123 clocks on every word of the thirteen large-build tests and the large-build sweep before it | `make tb-test-large`, `make tb-test-sweep-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels | `make tb-test-large` |
 | Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,944 (24,576), MIMO mode 4,096 (4,352), equalizer 10,240 (12,288), frequency 8,192 (12,416) | `make tb-test-loops` |
