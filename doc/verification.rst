@@ -33,12 +33,14 @@ File                            Content
 ``bmj_tb_adc_model.svh``        ADC model, clock synthesizer model, lane-valid gaps
 ``bmj_tb_scoreboard.svh``       Conservation, exact latency, latency measurement, pattern, dump, loop lock
 ``bmj_tb_probe_hub.svh``        Blocks at the probe points, unity round trip, transform dump
+``bmj_tb_dbp_check.svh``        Backpropagation unit against its formula, saturation events
 ``bmj_tb_coverage.svh``         Cover groups
 ``bmj_tb_env.svh``              Environment and clock loop
 ``bmj_tb_tests.svh``            Test classes
 ``bmj_tb_tests_cover.svh``      Directed tests for cover points that the others miss
 ``bmj_tb_tests_stats.svh``      Statistics counters, interrupt sources and cycle slips
 ``bmj_tb_tests_est.svh``        Dispersion sweeps under traffic
+``bmj_tb_tests_dbp.svh``        Backpropagation settings at their limits, saturation events
 ``sweep_check.py``              Estimator model run on a captured snapshot
 ``bmj_tb_probe.sv``             Probe bound into every ``bmj_channel`` by module name
 ``bmj_tb_top_chk.sv``           Port assertions, bound into ``bmj_cde_top``
