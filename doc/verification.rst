@@ -811,7 +811,10 @@ and then the twelve long scenarios of CI on one binary, not from ``make ci``. Ev
 row, and every row of the sweeps and of ``loops_reset``, comes from the tree before the
 backpropagation unit, when ``L`` was 123 clocks in the large build and 107 in the small
 one. None of those runs has been repeated since, and the large build's ``L`` is now 137 clocks by
-the build function. Every other test of the small list passed on this tree with the
+the build function. The same holds for the rows of the event-driven simulator. On this
+tree ``latency`` and ``random_a`` ran there once each, and both failed only on the backpropagation
+unit's own bound checker in the clocks before the first valid word reached the unit (known
+issues), with the testbench's checks passing. Every other test of the small list passed on this tree with the
 backpropagation probe taking every word bit for bit and the settings check on every valid word.
 The other large-build rows in Verilator come from ``make tb-test-large``, which ran all thirteen
 tests of the large group twice on this tree with the same figures, in 35 and 44 minutes with a
