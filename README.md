@@ -10,15 +10,15 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
 ## Block diagram
 
 ```
-                 +------------------------------------ bmj_channel (one per channel) ------------------------------------+
- adc_data  ----->| ADC lane  -> overlap-save -> FFT x2 -> dispersion -> IFFT x2 -> discard -> Farrow -> 2x2 MIMO -> FOE ->|
- adc_valid       | interface     framer                  multiplier                             ^          |             |
-                 |                                        |    ^      +--> timing-error ---mu---+          |             |
-                 |                                        |  coefficient    detector --> synth_word       |             |
-                 |                                        |  generator                                   v             |
- fec_x/fec_y <---| FEC output framer <------------------------------------------ blind phase search <-----+             |
- fec_frame_valid |                                             (decisions and phase returned to the MIMO)                  |
-                 +---------------------------------------------------------------------------------------------------------+
+                 +------------------------------------ bmj_channel (one per channel) ------------------------------------------------+
+ adc_data  ----->| ADC lane  -> overlap-save -> FFT x2 -> dispersion -> IFFT x2 -> discard -> backprop -> Farrow -> 2x2 MIMO -> FOE ->|
+ adc_valid       | interface     framer                  multiplier                           nonlinear     ^          |             |
+                 |                                        |    ^      +--> timing-error ---mu---------------+          |             |
+                 |                                        |  coefficient    detector --------------> synth_word       |             |
+                 |                                        |  generator                                               v             |
+ fec_x/fec_y <---| FEC output framer <------------------------------------------------------ blind phase search <-----+             |
+ fec_frame_valid |                                                         (decisions and phase returned to the MIMO)                  |
+                 +---------------------------------------------------------------------------------------------------------------------+
  APB4 ---------> bmj_apb_regs: configuration shadows, COMMIT and APPLY, status, statistics, interrupt
 ```
 
@@ -30,6 +30,10 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
 - Dispersion coefficients from a second-order phase accumulator and a quarter-wave table, double
   banked and swapped hitlessly at a block boundary, with a programmable band edge past which the
   group delay folds back.
+- Single-step digital backpropagation. The dispersion multiplier makes the linear step, and a
+  nonlinear step after the discard turns both polarizations of every sample by a programmable
+  coefficient times the 17-tap filtered intensity less its running mean. Disabled, it passes the
+  samples bit for bit with the same latency.
 - Frequency-domain Godard timing detector with feed-forward Farrow correction and a type-2 loop
   driving the clock synthesizer word. The Farrow clamps and flags at ±0.5 sample and never slips.
 - 2x2 T/2 MIMO, 15 taps, with CMA, radius-directed and decision-directed block updates.
@@ -87,8 +91,8 @@ it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, small build | 150 clocks or fewer | 121 clocks, on every word of every test | `make test` |
-| Latency, large build | 200 clocks or fewer | 137 clocks by the build function with the backpropagation unit, not yet measured; 123 clocks on every word of the thirteen large-build tests and the large-build sweep before it | `make tb-test-large`, `make tb-test-sweep-large` |
+| Latency, small build | 150 clocks or fewer | 121 clocks with the backpropagation unit, on every word of the sixteen small-build top-level tests and the twelve long scenarios of CI | `make test` |
+| Latency, large build | 200 clocks or fewer | not measured with the backpropagation unit, whose build latency is 137 clocks; 123 clocks before the unit, on every word of the thirteen large-build tests and the large-build sweep | `make tb-test-large`, `make tb-test-sweep-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels | `make tb-test-large` |
 | Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,944 (24,576), MIMO mode 4,096 (4,352), equalizer 10,240 (12,288), frequency 8,192 (12,416) | `make tb-test-loops` |
@@ -105,7 +109,7 @@ it.
 | Line and branch coverage of the RTL, unit tests | 90% | 94.8% of lines, 93.1% of branches | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 91 of 91 enforced bins (small build); 15 bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
-| Formal proofs | all proved | 9 of 9 tasks | `make formal` |
+| Formal proofs | all proved | 11 of 11 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 25.4 minutes on 8 cores with a job limit of 5, and about 152 CPU minutes, so about 76 minutes on 2, estimated (listed) | `make ci` |
 
