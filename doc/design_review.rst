@@ -140,9 +140,11 @@ B1     16QAM in decision-directed mode with a mean nonlinear phase of  High     
        0.4 rad, and xi scaled by four in one COMMIT: the mean phase              slow mean of ``q`` over valid words, cleared by the   ``XI`` scaled by four at word 4400, in
        steps by 69 degrees and the phase search settles a quarter                channel reset, in the unit and in the model.          decision-directed mode: every word conserved
        turn off with no slip counted.                                                                                                  at ``L``, zero slips in the windows after the
-                                                                                                                                       change, penalty within 0.3 dB, quadrant count
-                                                                                                                                       of ``score.py``); the probe's ``QBAR`` in
-                                                                                                                                       every top-level test
+                                                                                                                                       change, penalty within 0.3 dB, quadrant held);
+                                                                                                                                       its mean phase moves too little to catch a
+                                                                                                                                       unit without the mean, which the probe's
+                                                                                                                                       ``QBAR`` catches in every top-level test
+                                                                                                                                       (planted fault P18 in ``top-small`` (dbp))
 B2     On a weak link a design whose ``xi`` never reaches the unit     High      The nonlinear scenario gains at least 1 dB in the     ``top-dbp_nl`` (model gain at least 1 dB,
        passes a gain check of the model's gain less 0.3 dB, and the              model, and a probe checks the unit's output on every  design gain within 0.3 dB of it); the
        unit test never sees the top-level wiring.                                valid word at the top level.                          backpropagation probe and settings check in
@@ -150,11 +152,13 @@ B2     On a weak link a design whose ``xi`` never reaches the unit     High     
                                                                                                                                        P15 and P16
 B3     Split-step propagation of the whole record over 37 spans takes  Medium    One periodic pattern of 2^16 symbols is propagated,   ``top-dbp_nl`` and ``top-dbp_xi_step``
        about 30 minutes per seed, and the step-halving check triples             repeated to length, and the receiver's impairments    generate their links in about 30 s each; the
-       it.                                                                       are added after it.                                   step-halving check is ``gen.py --step-check``
-                                                                                                                                       (scenario format document, section Fiber link)
+       it.                                                                       are added after it.                                   step-halving check is ``make
+                                                                                                                                       model-step-check`` (scenario format document,
+                                                                                                                                       section Fiber link)
 B4     Comparing the existing tests' soft symbols with those of the    Medium    The existing tests run against their model            Every test of ``top-small`` and the long
-       old design fails a correct design, because 14 more words in               expectations at the new latency, and bypass is        scenarios at ``L`` = 121; the probe's
-       flight change what a channel reset or MIMO_REINIT meets.                  checked bit for bit.                                  bit-for-bit check with ``EN`` clear on every
+       old design fails a correct design, because 14 more words in               expectations at the new latency, and bypass is        scenarios at ``L`` = 121; ``formal`` (dbp),
+       flight change what a channel reset or MIMO_REINIT meets.                  checked bit for bit.                                  the disabled unit an exact delay; the probe's
+                                                                                                                                       bit-for-bit check with ``EN`` clear on every
                                                                                                                                        word of every top-level test
 B5     The saturation event has no interrupt bit, because              Medium    A second interrupt status and enable pair, ``irq``    ``unit-regs`` and ``regs-header`` for the
        ``IRQ_STATUS`` and ``IRQ_ENABLE`` are full.                               the OR of both, and a counter per channel.            pair; ``top-small`` (dbp): ``DBP_SATS``
