@@ -652,8 +652,9 @@ Result
 ------
 
 The following table gives the result of ``cover_points.py --build small`` over the 28 coverage
-files of the sixteen tests of the small list and the twelve long scenarios of CI, run on this
-tree with ``dv/tb/run.sh`` as ``make test-top`` and ``make test-long`` run it.
+files of the sixteen tests of the small list and the twelve long scenarios of CI, from the runs
+given in the section Results, made with ``dv/tb/run.sh`` as ``make test-top`` and ``make test-long``
+run it.
 
 =================  ========  ========  ===========
 Group              Enforced  Hit       Left out
@@ -856,9 +857,11 @@ sweep_large            Verilator   pass     Result -31,260 ps/nm for -31,250 app
 sweep_all_large        Verilator   not run  About 1,000,000 clocks, about six hours at 47 clocks a second
 =====================  ==========  =======  ==============================================================
 
-The rows of ``latency``, ``dbp``, the random and reset tests, the ten long scenarios,
-``dbp_nl`` and ``dbp_xi_step`` come from one run of this tree with ``dv/tb/run.sh``, the small list
-and then the twelve long scenarios of CI on one binary, not from ``make ci``. Every large-build
+The rows of ``latency``, ``dbp``, the random and reset tests, ``dbp_nl`` and ``dbp_xi_step``
+come from runs of this tree with ``dv/tb/run.sh``, the sixteen tests of the small list and the two
+backpropagation scenarios on one binary, not from ``make ci``. The ten other long scenarios ran
+on a binary of the tree before the register block's second reset stage for ``pready``, which
+changes no port's behaviour, with the same testbench. Every large-build
 row, and every row of the sweeps and of ``loops_reset``, comes from the tree before the
 backpropagation unit, when ``L`` was 123 clocks in the large build and 107 in the small
 one. None of those runs has been repeated since, and the large build's ``L`` is now 137 clocks by
