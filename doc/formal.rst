@@ -304,7 +304,7 @@ Assertion (``bmj_dbp_chk``)     Property
 ==============================  ===========================================================
 ``side_latency``                ``out_side`` is the input sideband of 14 clocks earlier
 ``disabled_exact_delay``        A word whose enable was clear leaves bit for bit as it
-                                entered
+                                entered, for every word whose samples are known
 ``disabled_no_event``           No saturation event with a disabled word
 ``sat_on_block_end``            A saturation event only on a word whose next word opens a
                                 block
@@ -314,7 +314,11 @@ The last of these is not proved by the harness. The checker is bound in every ru
 checker list. When it was added it ran with no failure in the fifteen small-build top-level tests
 of ``make test-top``, in which the unit stays disabled at its reset settings, and in a simulation
 of the unit made during its design with the unit enabled. It fired ``disabled_exact_delay`` on a
-copy in which the disabled words kept their phase (a deliberate test bug).
+copy in which the disabled words kept their phase (a deliberate test bug). In the event-driven
+simulator it first fired on the words that reach the unit before the pipeline ahead of it has
+flushed its power-up values, because the rotation of a partly unknown sample is wholly unknown
+there. It now leaves out words whose input samples are unknown, which in the two-state Verilator
+is no word at all.
 
 The assertions ``bank_valid_with_block``, ``drain_only_with_grant`` and
 ``wait_clocks_within_bound`` were run with no failure in the unit testbenches of both units in

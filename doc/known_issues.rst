@@ -24,17 +24,6 @@ Check                                  Issue and reason
                                        top level no scenario with noise produced a slip at a channel step, because the pulse
                                        and the equalizer smooth the step. The directed 15-phase steps of ``slip_pattern`` do
                                        produce them.
-``sim2-latency``                       In the event-driven simulator the backpropagation unit's bound checker fails its
-                                       exact-delay assertion (``disabled_exact_delay``) on both channels at every edge from 25 to
-                                       57 after the start of the test, with the unit disabled. These edges come before the first
-                                       valid word reaches the unit, when the data that it compares can still be unknown from
-                                       power-up. Verilator, which is two-state, never fires it. In the same run the testbench's
-                                       backpropagation probe found every output word equal to its input 14 clocks earlier, and
-                                       the test's own checks passed.
-``sim2-random_a``                      The same assertion fails at the same edges. The probe found every disabled word equal to
-                                       its input and every enabled word within its bound (SQNR 67.1 and 66.7 dB), and the test's
-                                       own checks passed. ``sim2-channel_reset_a`` and ``sim2-idle_reset`` have not been run on
-                                       this tree.
 ``cd-band``                            In the small build, tones above 0.26 of the sample rate leave the overlap-save filter at
                                        ±12,000 ps/nm below the unity round trip's 47 dB, at worst 40.1 dB (20.8 dB without the
                                        band edge). At the reset band edge (0.3008 of the sample rate) the group delay is 52.7

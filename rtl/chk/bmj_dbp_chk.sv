@@ -29,6 +29,7 @@ module bmj_dbp_chk
   cpx_t        [LAT_DBP-1:0][SAMPLES-1:0] chk_y_line_q;
   logic                                   chk_live;
   logic                                   chk_next_first;
+  logic                                   chk_word_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,6 +54,10 @@ module bmj_dbp_chk
   assign chk_live       = (chk_cycles_q >= LAT_DBP);
   assign chk_next_first = chk_side_line_q[LAT_DBP-2].first;
 
+  // Words still unknown from power-up are left out, because a four-state
+  // simulator makes the whole rotation of a partly unknown sample unknown
+  assign chk_word_known = !$isunknown({chk_x_line_q[LAT_DBP-1], chk_y_line_q[LAT_DBP-1]});
+
   // --------------------------------------------------------------------------
   // Fixed latency
   // --------------------------------------------------------------------------
@@ -74,7 +79,7 @@ module bmj_dbp_chk
   // --------------------------------------------------------------------------
   disabled_exact_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (chk_live && !chk_en_line_q[LAT_DBP-1])
+    (chk_live && !chk_en_line_q[LAT_DBP-1] && chk_word_known)
         |-> ((out_x == chk_x_line_q[LAT_DBP-1]) && (out_y == chk_y_line_q[LAT_DBP-1])))
   else $error("disabled backpropagation output differs from its input of LAT_DBP clocks before");
 
