@@ -12,6 +12,7 @@ leaves in record w + LATENCY. A line with the reset holds rst_n low from
 that falling edge to the next one."""
 
 import pathlib
+import re
 import sys
 
 import numpy as np
@@ -38,6 +39,7 @@ PHASE_MIN_MAGNITUDE = 1024.0
 SIDE_FIELDS = (("valid", 1), ("first", 1), ("fft_shift", 10), ("ifft_shift", 10),
                ("modulation", 1), ("mu", 12))
 SIDE_W = sum(width for _, width in SIDE_FIELDS)
+UNKNOWN_DIGITS = re.compile("[xXzZ]")
 CFG_W = 1 + 18 + 16 * dm.TAPS
 DEFAULT_TAPS = [1 << dm.TAP_FRAC] + [0] * (dm.TAPS - 1)
 
@@ -397,6 +399,10 @@ def read_dump(folder, words):
             raise ValueError("record %d: %d fields" % (t, len(fields)))
         side[t] = int(fields[0], 16)
         sat[t] = int(fields[1], 16)
+        # A netlist run from unknown state shows unknown data until the first
+        # word has crossed the unit, and no check reads those records
+        if t < LATENCY:
+            fields[2:] = [UNKNOWN_DIGITS.sub("0", field) for field in fields[2:]]
         out_x[t] = unpack_word(fields[2])
         out_y[t] = unpack_word(fields[3])
     return side, sat, out_x, out_y
