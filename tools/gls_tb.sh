@@ -4,7 +4,7 @@
 # One unit testbench with its units as netlists
 # ============================================================================
 # Usage: tools/gls_tb.sh TESTBENCH BUILD_DIR
-# TESTBENCH is one of: fft cd adc farrow ted mimo fec foe bps regs est ram.
+# TESTBENCH is one of: fft cd adc farrow ted mimo fec foe bps regs est ram dbp.
 # The testbench runs in Poppy from its own sources, with every instance of
 # the units that it tests replaced by a netlist built at that instance's
 # parameters. Vectors and checks are the testbench's own.
@@ -177,6 +177,27 @@ run_mimo() {
     --top tb_mimo_grad_delay
 }
 
+# Every case of the backpropagation testbench runs on one netlist. Its
+# comparison reads the data of a record only once a word can have reached
+# the output, so the first LAT_DBP records may hold unknown data.
+run_dbp() {
+  local cases=${GLS_DBP_CASES:-nominal limits saturation enable reset invalid mean_range}
+  local case first args=()
+  # shellcheck disable=SC2086
+  python3 dv/unit/dbp/dbp_test.py gen "$out" $cases >"$out/gen.log" 2>&1 ||
+    fail "backpropagation vectors"
+  first=${cases%% *}
+  mapfile -t args <"$out/$first/dbp_args.txt"
+  prepare "$out/build" tb_dbp bmj_dbp rtl/dbp.f rtl/chk/bmj_dbp_chk.sv dv/unit/dbp/tb_dbp.sv -- \
+    +dir="$out/$first" "${args[@]}"
+  for case in $cases; do
+    mapfile -t args <"$out/$case/dbp_args.txt"
+    gls_run "$out/$case/sim.log" "^tb_dbp: [0-9]* words" -f "$out/build/gates.f" --top tb_dbp \
+      +dir="$out/$case" "${args[@]}"
+    check "dbp $case compare" python3 dv/unit/dbp/dbp_test.py check "$out" "$case"
+  done
+}
+
 # carrier PART MODULE PASS_TEXT: a carrier test script, which calls its
 # testbench binary once a case
 carrier() {
@@ -347,8 +368,8 @@ run_regs() {
 }
 
 case $name in
-  fft | cd | adc | farrow | ted | mimo | fec | foe | bps | regs | est | ram) "run_$name" ;;
-  *) fail "no testbench $name (fft cd adc farrow ted mimo fec foe bps regs est ram)" ;;
+  fft | cd | adc | farrow | ted | mimo | fec | foe | bps | regs | est | ram | dbp) "run_$name" ;;
+  *) fail "no testbench $name (fft cd adc farrow ted mimo fec foe bps regs est ram dbp)" ;;
 esac
 
 echo "testbench $name on netlists: $([ $status = 0 ] && echo PASS || echo FAIL)"
