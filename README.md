@@ -114,28 +114,37 @@ it.
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 25.4 minutes on 8 cores with a job limit of 5, and about 152 CPU minutes, so about 76 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
-boundaries, the estimator, the channel glue and the top-level glue are synthesized and timed at
-333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). On this tree every row meets
-setup at the slow corner, hold at the fast corner and the synthesis estimate. The registers that
-drive RAM macro pins in the estimator and the MIMO miss hold by up to 2.2 ps before layout, and
-their rows are timed after the hold repair that layout runs (known issues). `make synth` and
-`make pnr` reuse a unit's passed result whose inputs are unchanged and run units side by side.
+boundaries, the estimator, the backpropagation unit, the channel glue and the top-level glue are
+synthesized and timed at 333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). Every
+row met setup at the slow corner, hold at the fast corner and the synthesis estimate in its last
+run. The backpropagation unit (2.1 million cells, with 60 ps to spare by the estimate), the channel
+glue and the top-level glue ran on this tree. The other rows ran on the tree before the
+backpropagation unit was added, whose shared package lacked the unit's types and settings, and
+have not run again. The registers that drive RAM macro pins in the estimator and the MIMO miss
+hold by up to 2.2 ps before layout, and their rows are timed after the hold repair that layout
+runs (known issues). `make synth` and `make pnr` reuse a unit's passed result whose inputs are
+unchanged and run units side by side.
 
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, and the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). On this tree all 24 rows pass, each with every net routed, no routing or rule
-fault, positive setup and hold slack at both corners, and the routed netlist proved equal to its
-RTL. The worst setup slack is 183.0 ps (ADC interface at 16 samples) and the worst hold slack
-6.3 ps (capture controller).
+`tools/README.rst`). Each of the 25 rows passed in its last run, with every net routed, no routing
+or rule fault, positive setup and hold slack at both corners, and the routed netlist proved equal
+to its RTL. The backpropagation unit at eight samples a clock (149,939 routed cells), the channel
+glue and the top glue were laid out on this tree, and the other 22 rows on the tree before the
+unit was added. The worst setup slack is 183.0 ps (ADC interface at 16 samples) and the worst hold
+slack 6.3 ps (capture controller).
 
-`make gls` simulates the synthesized netlists from unknown state. On this tree every unit's reset
-check passes (25 rows, some at reduced widths), as do the register, FEC, RAM, dispersion, ADC,
-timing-detector, frequency-estimator, Farrow and estimator testbenches with their units as
-netlists, and the
-small-build top-level test `latency` with 11.3 million netlist cells in place of every channel
-unit but the FFTs, the MIMO and the phase search, with the register block and the estimator
-(`make gls-top`, 141 s, 14.6 GB). `make gls-routed` passes its reset checks and testbenches on the
-routed register block, coefficient generator and FEC framer.
+`make gls` simulates the synthesized netlists from unknown state. Every unit's reset check passed
+in its last run (27 rows, some at reduced widths), as did the register, FEC, RAM, dispersion, ADC,
+timing-detector, frequency-estimator, Farrow, estimator and backpropagation testbenches with their
+units as netlists. The backpropagation unit's two reset checks and its testbench, on its
+full-width netlist of 2.1 million cells, ran on this tree, and the others on the tree before the
+unit was added. On that earlier tree the small-build top-level test `latency` also passed with
+11.3 million netlist cells in place of every channel unit but the FFTs, the MIMO and the phase
+search, with the register block and the estimator (`make gls-top`, 141 s, 14.6 GB), and
+`make gls-routed` passed its reset checks and testbenches on the routed register block,
+coefficient generator and FEC framer. The routed backpropagation unit at eight samples passes the
+reset check on this tree.
 
 ## Release 1.0
 
