@@ -63,8 +63,9 @@ none                                   Layout (``make pnr``) covers every unit, 
                                        block, coefficient generator, FEC framer, phase-search distance, overlap-save framer and
                                        discard, four RAM wrapper sizes, the Farrow (4 samples), ADC interface (16 samples),
                                        multiplier (8 bin lanes), both FFTs (256 points, 16 lanes), timing detector (32 bin
-                                       lanes), frequency estimator (8 symbols), phase search (16 symbols, 4 test phases), the
-                                       MIMO and the estimator in two parts each, and the channel and top glue. The MIMO parts are
+                                       lanes), frequency estimator (8 symbols), phase search (16 symbols, 4 test phases),
+                                       backpropagation unit (8 samples), the MIMO and the estimator in two parts each, and the
+                                       channel and top glue. The MIMO parts are
                                        its glue at 4 symbols and one gradient symbol with the filter slice as a box
                                        (``mimo_s4_g1_glue``) and the filter slice at one output symbol (``mimo_slice_s1``), which
                                        each symbol of a 4-symbol slice repeats. The whole MIMO at that width (``mimo_s4_g1``,
@@ -152,6 +153,16 @@ none                                   The register block forms the APB ready (`
 none                                   On two threads of a loaded host the equivalence checks of ``bps_s16`` and ``fft_fwd16``
                                        took 2,883 s and 2,479 s of their 3,600 s budget. A busier host can push them past it,
                                        which ends as no answer and fails the row.
+none                                   The backpropagation unit was added after the last full runs of ``make synth``,
+                                       ``make pnr`` and ``make gls``. Its own rows (``dbp``, ``dbp_s8``), the channel and top
+                                       rows and glue layouts, and its reset checks and netlist testbench ran with it. The other
+                                       rows ran on the tree before it. The unit's types and settings in the shared package change
+                                       the inputs of every other row, which were not run again, and ``make gls-top`` has not run
+                                       with the unit in the channel.
+none                                   ``dbp`` and ``dbp_s8`` pass synthesis and timing, and ``dbp_s8`` its layout (460.9 ps
+                                       setup slack routed), but the synthesis estimate leaves only 60 ps and 12 ps on the paths
+                                       from the tap registers into the tap products. Each tap register drives the products of
+                                       every sample, and the estimate is within the 90 ps spread between estimate and layout.
 none                                   ``adc_if_s16`` passes its layout, but its synthesis estimate misses the clock by 36 ps on
                                        the polarization loop's product paths, while the netlist's timing gives 181.8 ps of slack
                                        and the routed design 183.0 ps. The large-build ``adc_if`` row meets the estimate.
