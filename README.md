@@ -120,34 +120,46 @@ it.
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 25.4 minutes on 8 cores with a job limit of 5, and about 152 CPU minutes, so about 76 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
-boundaries, the estimator, the channel glue and the top-level glue are synthesized and timed at
-333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). On this tree every row meets
-setup at the slow corner, hold at the fast corner and the synthesis estimate. The registers that
-drive RAM macro pins in the estimator and the MIMO miss hold by up to 2.2 ps before layout, and
-their rows are timed after the hold repair that layout runs (known issues). `make synth` and
-`make pnr` reuse a unit's passed result whose inputs are unchanged and run units side by side.
+boundaries, the estimator, the backpropagation unit, the channel glue and the top-level glue are
+synthesized and timed at 333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). Every
+row met setup at the slow corner, hold at the fast corner and the synthesis estimate in its last
+run. The backpropagation unit (2.1 million cells, with 60 ps to spare by the estimate), the channel
+glue and the top-level glue ran on this tree. The other rows ran on the tree before the
+backpropagation unit was added, whose shared package lacked the unit's types and settings, and
+have not run again. The registers that drive RAM macro pins in the estimator and the MIMO miss
+hold by up to 2.2 ps before layout, and their rows are timed after the hold repair that layout
+runs (known issues). `make synth` and `make pnr` reuse a unit's passed result whose inputs are
+unchanged and run units side by side.
 
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, and the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). On this tree all 24 rows pass, each with every net routed, no routing or rule
-fault, positive setup and hold slack at both corners, and the routed netlist proved equal to its
-RTL. The worst setup slack is 183.0 ps (ADC interface at 16 samples) and the worst hold slack
-6.3 ps (capture controller).
+`tools/README.rst`). Each of the 25 rows passed in its last run, with every net routed, no routing
+or rule fault, positive setup and hold slack at both corners, and the routed netlist proved equal
+to its RTL. The backpropagation unit at eight samples a clock (149,939 routed cells) and the
+channel glue were laid out with the unit, the register block and the top glue with the new
+registers, and the other 21 rows on the tree before the unit was added. A fix to the script that
+forms the glue rows' ports changes the inputs of every glue row, so `make pnr` on this tree would
+lay out the estimator and MIMO glue rows again. The worst setup slack is 183.0 ps (ADC interface at 16 samples) and the worst hold
+slack 6.3 ps (capture controller).
 
 `make gls` simulates the synthesized netlists from unknown state. Its reset check drives random
 inputs and marks through twelve reset pulses and compares the valid and first marks of the
-datapath units with their inputs delayed by the unit latency. On this tree it passes on 23 of its
-25 rows (some at reduced widths) and fails on the two phase-search rows, whose netlists show an
-unknown slip count twice after the first release (a listed known issue). `make gls-planted` runs
-the same check on copies with a planted missing reset in the FEC framer, the overlap-save framer
-and discard and the Farrow interpolator, deliberate test bugs that it catches and that the
-earlier check with inputs held at zero passed. The register, FEC, RAM, dispersion, ADC,
+datapath units with their inputs delayed by the unit latency. It passes on 25 of its 27 rows
+(some at reduced widths) and fails on the two phase-search rows, whose netlists show an unknown
+slip count twice after the first release (a listed known issue). The backpropagation unit's two
+rows ran with the unit, the other rows on the tree before it. `make gls-planted` runs the same
+check on copies with a planted missing reset in the FEC framer, the overlap-save framer and
+discard and the Farrow interpolator, deliberate test bugs that it catches and that the earlier
+check with inputs held at zero passed. The register, FEC, RAM, dispersion, ADC,
 timing-detector, frequency-estimator, Farrow and estimator testbenches pass with their units as
-netlists, and so does the small-build top-level test `latency` with 11.3 million netlist cells in
+netlists on the tree before the unit, the register testbench again with the new registers, and
+the backpropagation testbench on its full-width netlist of 2.1 million cells. On the tree before
+the unit the small-build top-level test `latency` also passed with 11.3 million netlist cells in
 place of every channel unit but the FFTs, the MIMO and the phase search, with the register block
-and the estimator (`make gls-top`, 141 s, 14.6 GB). `make gls-routed` passes its reset checks with
-inputs held at zero and its testbenches on the routed register block, coefficient generator and
-FEC framer.
+and the estimator (`make gls-top`, 141 s, 14.6 GB), and `make gls-routed` passed its reset checks
+with inputs held at zero and its testbenches on the routed register block, coefficient generator
+and FEC framer. The routed backpropagation unit at eight samples passes the reset check with
+inputs held at zero.
 
 ## Release 1.0
 
