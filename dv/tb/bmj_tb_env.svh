@@ -373,6 +373,9 @@ class bmj_tb_env;
                  dbp_offset
                  ));
     end
+    // A block's first word starts a new comparison, valid or not, because
+    // the first word of a block can be one that was not accepted
+    if (side.first) last_dbp_valid[c] = 0;
     if (!side.valid) return;
 
     entered         = at - dbp_offset;
