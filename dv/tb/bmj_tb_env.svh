@@ -359,6 +359,9 @@ class bmj_tb_env;
     set  = bmj_tb_probe_hub::dbp_cfg[c][at];
     bmj_tb_probe_hub::dbp_side[c].delete(at);
     bmj_tb_probe_hub::dbp_cfg[c].delete(at);
+    // A word skipped after a reset, or a block's first word, valid or not,
+    // starts a new comparison of the settings within a block
+    if (side.first || (at - scoreboard[c].first_sample < cfg.latency + 2)) last_dbp_valid[c] = 0;
     if (at - scoreboard[c].first_sample < cfg.latency + 2) return;
     expected = scoreboard[c].expected_valid(at, dbp_offset);
     if (side.valid !== expected) begin
@@ -373,9 +376,6 @@ class bmj_tb_env;
                  dbp_offset
                  ));
     end
-    // A block's first word starts a new comparison, valid or not, because
-    // the first word of a block can be one that was not accepted
-    if (side.first) last_dbp_valid[c] = 0;
     if (!side.valid) return;
 
     entered         = at - dbp_offset;
