@@ -177,24 +177,33 @@ run_mimo() {
     --top tb_mimo_grad_delay
 }
 
-# Every case of the backpropagation testbench runs on one netlist. Its
+# The backpropagation testbench runs as its own script does: every case at
+# 128 samples, and every case but mean_range at 8, one netlist a width. Its
 # comparison reads the data of a record only once a word can have reached
 # the output, so the first LAT_DBP records may hold unknown data.
 run_dbp() {
   local cases=${GLS_DBP_CASES:-nominal limits saturation enable reset invalid mean_range}
-  local case first args=()
-  # shellcheck disable=SC2086
-  python3 dv/unit/dbp/dbp_test.py gen "$out" $cases >"$out/gen.log" 2>&1 ||
-    fail "backpropagation vectors"
-  first=${cases%% *}
-  mapfile -t args <"$out/$first/dbp_args.txt"
-  prepare "$out/build" tb_dbp bmj_dbp rtl/dbp.f rtl/chk/bmj_dbp_chk.sv dv/unit/dbp/tb_dbp.sv -- \
-    +dir="$out/$first" "${args[@]}"
-  for case in $cases; do
-    mapfile -t args <"$out/$case/dbp_args.txt"
-    gls_run "$out/$case/sim.log" "^tb_dbp: [0-9]* words" -f "$out/build/gates.f" --top tb_dbp \
-      +dir="$out/$case" "${args[@]}"
-    check "dbp $case compare" python3 dv/unit/dbp/dbp_test.py check "$out" "$case"
+  local samples case first dir list args=()
+  for samples in 128 8; do
+    dir=$out/samples$samples
+    list=$cases
+    [ "$samples" = 128 ] || list=${cases//mean_range/}
+    [ -n "${list// /}" ] || continue
+    mkdir -p "$dir"
+    # shellcheck disable=SC2086
+    python3 dv/unit/dbp/dbp_test.py gen "$dir" --samples "$samples" $list >"$dir/gen.log" 2>&1 ||
+      fail "backpropagation vectors at $samples samples"
+    read -r first _ <<<"$list"
+    mapfile -t args <"$dir/$first/dbp_args.txt"
+    prepare "$dir/build" tb_dbp bmj_dbp rtl/dbp.f rtl/chk/bmj_dbp_chk.sv dv/unit/dbp/tb_dbp.sv -- \
+      -GSAMPLES="$samples" +dir="$dir/$first" "${args[@]}"
+    for case in $list; do
+      mapfile -t args <"$dir/$case/dbp_args.txt"
+      gls_run "$dir/$case/sim.log" "^tb_dbp: [0-9]* words" -f "$dir/build/gates.f" --top tb_dbp \
+        -GSAMPLES="$samples" +dir="$dir/$case" "${args[@]}"
+      check "dbp $case SAMPLES=$samples compare" python3 dv/unit/dbp/dbp_test.py check "$dir" \
+        --samples "$samples" "$case"
+    done
   done
 }
 
