@@ -138,9 +138,9 @@ slack 6.3 ps (capture controller).
 `make gls` simulates the synthesized netlists from unknown state. Every unit's reset check passed
 in its last run (27 rows, some at reduced widths), as did the register, FEC, RAM, dispersion, ADC,
 timing-detector, frequency-estimator, Farrow, estimator and backpropagation testbenches with their
-units as netlists. The backpropagation unit's two reset checks and its testbench, on its
-full-width netlist of 2.1 million cells, ran on this tree, and the others on the tree before the
-unit was added. On that earlier tree the small-build top-level test `latency` also passed with
+units as netlists. The backpropagation unit's reset checks and its testbench, on its netlists at
+128 and 8 samples a clock (2.1 million and 131,321 cells), ran on this tree, and the others on the
+tree before the unit was added. On that earlier tree the small-build top-level test `latency` also passed with
 11.3 million netlist cells in place of every channel unit but the FFTs, the MIMO and the phase
 search, with the register block and the estimator (`make gls-top`, 141 s, 14.6 GB), and
 `make gls-routed` passed its reset checks and testbenches on the routed register block,
