@@ -41,7 +41,6 @@ SIDE_FIELDS = (("valid", 1), ("first", 1), ("fft_shift", 10), ("ifft_shift", 10)
                ("modulation", 1), ("mu", 12))
 SIDE_W = sum(width for _, width in SIDE_FIELDS)
 UNKNOWN_DIGITS = re.compile("[xXzZ]")
-CFG_W = 1 + 18 + 16 * dm.TAPS
 DEFAULT_TAPS = [1 << dm.TAP_FRAC] + [0] * (dm.TAPS - 1)
 
 

@@ -139,8 +139,8 @@ to its RTL. The backpropagation unit at eight samples a clock (149,939 routed ce
 channel glue were laid out with the unit, the register block and the top glue with the new
 registers, and the other 21 rows on the tree before the unit was added. A fix to the script that
 forms the glue rows' ports changes the inputs of every glue row, so `make pnr` on this tree would
-lay out the estimator and MIMO glue rows again. The worst setup slack is 183.0 ps (ADC interface at 16 samples) and the worst hold
-slack 6.3 ps (capture controller).
+lay out the estimator and MIMO glue rows again. The worst setup slack is 183.0 ps (ADC interface
+at 16 samples) and the worst hold slack 6.3 ps (capture controller).
 
 `make gls` simulates the synthesized netlists from unknown state. Its reset check drives random
 inputs and marks through twelve reset pulses and compares the valid and first marks of the
@@ -153,7 +153,8 @@ discard and the Farrow interpolator, deliberate test bugs that it catches and th
 check with inputs held at zero passed. The register, FEC, RAM, dispersion, ADC,
 timing-detector, frequency-estimator, Farrow and estimator testbenches pass with their units as
 netlists on the tree before the unit, the register testbench again with the new registers, and
-the backpropagation testbench on its full-width netlist of 2.1 million cells. On the tree before
+the backpropagation testbench on its netlists at 128 and 8 samples a clock (2.1 million and
+131,321 cells). On the tree before
 the unit the small-build top-level test `latency` also passed with 11.3 million netlist cells in
 place of every channel unit but the FFTs, the MIMO and the phase search, with the register block
 and the estimator (`make gls-top`, 141 s, 14.6 GB), and `make gls-routed` passed its reset checks
