@@ -41,15 +41,19 @@ none                                   The reset-gain scenario (``make tb-test-l
                                        in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
                                        and the specification states no lock times for the large build.
-none                                   A CI run on two cores takes over the 60-minute aim. Checks run side by side under a job
-                                       limit from cores and memory, with cached builds and 11 of the 17 scenarios (the other six
-                                       run under ``make test-long-extra``). The last full run in a fresh clone took 25.4 minutes
-                                       on an 8-core machine with its job limit set to 5, and its checks took about 152 CPU
-                                       minutes, so about 76 minutes on two cores, estimated from CPU minutes. The mutant step,
-                                       with the clean run of every test and the equivalence proofs and their controls (39 CPU
-                                       minutes of proofs), takes about 80 of them. On a loaded machine the M11 proof took 32
-                                       minutes of wall time, so a proof and its controls have a wall-clock limit of an hour of
-                                       their own. No two-core run has finished. The build folder peaked at 2.55 GB.
+none                                   A CI run on two cores takes over the 60-minute aim, and on eight cores it reached 31.8
+                                       minutes against the 30-minute aim. Checks run side by side under a job limit from cores
+                                       and memory, with cached builds and 13 of the 20 scenarios (the other seven run under
+                                       ``make test-long-extra``). The last full run in a fresh clone took 31.8 minutes on an
+                                       8-core machine beside a large-build compile and other jobs, and its checks took about
+                                       205 CPU minutes, so about 103 minutes on two cores, estimated from CPU minutes, which is
+                                       not well inside the two hours that CI allows. The mutant step, with the clean run of every
+                                       test and the equivalence proofs and their controls (51 CPU minutes of proofs), takes
+                                       about 110 of them. On a loaded machine the M11 proof took 32 minutes of wall time, so a
+                                       proof and its controls have a wall-clock limit of an hour of their own. The mutant
+                                       runner's clean runs repeat the unit tests of the same run (15 CPU minutes), and they are
+                                       the first saving to make. No two-core run has finished. The build folder peaked at
+                                       3.10 GB.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of
@@ -172,6 +176,22 @@ none                                   The backpropagation unit was added after 
                                        rows ran on the tree before it. The unit's types and settings in the shared package change
                                        the inputs of every other row, which were not run again, and ``make gls-top`` has not run
                                        with the unit in the channel.
+none                                   Backpropagation on a long link gains little in the model: 0.11 dB on ``dbp_long`` (seven
+                                       100 km spans, 11,900 ps/nm, small build) and 0.00 dB on ``dbp_long_large`` (36 spans of
+                                       80 km, 48,960 ps/nm), each at its best launch power. These scenarios report the gain and
+                                       check the penalty with no floor on the gain, and they run only outside CI
+                                       (``make test-long-extra`` and ``make tb-test-large``). The nonlinear scenarios that hold
+                                       the 1 dB floor (``dbp_nl``, ``dbp_nl_large``) use one span at +12 dBm, 10 to 11 dB above
+                                       the linear optimum, because two 80 km spans gained only 1.2 dB in the model.
+none                                   ``dbp_xi_step`` cannot by itself catch a unit that does not subtract ``qbar``, because
+                                       scaling ``XI`` by four there moves the mean phase by about 22 degrees, which the phase
+                                       search follows within its quadrant. A larger ``XI`` made the model itself slip. The
+                                       top-level probe, which checks ``qbar`` on every word, catches that fault (planted fault
+                                       P26).
+none                                   The runs outside CI have not all run at the new latency (121 and 137 clocks):
+                                       ``make test-long-extra``, ``make tb-test-loops``, ``make tb-test-sweep``,
+                                       ``make tb-test-sweep-large``, ``make test-long-sim2`` and ``make test-large`` ran on the
+                                       tree before the backpropagation unit.
 none                                   ``dbp`` and ``dbp_s8`` pass synthesis and timing, and ``dbp_s8`` its layout (460.9 ps
                                        setup slack routed), but the synthesis estimate leaves only 60 ps and 12 ps on the paths
                                        from the tap registers into the tap products. Each tap register drives the products of

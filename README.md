@@ -88,20 +88,22 @@ the proofs in `doc/formal.rst` and the review findings in `doc/design_review.rst
 
 ## Measured results
 
-The following table gives the figures measured in this tree, each with the target that measured
-it.
+The following table gives the measured figures, each with the target that measured it. The
+figures of `make test`, `make coverage`, `make formal`, `make mutants` and `make ci` are of this
+tree. A figure of a target outside CI is of its last run, and the known issues name the runs that
+have not been repeated with the backpropagation unit.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, small build | 150 clocks or fewer | 121 clocks with the backpropagation unit, on every word of the sixteen small-build top-level tests and the twelve long scenarios of CI | `make test` |
-| Latency, large build | 200 clocks or fewer | not measured with the backpropagation unit, whose build latency is 137 clocks; 123 clocks before the unit, on every word of the thirteen large-build tests and the large-build sweep | `make tb-test-large`, `make tb-test-sweep-large` |
+| Latency, small build | 150 clocks or fewer | 121 clocks, on every word of the sixteen small-build top-level tests and the thirteen long scenarios of CI | `make test` |
+| Latency, large build | 200 clocks or fewer | 137 clocks, on every word of `latency_large` and the other large-build tests that ran with the backpropagation unit | `make tb-test-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
-| SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels | `make tb-test-large` |
-| Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,944 (24,576), MIMO mode 4,096 (4,352), equalizer 10,240 (12,288), frequency 8,192 (12,416) | `make tb-test-loops` |
+| SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels, with the backpropagation unit disabled | `make tb-test-large` |
+| Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,944 (24,576), MIMO mode 4,096 (4,352), equalizer 10,240 (12,288), frequency 8,192 (12,416), before the backpropagation unit | `make tb-test-loops` |
 | SNR penalty, 16QAM, Es/N0 18 dB, random rotation, Y output 40 degrees from X at the start of DD (in the model) | 0.3 dB or less | 0.01 dB (17.30 dB against 17.31 dB) | `make long-qam16_xy_phase` |
 | Timing loop under clock drift (+5 and -8 ppm, small build), from word 3,072 | `synth_word` within 2,048 of the need and its 512-word means within 256, `TED_TAU` within 4,096 and its mean within 1,024, word never saturated | word within 1,307 and 1,160 of the need, means within 100 and 141, `TED_TAU` at most 1,765, means -214 to 325 | `make long-timing_drift`, `make long-timing_drift_neg` |
-| SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.83 dB against 16.84 dB) and at -2 GHz (16.74 dB against 16.75 dB) | `make tb-test-large` |
-| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 10 CI scenarios, on both channels; 0.00 dB in the other six | `make test`, `make test-long-extra` |
+| SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.83 dB against 16.84 dB) and at -2 GHz (16.74 dB against 16.75 dB), before the backpropagation unit | `make tb-test-large` |
+| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 13 CI scenarios, on both channels; the other seven have not run with the backpropagation unit | `make test`, `make test-long-extra` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks | `make test` |
 | Estimator sweep, large build | within 333,000 clocks | 243,107 clocks, in the unit test and in a top-level sweep under traffic (result -31,260 ps/nm for -31,250 applied, equal to the model) | `make test-est-large`, `make tb-test-sweep-large` |
@@ -109,15 +111,18 @@ it.
 | Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks | `make test-est-lanes` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more in the unit test, 57.9 dB or more at the top level | `make test` |
 | Backpropagation rotation SQNR against the exact formula, unit test | 50 dB or more | 65.1 dB or more over each case at 128 and at 8 samples per clock, 62.7 dB or more in every sixteenth of the turn that holds 1,000 samples | `make unit-dbp` |
+| Backpropagation output at the top level against the formula on the discard output | 50 dB or more | 64.8 to 67.4 dB on every channel of the small-build tests, and bit for bit on every word with the unit disabled | `make test` |
+| Backpropagation gain, 16QAM over one 80 km span at +12 dBm, small build (channel 0 with the unit, channel 1 without) | model gain 1 dB or more, design gain at least the model's less 0.3 dB, penalty 0.3 dB or less | model gain 3.24 dB, design gain 3.25 dB; 19.15 dB against 19.15 dB with the unit, 15.91 dB against 15.91 dB without | `make test` (`long-dbp_nl`) |
+| Backpropagation turned on and `XI` scaled by four in one COMMIT, 16QAM in DD under traffic, small build | no lost word, no slip, latency held, 0.3 dB or less | every word at 121 clocks, no slip, penalty 0.01 dB or less before, between and after | `make test` (`long-dbp_xi_step`) |
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 94.8% of lines, 93.1% of branches | `make coverage` |
-| Cover points of the test plan, top-level runs | all hit | 91 of 91 enforced bins (small build); 15 bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
-| Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
-| Formal proofs | all proved | 11 of 11 tasks | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 21 killed, 7 proved equivalent, 2 waived of the first 30 rows; of M34 to M37 (backpropagation unit, run alone), 3 killed and 1 proved equivalent | `make mutants` |
-| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 25.4 minutes on 8 cores with a job limit of 5, and about 152 CPU minutes, so about 76 minutes on 2, estimated (listed) | `make ci` |
+| Line and branch coverage of the RTL, unit tests | 90% | 94.95% of lines, 92.88% of branches | `make coverage` |
+| Cover points of the test plan, top-level runs | all hit | 120 of 120 enforced bins (small build); the bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
+| Cover bins that only the large build reaches | all hit | 10 of 10, before the backpropagation unit | `make tb-cover-large` |
+| Formal proofs | all proved | 13 of 13 tasks | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 24 killed, 8 proved equivalent, 2 waived, of 34 | `make mutants` |
+| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 31.8 minutes on 8 cores beside a large-build compile and other jobs, and about 205 CPU minutes, so about 103 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
 boundaries, the estimator, the backpropagation unit, the channel glue and the top-level glue are
@@ -162,23 +167,24 @@ with inputs held at zero and its testbenches on the routed register block, coeff
 and FEC framer. The routed backpropagation unit at eight samples passes the reset check with
 inputs held at zero.
 
-## Release 1.0
+## Release status
 
-This tree is release 1.0, and its `VERSION` register reads 0x00010000 (`MAJOR` 1, `MINOR` 0).
-`make ci`, `make synth`, `make pnr`, `make gls` and `make trials` passed on it, `make gls` with
-the earlier reset check, which held every input at zero. Their runs took
-the same design RTL, and the commits between them changed testbenches, checkers, scripts and
-documents only (`tools/README.rst` gives the commit of each synthesis, layout and netlist run).
-The last `make ci` ran in a fresh clone at the commit before the estimator meet testbench's two
-waits were joined, a change that its own run passed again, and before the figures of this README
-and the test plan were added. The known issues hold no data
-corruption or hang. They list what still misses: the small build's band-edge tones against the
-round-trip bound (`cd-band`), a literal quarter-turn carrier step that is not counted as a slip
-(`carrier-quarter-step`), the estimator's cost against the floating-point model below the nominal
-input level (`unit-est-level`), the phase-search netlists' slip count after the first release
-with random inputs (`gls-reset-bps_s16`, an unknown running-sum base that a first reset shorter
-than the data pipeline leaves), the CI time on two cores, and the checks that run only at reduced
-widths, in parts or outside CI.
+The `VERSION` register reads 0x00010000, release 1.0. This tree adds single-step digital
+backpropagation to every channel of both builds, with its registers, statistic and second
+interrupt pair, and the fixes of the code review of release 1.0: the estimator's grant bound
+proved and simulated at four channels, `pready` formed from a flop of its own, netlist reset
+checks that drive random inputs through reset, timing-drift scenarios checked against stated
+limits and a 16QAM scenario with a controlled X/Y phase at the start of DD.
+
+The tree is not marked release 1.1, because the closing runs have not all run on it. `make synth`
+and `make pnr` ran only the rows that the backpropagation unit and the new registers change, and
+the unit's types in the shared package change the inputs of every other row. `make gls` ran the
+unit's and the register block's rows and testbenches, and the other rows on the tree before the
+unit, and `make gls-top` has not run with the unit. Of the runs outside CI, `make test-long-extra`,
+`make tb-test-loops`, the sweeps and `make trials` have not run at the new latency, and
+`make tb-test-large` ran as the known issues state. The known issues hold no data corruption or
+hang. They list what still misses, with the checks that run only at reduced widths, in parts or
+outside CI.
 
 ## Known issues
 
