@@ -188,6 +188,13 @@ none                                   ``dbp_xi_step`` cannot by itself catch a 
                                        search follows within its quadrant. A larger ``XI`` made the model itself slip. The
                                        top-level probe, which checks ``qbar`` on every word, catches that fault (planted fault
                                        P26).
+none                                   ``make tb-test-large`` ran once with the backpropagation unit: 11 of its 15 tests passed,
+                                       among them ``latency_large`` (137 clocks), ``dbp_nl_large`` (gain 3.23 dB against the
+                                       model's 3.24 dB) and ``dbp_long_large`` (penalty 0.00 dB). ``random_large``,
+                                       ``global_reset_large``, ``random_xinit_large`` and ``random_large_long`` failed only on the
+                                       testbench's check that a block carries one set of backpropagation settings, which compared
+                                       words across a block whose first word was not accepted. With the check fixed the first
+                                       three pass. ``random_large_long`` and ``tb-cover-large`` have not run again.
 none                                   The runs outside CI have not all run at the new latency (121 and 137 clocks):
                                        ``make test-long-extra``, ``make tb-test-loops``, ``make tb-test-sweep``,
                                        ``make tb-test-sweep-large``, ``make test-long-sim2`` and ``make test-large`` ran on the

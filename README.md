@@ -113,6 +113,7 @@ have not been repeated with the backpropagation unit.
 | Backpropagation rotation SQNR against the exact formula, unit test | 50 dB or more | 65.1 dB or more over each case at 128 and at 8 samples per clock, 62.7 dB or more in every sixteenth of the turn that holds 1,000 samples | `make unit-dbp` |
 | Backpropagation output at the top level against the formula on the discard output | 50 dB or more | 64.8 to 67.4 dB on every channel of the small-build tests, and bit for bit on every word with the unit disabled | `make test` |
 | Backpropagation gain, 16QAM over one 80 km span at +12 dBm, small build (channel 0 with the unit, channel 1 without) | model gain 1 dB or more, design gain at least the model's less 0.3 dB, penalty 0.3 dB or less | model gain 3.24 dB, design gain 3.25 dB; 19.15 dB against 19.15 dB with the unit, 15.91 dB against 15.91 dB without | `make test` (`long-dbp_nl`) |
+| Backpropagation gain, the same link, large build | the same | model gain 3.24 dB, design gain 3.23 dB; 19.13 dB against 19.13 dB with the unit, 15.90 dB against 15.90 dB without | `make tb-test-large` (`dbp_nl_large`) |
 | Backpropagation turned on and `XI` scaled by four in one COMMIT, 16QAM in DD under traffic, small build | no lost word, no slip, latency held, 0.3 dB or less | every word at 121 clocks, no slip, penalty 0.01 dB or less before, between and after | `make test` (`long-dbp_xi_step`) |
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
@@ -182,7 +183,8 @@ the unit's types in the shared package change the inputs of every other row. `ma
 unit's and the register block's rows and testbenches, and the other rows on the tree before the
 unit, and `make gls-top` has not run with the unit. Of the runs outside CI, `make test-long-extra`,
 `make tb-test-loops`, the sweeps and `make trials` have not run at the new latency, and
-`make tb-test-large` ran as the known issues state. The known issues hold no data corruption or
+`make tb-test-large` ran once, with its failures traced to a testbench check and three of them
+run again after the fix, as the known issues state. The known issues hold no data corruption or
 hang. They list what still misses, with the checks that run only at reduced widths, in parts or
 outside CI.
 
