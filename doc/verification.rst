@@ -1270,23 +1270,27 @@ P7           116        158        ``guard`` passed, ``qpsk_sequence`` failed, `
                                    stopped, ``controls`` not started
 ===========  =========  =========  ==============================================================
 
-R1 to R5 are deliberate test bugs for the netlist reset check (``make gls-units``), which starts
-each unit from unknown state, drives random inputs and marks through twelve reset pulses and
-compares the valid and first marks with the unit's inputs delayed by its latency. Each takes the
-reset off one control register (in R2 off the two head stages of a delay line) of a copy of the
-unit in the build folder, never of the product, by the line edits of
-``dv/mutants/reset_plants.tsv``. ``make gls-planted`` synthesizes each copy
-and runs the reset check on its RTL and on its netlist twice, once with the random inputs and
-once with every input held at zero through 8 clocks of reset, as the check drove them before.
-The following table lists them and their outcome on the netlist. The RTL runs gave the same
-result in every case.
+R1 to R6 are deliberate test bugs for the reset checks. The netlist reset check (``make
+gls-units``) starts each unit from unknown state, drives random inputs and marks through twelve
+reset pulses and compares the valid and first marks with the unit's inputs delayed by its latency.
+Each fault takes the reset off one control register (in R2 off the two head stages of a delay line)
+of a copy of the unit in the build folder, never of the product, by the line edits of
+``dv/mutants/reset_plants.tsv``. ``make gls-planted`` synthesizes each copy and runs the reset
+check on its RTL and on its netlist twice, once with the random inputs and once with every input
+held at zero through 8 clocks of reset, as the check drove them before. On the copies of the FEC
+framer (R1 and R6) it also runs the framer's own reset test as ``make unit-carrier`` runs it, in
+Verilator with the bound checker on three seeds (Carrier recovery and FEC output units, section
+Verification). A copy is caught only when every run with random inputs fails. The following table
+lists the faults and the outcome of the reset check on the netlist. The RTL runs gave the same
+result in every case. R1, R3 and R6 ran again on the present RTL, and R2, R4 and R5 were not run
+again.
 
 =====  ====================================  ==============  ===================================  ===========
 Fault  Register without reset                Row             Random inputs                        Zero inputs
 =====  ====================================  ==============  ===================================  ===========
-R1     ``valid_s1`` of ``bmj_fec_framer``    ``fec_framer``  Failed at 10 of 12 releases, first   Passed
+R1     ``valid_s1`` of ``bmj_fec_framer``    ``fec_framer``  Failed at 11 of 12 releases, first   Passed
                                                              ``out_frame_valid`` high 2 clocks
-                                                             after release 2
+                                                             after release 1
 R2     Both head stages of the sideband      ``os_framer``   Failed at 10 of 12 releases, first   Passed
        delay of ``bmj_os_framer``                            ``out_side.valid`` high 1 clock
                                                              after release 1
@@ -1299,12 +1303,36 @@ R4     ``side_s0`` of ``bmj_farrow`` at 4    ``farrow_s4``   Failed at 7 of 12 r
 R5     ``side_s0`` of ``bmj_farrow`` at      ``farrow``      Failed at all 12 releases, first     Passed
        128 samples                                           ``out_side.valid`` high 7 clocks
                                                              after release 1
+R6     ``out_sats`` of ``bmj_fec_framer``    ``fec_framer``  Failed at 8 of 12 releases, first    Passed
+                                                             ``out_sats`` unknown in reset 1
 =====  ====================================  ==============  ===================================  ===========
 
-With inputs held at zero, each of these registers loads zero in the first clock of reset, so the
-earlier check passed all five copies. With random inputs the register carries the mark of the last
-clock of reset past the release, and a copy fails at each release where that mark was high. The
-reset is therefore pulsed twelve times. The unmodified units pass the same check.
+The following table gives the outcome of the framer's own reset test on the two framer copies,
+and of its earlier version, which held every input idle through one reset of 4 clocks and checked
+the outputs after the release only. The earlier version ran once by hand, in Verilator on three
+seeds and in the second simulator on each copy's netlist. The reset test also ran once by hand
+without the bound checker, so that its own model had to find the fault.
+
+=====  ==============================================================  ==================
+Fault  Reset test with random inputs                                   Earlier reset test
+=====  ==============================================================  ==================
+R1     Failed on all three seeds. The testbench found                  Passed
+       ``out_frame_valid`` high 2 clocks after release 1 or 3, and
+       the checker's ``a_valid_latency`` then stopped the run.
+       Without the checker it failed at 9, 11 and 9 of 12 releases.
+R6     Failed on all three seeds. The testbench found ``out_sats``     Passed
+       nonzero in reset and in the first clock after the release of
+       a one-clock pulse, and the checker's ``a_sats_valid`` then
+       stopped the run. Without the checker it failed at 10, 10 and
+       9 of 12 releases.
+=====  ==============================================================  ==================
+
+With inputs held at zero, each of these registers loads zero within the first two clocks of reset,
+so the earlier check passed all six copies, and the earlier reset test of the framer passed R1 and
+R6. With random inputs the register carries the mark of the last clock of reset past the release,
+and a copy fails at each release where that mark was high. In R6 ``out_sats`` keeps the count of a
+word in flight into the first clocks of each reset, and past the release of a one-clock pulse. The
+reset is therefore pulsed twelve times, in traffic. The unmodified units pass the same checks.
 
 Not yet checked
 ===============

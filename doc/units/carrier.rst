@@ -356,10 +356,21 @@ and the phase search. The frequency-offset test therefore accepts unknown data o
 only while its valid mark is low and only in the first ``LAT_FOE`` output lines after reset, and
 it requires a known sideband and step on every line. Verilator runs two-state, so unknown data
 can appear only when the same test runs on the netlist in the second simulator (``make gls``).
-The FEC framer has a reset test of its own (``tb_carrier_fec_reset.sv``), which ``make gls`` runs
-on the netlist from unknown state. It holds reset for 4 clocks and checks ``out_frame_valid`` and
-``out_sats`` on every clock and the soft symbols of valid words only. The phase search has no
-netlist run.
+The phase search has no netlist run.
+
+The FEC framer has a reset test of its own (``tb_carrier_fec_reset.sv``). ``make unit-carrier``
+runs it on three seeds from random initial state, and ``make gls`` runs it on the netlist from
+unknown state. The reset is pulsed 12 times, for 1 to 8 clocks, while the configuration, the
+sideband and the symbols take new random values on every clock, reset included. Every pulse after
+the first asserts in traffic, with a valid word in each stage of the unit, and the word in the
+first clock after each release is valid. The expected values come from the testbench's own model
+of the section FEC output framer. On every clock, in reset too, ``out_frame_valid`` must equal
+``in_side.valid`` of 3 clocks earlier, or be low where that word was sampled in reset, and
+``out_sats`` must equal the model's count for that word, which is zero for an invalid word. Every
+soft symbol of a valid word must equal the rounding rule with the ``fec_scale`` of the word's own
+clock. The test also fails unless all 12 first words after a release were compared, three valid
+words were in flight at each reset after the first, and both saturated and rounded components
+were compared.
 
 Known limitations
 =================

@@ -156,7 +156,9 @@ slip count twice after the first release (a listed known issue). The backpropaga
 rows ran with the unit, the other rows on the tree before it. `make gls-planted` runs the same
 check on copies with a planted missing reset in the FEC framer, the overlap-save framer and
 discard and the Farrow interpolator, deliberate test bugs that it catches and that the earlier
-check with inputs held at zero passed. The register, FEC, RAM, dispersion, ADC,
+check with inputs held at zero passed. On the two framer copies it also runs the framer's own
+reset test, which pulses reset twelve times in traffic with random inputs and fails both, where
+its earlier version with idle inputs passed them. The register, FEC, RAM, dispersion, ADC,
 timing-detector, frequency-estimator, Farrow and estimator testbenches pass with their units as
 netlists on the tree before the unit, the register testbench again with the new registers, and
 the backpropagation testbench on its netlists at 128 and 8 samples a clock (2.1 million and
