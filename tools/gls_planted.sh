@@ -8,8 +8,9 @@
 # test bugs: line edits that take the reset off one control register. The
 # edits go to copies in BUILD_DIR/ID, and the unit's reset check runs on the
 # copy twice, with the random stimulus and with the earlier zero inputs.
-# A plant is caught when the random check fails on the RTL and the netlist.
-# The zero-input result is reported and does not decide.
+# A plant is caught when the random check fails on the RTL and the netlist,
+# and, where the unit has a reset test of its own, when that test fails on
+# the copy too. The zero-input result is reported and does not decide.
 # Exits 1 when a plant is not caught or a run cannot be judged.
 set -euo pipefail
 build=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -25,6 +26,28 @@ judge() {
     echo pass
   elif grep -q "reset check FAILED" "$1" 2>/dev/null; then
     echo fail
+  else
+    echo error
+  fi
+}
+
+# unit_test UNIT DIR: the unit's own reset test as its unit script runs it,
+# on the copy's file list, or nothing where the unit has none
+unit_test() {
+  case $1 in
+    fec_framer)
+      echo "CARRIER_PARTS=fec_reset CARRIER_JOBS=$gls_threads CARRIER_FILE_LIST=$2/files.f" \
+        "bash dv/unit/carrier/run.sh $2/unit_test"
+      ;;
+  esac
+}
+
+# judge_unit LOG: pass, fail on a testbench check, or error
+judge_unit() {
+  if grep -q "^TB CHECK FAILED" "$1" 2>/dev/null; then
+    echo fail
+  elif grep -q "^carrier unit tests passed" "$1" 2>/dev/null; then
+    echo pass
   else
     echo error
   fi
@@ -104,19 +127,33 @@ for id in "$@"; do
   quiet_net=$(judge "$dir/quiet/$unit/reset_netlist.log")
   first=$(grep -m1 '^ERROR' "$dir/random/$unit/reset_netlist.log" 2>/dev/null || true)
   count=$(grep -m1 -o 'FAILED: .*' "$dir/random/$unit/reset_netlist.log" 2>/dev/null || true)
-  if [ "$random_rtl" = fail ] && [ "$random_net" = fail ]; then
+  command=$(unit_test "$unit" "$dir")
+  own=none
+  if [ -n "$command" ]; then
+    bash -c "$command" >"$dir/unit_test.log" 2>&1 || true
+    sed "s/^/  unit test: /" "$dir/unit_test.log"
+    own=$(judge_unit "$dir/unit_test.log")
+  fi
+  if [ "$random_rtl" = fail ] && [ "$random_net" = fail ] && [[ $own =~ ^(fail|none)$ ]]; then
     outcome=caught
   else
     outcome="NOT CAUGHT"
     status=1
   fi
-  for result in "$random_rtl" "$random_net" "$quiet_rtl" "$quiet_net"; do
+  for result in "$random_rtl" "$random_net" "$quiet_rtl" "$quiet_net" "$own"; do
     [ "$result" != error ] || { outcome="$outcome, a run could not be judged"; status=1; }
   done
   summary+=("$id $unit: $outcome; random stimulus RTL $random_rtl, netlist $random_net;"
     "  zero inputs RTL $quiet_rtl, netlist $quiet_net")
   [ -z "$count" ] || summary+=("  netlist ${count}")
   [ -z "$first" ] || summary+=("  first error on the netlist: ${first#ERROR }")
+  if [ -n "$command" ]; then
+    summary+=("  unit reset test: $own")
+    # The first error of each seed, and how each run ended
+    mapfile -t -O "${#summary[@]}" summary < <(awk '
+      /^seed [0-9]+: ERROR/ {if (!first[$2]++) print "    " $0; next}
+      /Assertion failed in|reset test |^TB CHECK FAILED/ {print "    " $0}' "$dir/unit_test.log")
+  fi
 done
 
 printf '%s\n' "${summary[@]}"
