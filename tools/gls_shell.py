@@ -241,6 +241,29 @@ def random_fill(name, width):
     return lines
 
 
+def zero_fill(name, width):
+    return [f"    {name} = '0;"]
+
+
+def testbench_ports(ports, drive):
+    """Net declarations but clk and rst_n, the statements that drive each
+    input, from drive(name, width), and a connection by name of every port."""
+    declarations = []
+    drives = []
+    connections = []
+    for direction, width, name in ports:
+        if direction == "inout":
+            fail(f"inout port {name} is not handled")
+        if name not in ("clk", "rst_n"):
+            kind = "logic" if direction == "input" else "wire "
+            dims = f"[{width - 1}:0] " if width > 1 else ""
+            declarations.append(f"  {kind} {dims}{name};")
+            if direction == "input":
+                drives += drive(name, width)
+        connections.append(f"      .{name}({name})")
+    return declarations, drives, connections
+
+
 def write_reset(args):
     """Reset pulsed several times while every input takes new random bits on
     every clock, so a control flop without reset loads a live value and keeps
@@ -256,19 +279,7 @@ def write_reset(args):
     params = parse_params(args.param)
     controls = parse_controls(args.control)
     inputs = {name for direction, _, name in ports if direction == "input"}
-    declarations = []
-    fills = []
-    connections = []
-    for direction, width, name in ports:
-        if direction == "inout":
-            fail(f"inout port {name} is not handled")
-        if name not in ("clk", "rst_n"):
-            kind = "logic" if direction == "input" else "wire "
-            dims = f"[{width - 1}:0] " if width > 1 else ""
-            declarations.append(f"  {kind} {dims}{name};")
-            if direction == "input":
-                fills += random_fill(name, width)
-        connections.append(f"      .{name}({name})")
+    declarations, fills, connections = testbench_ports(ports, random_fill)
     if not fills:
         fail(f"{args.gates} has no input beside clk and rst_n")
 
@@ -465,19 +476,7 @@ def write_reset_quiet(args):
         fail(f"{args.gates} has no clk input")
     has_reset = "rst_n" in names
     params = parse_params(args.param)
-    declarations = []
-    drives = []
-    connections = []
-    for direction, width, name in ports:
-        if direction == "inout":
-            fail(f"inout port {name} is not handled")
-        if name not in ("clk", "rst_n"):
-            kind = "logic" if direction == "input" else "wire "
-            dims = f"[{width - 1}:0] " if width > 1 else ""
-            declarations.append(f"  {kind} {dims}{name};")
-            if direction == "input":
-                drives.append(f"    {name} = '0;")
-        connections.append(f"      .{name}({name})")
+    declarations, drives, connections = testbench_ports(ports, zero_fill)
     control = [f"u_dut.{output}" for output, _, _ in parse_controls(args.control)]
     overrides = ",\n".join(f"      .{name}({value})" for name, value in params.items())
     instance = f"  {args.module} #(\n{overrides}\n  ) u_dut (" if params else f"  {args.module} u_dut ("
