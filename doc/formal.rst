@@ -10,12 +10,15 @@ Design
 Four SymbiYosys harnesses prove, at small sizes, the properties that simulation misses most
 easily: that a coefficient bank swaps only at a block boundary, that no sample is dropped or
 duplicated across a swap, that an estimator grant arrives within its bound, and that the disabled
-backpropagation unit is an exact delay of its input. Each harness sits
-in its own folder under ``dv/formal`` with a ``.sby`` file and a ``run.sh BUILD_DIR``.
-``dv/formal/run.sh BUILD_DIR`` runs every harness, prints one line per task with its kind and run
-time, and exits non-zero if any task fails, is undecided or does not finish. A harness that runs
-past ``FORMAL_TIMEOUT`` seconds (900 by default) is stopped, and its unfinished tasks fail.
-``make formal`` calls it.
+backpropagation unit is an exact delay of its input. Each harness sits in its own folder under
+``dv/formal`` with one ``.sby`` file, whose task list names every task of the harness.
+``dv/formal/run.sh BUILD_DIR`` runs the harnesses one after another. It runs all tasks of a
+harness in one SymbiYosys call, because the tasks share one status database, with at most
+``FORMAL_JOBS`` solver processes at a time (2 by default). It prints one line per task with its
+kind and run time and the count of tasks that passed, and exits non-zero if any task fails, is
+undecided or does not finish. A folder without exactly one ``.sby`` file fails, and so does a run
+that finds no task. A harness that runs past ``FORMAL_TIMEOUT`` seconds (900 by default) is
+stopped, and its unfinished tasks fail. ``make formal`` calls it.
 
 The Yosys front end reads SystemVerilog through its built-in slang reader. Its proofs take
 immediate assertions only, so the harnesses state their properties as immediate assertions on
@@ -355,33 +358,32 @@ Results
 =======
 
 The following table gives the run times of one ``make formal`` run on the machine's SymbiYosys
-and Yosys, with at most two solver processes at a time. The harnesses run one after another, and
-the four word-conservation tasks run two at a time.
+and Yosys. The harnesses ran one after another, and the tasks of each harness ran two solver
+processes at a time. A time is the task's own wall time, so tasks that shared the two processes
+took longer than they would alone.
 
 ==========  ==========  ======  ==========
 Harness     Task        Result  Time (s)
 ==========  ==========  ======  ==========
-cd          prove       PASS    11
-cd          cover       PASS    35
-cd_swap     prove256    PASS    88
-cd_swap     prove1024   PASS    119
-cd_swap     cover256    PASS    162
-cd_swap     cover1024   PASS    235
-est         prove2      PASS    2
-est         prove3      PASS    31
-est         prove4      PASS    16
-est         cover       PASS    1
-est         cover4      PASS    2
+cd          prove       PASS    6
+cd          cover       PASS    15
+cd_swap     prove256    PASS    20
+cd_swap     prove1024   PASS    26
+cd_swap     cover256    PASS    36
+cd_swap     cover1024   PASS    80
+dbp         prove       PASS    317
+dbp         cover       PASS    286
+est         prove2      PASS    3
+est         prove3      PASS    23
+est         prove4      PASS    13
+est         cover       PASS    4
+est         cover4      PASS    14
 ==========  ==========  ======  ==========
 
-The whole run took 5 min 40 s of wall time and 702 s of task time, on a machine that other jobs
-held at a load average of 12 to 18. The four-channel tasks added 18 s of task time. An earlier
-run of the nine other tasks on a quieter machine took 1 min 52 s of wall time and 235 s of task
-time, before the band edge and the multiplier's width parameter were added to the RTL and the
-free band edge to the bank swap harness. A run with the time limit set to 15 s reported every
-unfinished task as a failure and exited with status 1.
-dbp         prove       PASS    112
-dbp         cover       PASS    115
+All 13 tasks passed. The whole run took 7 min 18 s of wall time and 843 s of task time, on a
+machine that other jobs held at a load average of 11 to 18. A run with the time limit set to 15 s
+passed the five tasks that finished within it, reported each of the eight others as a failure and
+exited with status 1.
 
 The word-conservation proof was checked against faults put into copies of the multiplier. In the
 small build, a swap block that reads the old bank, a cleared valid mark on the
