@@ -188,6 +188,12 @@ The word sum of ``q`` runs in an adder tree beside stages 9 to 12, and ``QBAR`` 
 next clock. A lag line of two clocks then feeds the word product at stage 8, which gives word ``w``
 the mean after the update of word ``w - 8`` and of no later word.
 
+The taps that the stage-5 products read and ``XI`` that the stage-9 products read are held in one
+register copy per group of 16 samples (``COPY_SAMPLES``), eight copies at 128 samples and one at 16
+or fewer, so that no register drives the products of more than 16 samples. Every copy loads from
+the previous stage of its line in the same clock, and the copies carry the ``keep`` attribute
+because synthesis would otherwise merge them into one register.
+
 The sideband, the enable pipeline, ``QBAR``, its lag line and the valid mark beside the word sum,
 the block tracking and the event pipeline are reset. The samples, the intensities, the filter
 sums, the taps and ``XI`` beside them are data and are not reset, and so are the saturation flags

@@ -26,6 +26,8 @@ module bmj_dbp
   localparam int STAGE_XI = STAGE_Q;
   localparam int STAGE_EN = STAGE_ANGLE - 1;
   localparam int STAGE_EVENT = STAGE_Q + 1;
+  localparam int GROUP_SAMPLES = (SAMPLES < COPY_SAMPLES) ? SAMPLES : COPY_SAMPLES;
+  localparam int COPIES = SAMPLES / GROUP_SAMPLES;
 
   if (SAMPLES < REACH) begin : g_bad_samples
     $error("bmj_dbp: SAMPLES must be at least %0d, the filter reaches one word each side", REACH);
@@ -66,17 +68,30 @@ module bmj_dbp
   // --------------------------------------------------------------------------
   // Taps and xi beside their words
   // --------------------------------------------------------------------------
-  dbp_tap_t    [DBP_TAPS-1:0] taps_q[1:STAGE_TAPS];
-  logic signed [DBP_XI_W-1:0] xi_q  [1:STAGE_XI];
+  dbp_tap_t [DBP_TAPS-1:0] taps_q[1:STAGE_TAPS-1];
+  dbp_xi_t                 xi_q  [  1:STAGE_XI-1];
 
   always_ff @(posedge clk) begin
     taps_q[1] <= in_cfg.taps;
-    for (int s = 2; s <= STAGE_TAPS; s++) begin
+    for (int s = 2; s < STAGE_TAPS; s++) begin
       taps_q[s] <= taps_q[s-1];
     end
     xi_q[1] <= in_cfg.xi;
-    for (int s = 2; s <= STAGE_XI; s++) begin
+    for (int s = 2; s < STAGE_XI; s++) begin
       xi_q[s] <= xi_q[s-1];
+    end
+  end
+
+  // The last stage of each line is one copy per group of samples, so that no
+  // register drives the products of more than COPY_SAMPLES samples. The copies
+  // are kept, or synthesis merges them back into one register.
+  (* keep *)dbp_tap_t [COPIES-1:0][DBP_TAPS-1:0] taps_copy_s4;
+  (* keep *)dbp_xi_t  [COPIES-1:0]               xi_copy_s8;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < COPIES; c++) begin
+      taps_copy_s4[c] <= taps_q[STAGE_TAPS-1];
+      xi_copy_s8[c]   <= xi_q[STAGE_XI-1];
     end
   end
 
@@ -87,13 +102,14 @@ module bmj_dbp
   logic [SAMPLES-1:0]          filter_sat_s8;
 
   bmj_dbp_filter #(
-      .SAMPLES(SAMPLES)
+      .SAMPLES   (SAMPLES),
+      .TAP_SAMPLES(GROUP_SAMPLES)
   ) u_filter (
       .clk        (clk),
       .in_x       (in_x),
       .in_y       (in_y),
       .in_valid_s1(side_q[1].valid),
-      .in_taps_s4 (taps_q[STAGE_TAPS]),
+      .in_taps_s4 (taps_copy_s4),
       .out_q_s8   (filter_q_s8),
       .out_sat_s8 (filter_sat_s8)
   );
@@ -119,13 +135,14 @@ module bmj_dbp
   logic [SAMPLES-1:0][ANGLE_W-1:0] phase_angle_s10;
 
   bmj_dbp_phase #(
-      .SAMPLES(SAMPLES)
+      .SAMPLES(SAMPLES),
+      .XI_SAMPLES(GROUP_SAMPLES)
   ) u_phase (
       .clk          (clk),
       .in_q_s8      (filter_q_s8),
       .in_qbar_s7   (mean_qbar_s7),
       .in_xi_s7     (xi_q[STAGE_XI-1]),
-      .in_xi_s8     (xi_q[STAGE_XI]),
+      .in_xi_s8     (xi_copy_s8),
       .in_en_s9     (en_q[STAGE_EN]),
       .out_angle_s10(phase_angle_s10)
   );

@@ -7,21 +7,21 @@ module bmj_dbp_filter
   import bmj_pkg::*;
   import bmj_dbp_pkg::*;
 #(
-    parameter int SAMPLES = LANES
+    parameter int SAMPLES     = LANES,
+    parameter int TAP_SAMPLES = SAMPLES
 ) (
-    input  logic                             clk,
-    input  cpx_t     [ SAMPLES-1:0]          in_x,
-    input  cpx_t     [ SAMPLES-1:0]          in_y,
-    input  logic                             in_valid_s1,
-    input  dbp_tap_t [DBP_TAPS-1:0]          in_taps_s4,
-    output logic     [ SAMPLES-1:0][Q_W-1:0] out_q_s8,
-    output logic     [ SAMPLES-1:0]          out_sat_s8
+    input  logic                                             clk,
+    input  cpx_t     [            SAMPLES-1:0]               in_x,
+    input  cpx_t     [            SAMPLES-1:0]               in_y,
+    input  logic                                             in_valid_s1,
+    input  dbp_tap_t [SAMPLES/TAP_SAMPLES-1:0][DBP_TAPS-1:0] in_taps_s4,
+    output logic     [            SAMPLES-1:0][     Q_W-1:0] out_q_s8,
+    output logic     [            SAMPLES-1:0]               out_sat_s8
 );
 
   localparam int COMPONENTS = 4;
   localparam int TREE_W = FILTER_W - 1;
   localparam int SHIFTED_W = FILTER_W - Q_SHIFT;
-
   localparam logic signed [SHIFTED_W-1:0] Q_MAX = SHIFTED_W'((1 << (Q_W - 1)) - 1);
   localparam logic signed [SHIFTED_W-1:0] Q_MIN = -SHIFTED_W'(1 << (Q_W - 1));
 
@@ -98,9 +98,9 @@ module bmj_dbp_filter
 
   always_ff @(posedge clk) begin
     for (int n = 0; n < SAMPLES; n++) begin
-      product_s5[n][0] <= in_taps_s4[0] * $signed({2'b00, center_s4[n]});
+      product_s5[n][0] <= in_taps_s4[n/TAP_SAMPLES][0] * $signed({2'b00, center_s4[n]});
       for (int k = 1; k <= REACH; k++) begin
-        product_s5[n][k] <= in_taps_s4[k] * $signed({1'b0, pair_s4[n][k-1]});
+        product_s5[n][k] <= in_taps_s4[n/TAP_SAMPLES][k] * $signed({1'b0, pair_s4[n][k-1]});
       end
     end
   end

@@ -10,15 +10,16 @@ module bmj_dbp_phase
   import bmj_pkg::*;
   import bmj_dbp_pkg::*;
 #(
-    parameter int SAMPLES = LANES
+    parameter int SAMPLES    = LANES,
+    parameter int XI_SAMPLES = SAMPLES
 ) (
-    input  logic                                    clk,
-    input  logic        [ SAMPLES-1:0][    Q_W-1:0] in_q_s8,
-    input  logic signed [  QBAR_W-1:0]              in_qbar_s7,
-    input  logic signed [DBP_XI_W-1:0]              in_xi_s7,
-    input  logic signed [DBP_XI_W-1:0]              in_xi_s8,
-    input  logic                                    in_en_s9,
-    output logic        [ SAMPLES-1:0][ANGLE_W-1:0] out_angle_s10
+    input  logic                                              clk,
+    input  logic        [           SAMPLES-1:0][    Q_W-1:0] in_q_s8,
+    input  logic signed [            QBAR_W-1:0]              in_qbar_s7,
+    input  dbp_xi_t                                           in_xi_s7,
+    input  dbp_xi_t     [SAMPLES/XI_SAMPLES-1:0]              in_xi_s8,
+    input  logic                                              in_en_s9,
+    output logic        [           SAMPLES-1:0][ANGLE_W-1:0] out_angle_s10
 );
 
   localparam int ROUND_SHIFT = TURN_W - ANGLE_W;
@@ -47,7 +48,7 @@ module bmj_dbp_phase
 
   always_ff @(posedge clk) begin
     for (int n = 0; n < SAMPLES; n++) begin
-      xi_q_s9[n] <= in_xi_s8 * $signed(in_q_s8[n]);
+      xi_q_s9[n] <= in_xi_s8[n/XI_SAMPLES] * $signed(in_q_s8[n]);
     end
     offset_s9 <= xi_mean_s8 - ROUND_HALF;
   end

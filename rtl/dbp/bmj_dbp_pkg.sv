@@ -43,6 +43,13 @@ package bmj_dbp_pkg;
   localparam int STAGE_ANGLE   = 10;                  // table address
   localparam int STAGE_TABLE   = 11;                  // cosine and sine
   localparam int STAGE_OUT     = 14;                  // rotated and saturated
+
+  // --------------------------------------------------------------------------
+  // Register copies
+  // --------------------------------------------------------------------------
+  localparam int COPY_SAMPLES  = 16;                  // most samples read by one copy of taps or xi
   // verilog_format: on
+
+  typedef logic signed [DBP_XI_W-1:0] dbp_xi_t;
 
 endpackage
