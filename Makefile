@@ -98,16 +98,19 @@ lint-slang-large:
 # ----------------------------------------------------------------------------
 test: test-units test-header test-top test-long test-sim2
 
-# Unit tests record line and branch coverage for the coverage target. Every
-# check recipe ends in "|| true", because the check has written its result
-# and the checks after it must still run.
+# Unit tests record line and branch coverage for the coverage target, and
+# their results in RECORDS for the mutant runner. Every check recipe ends in
+# "|| true", because the check has written its result and the checks after
+# it must still run.
 UNIT_TARGETS := $(addprefix unit-,$(UNITS))
+RECORDS      := $(BUILD)/records
 .PHONY: $(UNIT_TARGETS)
 
 test-units: $(UNIT_TARGETS) carrier-quarter-step cd-band unit-est-meet unit-est-grant
 
 $(UNIT_TARGETS): unit-%:
 	@BMJ_COVERAGE=$(abspath $(BUILD))/coverage/data/$* BMJ_CHECK_DIRS=$(BUILD)/unit/$* \
+	  BMJ_CHECK_RECORD=$(RECORDS)/unit-$*.json \
 	  $(CHECK) unit-$* bash dv/unit/$*/run.sh $(BUILD)/unit/$* || true
 
 carrier-quarter-step: unit-carrier
@@ -117,14 +120,14 @@ carrier-quarter-step: unit-carrier
 # Estimator requests that meet a reset, a falling BUSY or each other
 .PHONY: unit-est-meet
 unit-est-meet:
-	@BMJ_CHECK_DIRS=$(BUILD)/unit/est-meet $(CHECK) unit-est-meet bash dv/unit/est/run.sh $(BUILD)/unit/est-meet \
-	  meet || true
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/est-meet BMJ_CHECK_RECORD=$(RECORDS)/unit-est-meet.json \
+	  $(CHECK) unit-est-meet bash dv/unit/est/run.sh $(BUILD)/unit/est-meet meet || true
 
 # Grant order and wait with four channels requesting while one resets
 .PHONY: unit-est-grant
 unit-est-grant:
-	@BMJ_CHECK_DIRS=$(BUILD)/unit/est-grant $(CHECK) unit-est-grant bash dv/unit/est/run.sh $(BUILD)/unit/est-grant \
-	  grant || true
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/est-grant BMJ_CHECK_RECORD=$(RECORDS)/unit-est-grant.json \
+	  $(CHECK) unit-est-grant bash dv/unit/est/run.sh $(BUILD)/unit/est-grant grant || true
 
 # Tone response inside the band edge, from the banks that the unit run dumped
 cd-band: unit-cd
@@ -234,11 +237,16 @@ cover-points: test-top test-long
 # ----------------------------------------------------------------------------
 elab: elab-small elab-large
 
-# Under make -j the runner takes a slot of make's job server for every test
-# beyond its first
-mutants:
+# The runner takes the clean result of each unit test from the record of the
+# unit check that ran it in this build folder, so the unit checks of the
+# joined units run first, in CI and alone. A missing, failed or stale record
+# fails the mutants of that test. Under make -j the runner takes a slot of
+# make's job server for every test beyond its first.
+MUTANT_UNITS := $(addprefix unit-,$(shell cat dv/mutants/joined.txt))
+
+mutants: $(MUTANT_UNITS)
 	@BMJ_CHECK_DIRS=$(BUILD)/mutants $(CHECK) mutants python3 dv/mutants/run_mutants.py \
-	  --build $(BUILD)/mutants --jobs $(CI_JOBS) || true
+	  --build $(BUILD)/mutants --jobs $(CI_JOBS) --unit-records $(RECORDS) || true
 
 clean:
 	rm -rf $(BUILD)

@@ -13,12 +13,22 @@
 # headers are deleted from them, which keeps executables, coverage data and
 # logs for the checks after it. When the check fails and its log or a log in
 # those folders reports a full disk, the result line ends in "disk-full".
+#
+# BMJ_CHECK_RECORD may name a file for the mutant runner, in which a unit
+# check records its command, its result and a digest of the tree before and
+# after it (dv/mutants/clean_record.py).
 set -u
 results=$1
 name=$2
 shift 2
 mkdir -p "$(dirname "$results")" build/logs
 log=build/logs/${name}.log
+record=${BMJ_CHECK_RECORD:-}
+if [ -n "$record" ]; then
+  rm -f "$record"
+  python3 dv/mutants/clean_record.py start "$record" "$name" "$@" ||
+    echo "check.sh: no record of $name written to $record" >&2
+fi
 start=$(date +%s)
 if "$@" >"$log" 2>&1; then
   status=PASS
@@ -39,6 +49,13 @@ cpu=$(awk 'NR == 2 {
   printf "%d", total
 }' "$log.times")
 rm -f "$log.times"
+
+# The record is finished after the times are read, so its digest is not
+# counted in the check's processor time
+if [ -n "$record" ] && [ -f "$record" ]; then
+  python3 dv/mutants/clean_record.py finish "$record" "$status" ||
+    echo "check.sh: record $record of $name not finished" >&2
+fi
 
 # ----------------------------------------------------------------------------
 # Full disk and build intermediates

@@ -5,17 +5,22 @@
 # ============================================================================
 """Runs the mutant table against the units that have joined.
 
-Each distinct test command of the table first runs once on an unmutated copy
-of the tree. Each row is then applied to its own copy. A mutant is killed
-only when the clean run of its test passed and the mutant's run failed on a
-testbench check, which the unit scripts mark with a line starting with
-CHECK_MARKER. The run of a mutant ends at that line. Any other failure is an
-error: a copy that does not build, a crash, a host fault, a wall-clock
-time-out, a failure without the marker, or a clean run that did not pass. A
-survivor whose row carries a proof command is then proved equivalent if that
-command exits 0. Errors, and survivors without a waiver, fail the run.
-Prints one line per mutant with the processor and wall time of its runs,
-and a total.
+Each distinct test command of the table needs a clean result, from one run
+on an unmutated copy of the tree. With --unit-records, a command that runs a
+unit script takes it instead from the record of the unit check that ran the
+same script on this tree (clean_record.py), and its mutants are built with
+coverage where that check was. A missing record, a record of another tree or
+of other settings, and a failed check are each a failed clean result. Each
+row is then applied to its own copy. A mutant is killed only when the clean
+result of its test passed and the mutant's run failed on a testbench check,
+which the unit scripts mark with a line starting with CHECK_MARKER. The run
+of a mutant ends at that line. Any other failure is an error: a copy that
+does not build, a crash, a host fault, a wall-clock time-out, a failure
+without the marker, or a clean result that did not pass. A survivor whose
+row carries a proof command is then proved equivalent if that command exits
+0. Errors, and survivors without a waiver, fail the run, and so does a
+change of the tree during it. Prints one line per mutant with the processor
+and wall time of its runs, and a total.
 
 A copy is deleted once its result is recorded. A copy whose mutant was not
 killed or proved keeps its logs and test outputs, without Verilator's
@@ -29,15 +34,20 @@ import argparse
 import collections
 import concurrent.futures
 import csv
+import json
 import os
 import pathlib
 import re
+import shlex
 import shutil
 import signal
 import subprocess
 import sys
 import threading
 import time
+
+sys.dont_write_bytecode = True
+import clean_record  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -130,11 +140,18 @@ def session_seconds(session):
     return total / ticks
 
 
-def run_test(command, tree, timeout, times=None, kind="test", slot=True, stop_on_check=False):
+def run_test(command, tree, timeout, times=None, kind="test", slot=True, stop_on_check=False,
+             coverage=None):
     """Runs a test command in a tree on one job slot. Returns (status,
     output), with status None on a time-out and CHECK_STOP where the run was
     ended at its first failed testbench check. The processor time of the
-    command and of every process under it is added to times."""
+    command and of every process under it is added to times. The unit
+    scripts build with coverage into the folder coverage, and without it
+    where that is None."""
+    environment = dict(os.environ)
+    environment.pop("BMJ_COVERAGE", None)
+    if coverage is not None:
+        environment["BMJ_COVERAGE"] = str(coverage)
     token = SLOTS.acquire() if slot else None
     start = time.monotonic()
     lines = []
@@ -157,8 +174,9 @@ def run_test(command, tree, timeout, times=None, kind="test", slot=True, stop_on
 
     try:
         # A new session, so a time-out or a stop ends every process of the test
-        process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=subprocess.PIPE,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(["bash", "-c", command], cwd=tree, env=environment,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         timer = threading.Timer(timeout, end, ("timeout",))
         timer.start()
         for raw in process.stdout:
@@ -210,7 +228,7 @@ def copy_tree(dest):
     if dest.exists():
         shutil.rmtree(dest)
     dest.mkdir(parents=True)
-    for name in ("rtl", "dv", "include", "doc", "Makefile", "tools"):
+    for name in clean_record.COPIED:
         src = ROOT / name
         if src.is_dir():
             shutil.copytree(src, dest / name)
@@ -281,17 +299,70 @@ def apply(row, tree):
 # ----------------------------------------------------------------------------
 def run_clean(command, tree, timeout):
     """Runs one test command on an unmutated copy. Returns (passed, detail,
-    size of the copy in kB, times)."""
+    size of the copy in kB, times, coverage of the mutant runs)."""
     times = Times()
     copy_tree(tree)
     status, output = run_test(command.replace("{build}", str(tree / "build")), tree, timeout,
                               times, "clean")
     if status == 0:
-        return True, "", release(tree, False), times
+        return True, "", release(tree, False), times, False
     kind, detail = classify(status, output)
     if kind == "check":
         detail = f"exit status {status} on a testbench check"
-    return False, detail + "\n" + output[-400:], release(tree, True), times
+    return False, detail + "\n" + output[-400:], release(tree, True), times, False
+
+
+def read_records(folder):
+    """Unit check records of a folder, with the names of those that do not
+    parse."""
+    records, unreadable = [], []
+    for path in sorted(pathlib.Path(folder).glob("*.json")):
+        try:
+            record = json.loads(path.read_text())
+            record["command"] = list(record["command"])
+            records.append(record)
+        except (OSError, ValueError, KeyError, TypeError):
+            unreadable.append(path.name)
+    return records, unreadable
+
+
+def unit_clean(command, records, unreadable, digest):
+    """Clean result of a unit test command from the unit check records, as
+    run_clean returns it, or None where the command runs no unit script."""
+    assigned, words = clean_record.split_command(shlex.split(command))
+    test = clean_record.unit_test(words)
+    if test is None:
+        return None
+
+    def failed(detail):
+        return False, detail, 0, Times(), False
+
+    script, arguments = test
+    ran = " ".join((script,) + arguments)
+    matches = [r for r in records if clean_record.unit_test(r["command"]) == test]
+    if not matches:
+        note = f" ({', '.join(unreadable)} did not parse)" if unreadable else ""
+        return failed(f"no unit check record of {ran}{note}")
+    if len(matches) > 1:
+        return failed(f"{', '.join(r.get('check', '?') for r in matches)} all ran {ran}")
+    record = matches[0]
+    check = record.get("check", "?")
+    if record.get("status") != "PASS":
+        return failed(f"{check} did not pass (status {record.get('status')})")
+    if record.get("digest_start") != digest or record.get("digest_end") != digest:
+        return failed(f"{check} ran on another tree, or the tree changed during it")
+
+    # Every setting of the mutant's run must be one that the check ran, or
+    # hold only parts that the check's setting holds
+    settings = clean_record.script_settings(script, assigned, os.environ)
+    unknown = sorted(set(assigned) - set(settings))
+    if unknown:
+        return failed(f"{script} takes no default for {', '.join(unknown)}")
+    for name, value in settings.items():
+        checked = record.get("settings", {}).get(name)
+        if checked is None or not set(value.split()) <= set(checked.split()):
+            return failed(f"{check} ran {name}={checked!r}, which does not hold {value!r}")
+    return True, check, 0, Times(), bool(record.get("coverage"))
 
 
 def run_and_release(row, build, timeouts, clean):
@@ -309,12 +380,14 @@ def run_row(row, build, timeouts, clean, times):
     copy_tree(tree)
     if not apply(row, tree):
         return row, "line-gone", ""
-    passed, detail = clean.result()[:2]
+    passed, detail, _, _, coverage = clean.result()
     if not passed:
-        return row, "error", "the clean run of its test failed: " + detail
+        return row, "error", "the clean result of its test failed: " + detail
 
+    # Coverage data of a mutant stays in its own copy
     command = row["test"].replace("{build}", str(tree / "build"))
-    status, output = run_test(command, tree, timeout, times, "test", stop_on_check=True)
+    status, output = run_test(command, tree, timeout, times, "test", stop_on_check=True,
+                              coverage=tree / "build" / "coverage" if coverage else None)
     kind, detail = classify(status, output) if status != 0 else ("pass", "")
     if kind == "check":
         return row, "killed", ""
@@ -354,6 +427,9 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=3600,
                         help="wall seconds of a proof with its controls")
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    parser.add_argument("--unit-records", metavar="FOLDER",
+                        help="take the clean results of unit tests from the records of the "
+                             "unit checks in FOLDER, instead of running them")
     args = parser.parse_args()
 
     joined = set(JOINED.read_text().split()) if JOINED.exists() else set()
@@ -371,20 +447,33 @@ def main():
     commands = list(dict.fromkeys(r["test"] for r in rows))
     counts = collections.Counter()
     bad = 0
+    digest = clean_record.tree_digest()
+    records, unreadable = read_records(ROOT / args.unit_records) if args.unit_records else ([], [])
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
         # Clean runs are queued first, so no mutant waits on one that has no thread
-        clean = {command: pool.submit(run_clean, command, build / f"clean{index}", args.timeout)
-                 for index, command in enumerate(commands)}
+        clean = {}
+        for index, command in enumerate(commands):
+            result = unit_clean(command, records, unreadable, digest) if args.unit_records else None
+            if result is None:
+                clean[command] = pool.submit(run_clean, command, build / f"clean{index}",
+                                             args.timeout)
+            else:
+                clean[command] = concurrent.futures.Future()
+                clean[command].set_result(result)
         timeouts = (args.timeout, args.proof_timeout)
         futures = [pool.submit(run_and_release, r, build, timeouts, clean[r["test"]])
                    for r in rows]
         sizes = []
         totals = Times()
         for index, command in enumerate(commands):
-            passed, detail, kilobytes, times = clean[command].result()
-            sizes.append(kilobytes)
-            totals.add("clean", times.cpu["clean"], times.wall["clean"])
-            print(f"clean{index} {'passed' if passed else 'FAILED'} ({times.text()}): {command}")
+            passed, detail, kilobytes, times, _ = clean[command].result()
+            if "clean" in times.cpu:
+                sizes.append(kilobytes)
+                totals.add("clean", times.cpu["clean"], times.wall["clean"])
+                source = times.text()
+            else:
+                source = f"from {detail}" if passed else "from the unit check records"
+            print(f"clean{index} {'passed' if passed else 'FAILED'} ({source}): {command}")
             if not passed:
                 print("    " + detail.strip().replace("\n", "\n    "))
         for future in concurrent.futures.as_completed(futures):
@@ -407,12 +496,15 @@ def main():
     print(f"copies: {len(sizes)}, the largest {max(sizes, default=0) / 1024:.0f} MB before it was "
           f"deleted, {copy_kilobytes(build) / 1024:.0f} MB kept")
     minutes = ", ".join(f"{kind} {totals.cpu[kind] / 60:.1f} min" for kind in totals.cpu)
-    print(f"processor time: {minutes}")
+    print(f"processor time: {minutes or 'none'}")
+    changed = clean_record.tree_digest() != digest
+    if changed:
+        print("the tree changed during the run, so its copies may differ from each other")
     print(f"{len(rows) - bad} of {len(rows)} mutants killed, proved equivalent or waived "
           f"({counts['killed']} killed, {counts['proved equivalent']} proved, "
           f"{counts['waived']} waived, {counts['survived']} survived, "
           f"{counts['error'] + counts['line-gone']} errors)")
-    return 1 if bad else 0
+    return 1 if bad or changed else 0
 
 
 if __name__ == "__main__":
