@@ -47,13 +47,16 @@ none                                   A CI run on two cores takes over the 60-m
                                        ``make test-long-extra``). The last full run in a fresh clone took 31.8 minutes on an
                                        8-core machine beside a large-build compile and other jobs, and its checks took about
                                        205 CPU minutes, so about 103 minutes on two cores, estimated from CPU minutes, which is
-                                       not well inside the two hours that CI allows. The mutant step, with the clean run of every
-                                       test and the equivalence proofs and their controls (51 CPU minutes of proofs), takes
-                                       about 110 of them. On a loaded machine the M11 proof took 32 minutes of wall time, so a
-                                       proof and its controls have a wall-clock limit of an hour of their own. The mutant
-                                       runner's clean runs repeat the unit tests of the same run (15 CPU minutes), and they are
-                                       the first saving to make. No two-core run has finished. The build folder peaked at
-                                       3.10 GB.
+                                       not well inside the two hours that CI allows. In that run the mutant step, with the clean
+                                       run of every test and the equivalence proofs and their controls (51 CPU minutes of
+                                       proofs), took about 110 of them. On a loaded machine the M11 proof took 32 minutes of
+                                       wall time, so a proof and its controls have a wall-clock limit of an hour of their own.
+                                       The mutant step has since taken the clean results of its unit tests from the unit checks
+                                       of the same run instead of repeating them. With one killed mutant of each of its eight
+                                       tests, the runner of ``make mutants`` (``run_mutants.py --only``) took 18.1 CPU minutes
+                                       with its own clean runs, 12.0 of them clean, and 5.3 with the results of the unit checks.
+                                       A full run has not been repeated since. No two-core run has finished. The build folder
+                                       peaked at 3.10 GB.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of

@@ -1080,6 +1080,20 @@ mutant that its test did not kill is then linted with its unit, to tell a copy t
 build from a survivor. A survivor whose row has a proof command is then proved equivalent or
 stays a survivor, and a survivor with a waiver passes.
 
+A kill also needs a passing clean result of the same test on the same tree. ``make mutants``
+therefore depends on the unit checks of the joined units, which in CI are the checks of
+``make test``, and each of them records its command, its result, the settings that its script
+takes (``FRONT_PARTS``, for example) and a digest of the files that a mutant copy holds, taken
+before and after the check. The runner takes a passing record as the clean result of every row
+whose test runs the same unit script with the same arguments, where both digests equal the
+digest of the tree and the row's settings name only parts that the check ran. A missing or
+failed record, a record of another tree and a record of other settings each make every row of
+that test an error, so the mutant check fails. The mutants of such a test are built with line
+coverage, as its unit check was, so they take the check's compiled objects from the compiler
+cache, and their coverage data stays in their own copies. A test that runs no unit script, such
+as a top-level test, runs once clean on its own copy, and ``run_mutants.py`` without
+``--unit-records`` does so for every test.
+
 Four survivors change a clamp comparison to include equality, where both branches give the same
 value. ``equiv/prove.py`` proves each with eqy against the module that holds the line, at that
 module's own parameters. Only ports and register outputs keep their names, so every register is
@@ -1259,7 +1273,7 @@ scenario's checks and ``TB CHECK FAILED`` as soon as the scenario is checked, an
 scenarios and builds still running, so a fault that an early scenario catches does not cost the
 whole run. The scenarios run two at a time, the short ones first. The following table gives the times
 of a clean run and of the P7 run with the test command of the MIMO rows of the mutant table
-(``bash dv/unit/mimo/run.sh``, without coverage), as ``make mutants`` runs it. Other jobs held
+(``bash dv/unit/mimo/run.sh``), built without coverage. Other jobs held
 the machine at a load average of 12 to 19, so the times vary between runs.
 
 ===========  =========  =========  ==============================================================

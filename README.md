@@ -62,7 +62,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
 | `make coverage` | Line and branch coverage of the unit tests run by `make test` in the same build folder, and the test plan's cover points over the top-level runs |
-| `make mutants` | The mutant table, each test run clean first and then against each of its mutants, and the equivalence proof of a survivor whose row has one |
+| `make mutants` | The unit checks of the units that have joined the mutant table, run first also when the target runs alone, whose passing results on the same tree stand for the clean runs of their tests, then each mutant against its test and the equivalence proof of a survivor whose row has one (a missing, failed or stale unit result fails the mutants of that test) |
 | `make test-long-extra` | The other seven long scenarios (outside CI) |
 | `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator (outside CI) |
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
