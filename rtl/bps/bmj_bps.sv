@@ -38,6 +38,7 @@ module bmj_bps
   localparam int GRAD_STEP = SYMBOLS / GRAD_SYMS;
 
   // Stage of each result, counted from the input port
+  localparam int ST_DIST = 8;
   localparam int ST_INDEX = 19;
   localparam int ST_UNWRAP = 24;
   localparam int ST_ROTATE = 28;
@@ -133,6 +134,7 @@ module bmj_bps
         .rst_n          (rst_n),
         .cfg_half_window(cfg.bps_half_window),
         .in_dist        (dist_s8),
+        .in_valid       (valid_q[ST_DIST]),
         .out_sum        (sum_s16)
     );
 

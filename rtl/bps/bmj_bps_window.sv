@@ -18,6 +18,7 @@ module bmj_bps_window
     input  logic              rst_n,
     input  logic [       3:0] cfg_half_window,
     input  logic [DIST_W-1:0] in_dist        [SYMBOLS][TEST_PHASES],
+    input  logic              in_valid,
     output logic [ SUM_W-1:0] out_sum        [SYMBOLS][TEST_PHASES]
 );
 
@@ -39,6 +40,7 @@ module bmj_bps_window
         .rst_n          (rst_n),
         .cfg_half_window(cfg_half_window),
         .in_dist        (phase_dist),
+        .in_valid       (in_valid),
         .out_sum        (phase_sum)
     );
   end

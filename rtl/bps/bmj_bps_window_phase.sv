@@ -19,6 +19,7 @@ module bmj_bps_window_phase
     input  logic              rst_n,
     input  logic [       3:0] cfg_half_window,
     input  logic [DIST_W-1:0] in_dist        [SYMBOLS],
+    input  logic              in_valid,
     output logic [ SUM_W-1:0] out_sum        [SYMBOLS]
 );
 
@@ -67,6 +68,19 @@ module bmj_bps_window_phase
   end
 
   // --------------------------------------------------------------------------
+  // Valid marks beside the prefix sums
+  // --------------------------------------------------------------------------
+  logic [3:1] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[2:1], in_valid};
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Running sum
   // --------------------------------------------------------------------------
   logic [SUM_W-1:0] base_q;
@@ -74,11 +88,13 @@ module bmj_bps_window_phase
   logic [SUM_W-1:0] run_s5 [SYMBOLS];
   logic [SUM_W-1:0] tail_s6[ WMAX+1];
 
-  // The base is state carried from word to word, so it is reset
+  // Only valid words advance the base, because after a short reset the prefix
+  // sums still hold words from before it (unknown ones after power-up). Other
+  // words have zero distances, so the window sums do not change.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q <= '0;
-    end else begin
+    end else if (valid_q[3]) begin
       base_q <= base_q + prefix_s3[SYMBOLS-1];
     end
   end
