@@ -232,7 +232,8 @@ module bmj_bps
                          + (PHASE_W'(search_s24[p][g*GRAD_STEP]) << STEP_SHIFT);
       end
     end
-    slips_s25 <= SLIP_CNT_W'(slips_s24[0]) + SLIP_CNT_W'(slips_s24[1]);
+    // Slips of words from before a short reset are still in the unwrap
+    slips_s25 <= valid_q[ST_UNWRAP] ? SLIP_CNT_W'(slips_s24[0]) + SLIP_CNT_W'(slips_s24[1]) : '0;
   end
 
   // --------------------------------------------------------------------------

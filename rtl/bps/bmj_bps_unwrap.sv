@@ -47,7 +47,7 @@ module bmj_bps_unwrap
   logic signed [INDEX_W-1:0] held_q;
   logic signed [INDEX_W-1:0] search_s1[SYMBOLS];
   logic signed [ JUMP_W-1:0] jump_s1  [SYMBOLS];
-  logic                      valid_s1;
+  logic        [        4:1] valid_q;
 
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
@@ -63,8 +63,15 @@ module bmj_bps_unwrap
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[3:1], in_valid};
+    end
+  end
+
   always_ff @(posedge clk) begin
-    valid_s1 <= in_valid;
     for (int i = 0; i < SYMBOLS; i++) begin
       search_s1[i] <= in_valid ? search[i] : held_q;
     end
@@ -105,7 +112,7 @@ module bmj_bps_unwrap
   always_ff @(posedge clk) begin
     for (int i = 0; i < SYMBOLS; i++) begin
       turn_s2[i] <= turn[i];
-      slip_s2[i] <= valid_s1 && (rest_phase[i] > cfg_slip_threshold);
+      slip_s2[i] <= valid_q[1] && (rest_phase[i] > cfg_slip_threshold);
     end
   end
 
@@ -167,10 +174,13 @@ module bmj_bps_unwrap
   logic signed [INDEX_W-1:0] search_s3       [SYMBOLS];
   logic signed [INDEX_W-1:0] search_s4       [SYMBOLS];
 
+  // Only valid words turn the base. After a reset of under four clocks the
+  // prefix still holds turns of words from before it, which would offset the
+  // quadrant from then on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quadrant_base_q <= '0;
-    end else begin
+    end else if (valid_q[4]) begin
       quadrant_base_q <= quadrant_base_q + prefix_s4[SYMBOLS-1];
     end
   end

@@ -60,6 +60,10 @@ build_tb() {
 status=0
 for unit in $parts; do
   build_tb "$unit" || status=1
+  # test_bps.py also runs the phase search's reset testbench
+  if [ "$unit" = bps ]; then
+    build_tb bps_reset || status=1
+  fi
 done
 if [ "$status" -ne 0 ]; then
   exit 1

@@ -5,6 +5,7 @@
 # ============================================================================
 
 import os
+import subprocess
 import sys
 
 import numpy as np
@@ -209,6 +210,19 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
     print(report)
 
 
+def run_reset_case(build, name, seed):
+    binary = f"{build}/obj_bps_reset/tb_bps_reset"
+    cmd = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    result = subprocess.run(cmd, capture_output=True, text=True, timeout=600)
+    if result.returncode < 0:
+        raise RuntimeError(f"simulation crashed ({result.returncode}): {result.stderr[-2000:]}")
+    lines = [line for line in result.stdout.splitlines() if "ERROR" in line.upper() or "reset check" in line]
+    passed = result.returncode == 0 and any("reset check PASSED" in line for line in lines)
+    check(passed, f"{name}: " + " | ".join(lines[-6:] or [f"exit status {result.returncode}, no result line"])
+          + f" {result.stderr[-500:]}")
+    print(f"{name}: {lines[-1]}")
+
+
 def main():
     build = sys.argv[1]
     binary = f"{build}/obj_bps/tb_bps"
@@ -233,10 +247,13 @@ def main():
         dict(name="quarter_step_one_slip", seed=25, modulation=0, es_n0_db=16, clocks=80,
              half_window=7, slip_threshold=20, step_at=40 * 64 + 9, step_deg=90.0, expect_slips=1),
     ]
+    # Resets of 1 to 15 clocks in traffic against a reset of 16, at two seeds
+    reset_cases = [dict(name="short_resets", seed=27), dict(name="short_resets_b", seed=28)]
     wanted = [n for n in os.environ.get("BPS_CASES", "").split(",") if n]
     if wanted:
         cases = [c for c in cases + listed if c["name"] in wanted]
-        if len(cases) != len(wanted):
+        reset_cases = [c for c in reset_cases if c["name"] in wanted]
+        if len(cases) + len(reset_cases) != len(wanted):
             print(f"FAIL unknown case in BPS_CASES={','.join(wanted)}")
             return 1
     failures = 0
@@ -246,7 +263,14 @@ def main():
         except vectors.CheckFailure as err:
             failures += 1
             print(f"FAIL {err}")
-    print(f"bps: {len(cases) - failures} of {len(cases)} cases passed")
+    for case in reset_cases:
+        try:
+            run_reset_case(build, **case)
+        except vectors.CheckFailure as err:
+            failures += 1
+            print(f"FAIL {err}")
+    total = len(cases) + len(reset_cases)
+    print(f"bps: {total - failures} of {total} cases passed")
     return 1 if failures else 0
 
 
