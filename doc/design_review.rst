@@ -133,8 +133,8 @@ C12    The register block formed ``pready`` as the synchronized reset  Low      
        against the house rule that a reset reaches reset pins only.               It rises at the same edge, so the port's behaviour    before the fix; bound assertion that the copy
                                                                                   is unchanged.                                         equals the reset; ``top-small`` (gaps,
                                                                                                                                         global_reset)
-C13    The netlist reset checks of the FEC framer, the overlap-save    Medium    The reset check drives random inputs and marks        ``make gls-units`` (25 of 27 rows pass, the phase
-       framer and discard and the Farrow passed with no reset at all,             through twelve reset pulses and compares each         search's two rows fail as listed); ``make
+C13    The netlist reset checks of the FEC framer, the overlap-save    Medium    The reset check drives random inputs and marks        ``make gls-units`` (all 27 rows pass, the phase
+       framer and discard and the Farrow passed with no reset at all,             through twelve reset pulses and compares each         search's two in a run of their own); ``make
        because inputs held at zero flush their control pipelines.                 unit's valid and first marks with its delayed         gls-planted`` R1 to R5, a missing reset planted
                                                                                   inputs.                                               in each of the four units, caught, and passed by
                                                                                                                                         the earlier check

@@ -106,20 +106,6 @@ none                                   No netlist of the whole top exists. ``mak
 none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, FFT and MIMO are
                                        left out, and the estimator's in the top-level runs, because they connect names inside
                                        their units. The estimator's checker runs on its netlist in the unit test.
-``gls-reset-bps_s16``                  On the netlist of the phase search at 16 symbols and 4 test phases, from unknown
-                                       state, ``out_slips`` is unknown 48 and 57 clocks after the first release, once
-                                       valid words with random phases reach the unwrap, while the RTL run of the same
-                                       stimulus stays known. The first reset lasts 8 clocks, fewer than the data
-                                       pipeline ahead of the window's running sum, so the prefix sums are still unknown
-                                       at the release. The running-sum base ``base_q`` of ``bmj_bps_window_phase``, a
-                                       reset accumulator, adds them in the first clock after the release and stays
-                                       unknown, and so do the window sums, which are differences of two running sums. In
-                                       hardware such a common offset cancels in the differences, and the RTL's minimum
-                                       search resolves the unknown comparisons to a known index, so this may be an
-                                       artifact of unknown-value simulation. It has not been traced further. Later
-                                       releases pass, and the earlier check with inputs held at zero passed because no
-                                       valid word reached the slip count.
-``gls-reset-bps_s16_p32``              The same failure at 16 symbols and all 32 test phases, at the same two clocks.
 none                                   The netlist reset check (``make gls-units``) compares the valid and first marks
                                        of the datapath units, the FEC saturation count and the Farrow clamp flag with
                                        expected values. The other control outputs that it names (register block,

@@ -173,8 +173,10 @@ Window and estimate
 
 The window of symbol ``i`` holds the ``2W+1`` symbols ``i-W`` to ``i+W`` of the continuous symbol
 stream, crossing word boundaries, with ``W = cfg.bps_half_window`` (0 to 15). The window sums are
-exact. The estimate ``b_i`` is the test phase with the smallest sum, and ties go to the smaller
-``t``.
+exact. They are differences of a running sum of the distances that is zero after reset and
+advances on valid words only, so the words in flight at a reset never enter it, however short
+the reset is. The estimate ``b_i`` is the test phase with the smallest sum, and ties go to the
+smaller ``t``.
 
 The test phases share no logic in the window, so each test phase of each polarization has its own
 window module (``bmj_bps_window_phase``, 64 per channel). Its outputs are registers, and its inputs
@@ -210,7 +212,8 @@ The symbols of an invalid word are near zero, so their best test phase is arbitr
 and the quadrant are therefore held through an invalid word. Every symbol of it takes the last
 valid estimate, makes no quarter turn and counts no slip, and ``b_prev`` of the first valid
 symbol after the gap is the last valid estimate before it. A gap leaves the quadrant unchanged.
-After reset the held estimate and the quadrant are zero.
+After reset the held estimate and the quadrant are zero. The quarter turns and slips of the words
+in flight at a reset are dropped, whatever the length of the reset.
 
 Output and gradient returns
 ---------------------------
@@ -333,6 +336,11 @@ Slip timing            In every phase-search case, the slips of each word agains
 Quarter-turn step      QPSK carrier step of 90 degrees on X. No slip in model or unit.
 Invalid words          Near-zero invalid words at 0 degrees. No phase jump and no slip across
                        the gap, in the model and the unit.
+Short resets           Random symbols at 16 symbols and 32 test phases, through a first reset
+                       of one clock from random state and resets of 1 to 15 clocks in
+                       traffic. From each release on, the sideband and slips of every line
+                       and the data of every valid line equal those of a second unit whose
+                       16-clock reset ends at the same edge.
 Gradient returns       Decisions equal the nearest level of the output symbol, ``theta``
                        rotates the input into the output symbol of the same clock, ``theta``
                        against the model, and the MIMO-frame error is small with ``+theta``.
@@ -351,7 +359,8 @@ The bound checkers of the three units assert the sideband latency, the gradient-
 that slips and saturations are counted only in valid words and their bounds, and that a low
 ``foe_en`` holds ``out_step``. They run in the unit tests.
 
-The unit tests hold reset for 10 clocks, fewer than the latencies of the frequency-offset unit
+Apart from the short-reset test of the phase search (``tb_carrier_bps_reset.sv``, two seeds),
+the unit tests hold reset for 10 clocks, fewer than the latencies of the frequency-offset unit
 and the phase search. The frequency-offset test therefore accepts unknown data on an output word
 only while its valid mark is low and only in the first ``LAT_FOE`` output lines after reset, and
 it requires a known sideband and step on every line. Verilator runs two-state, so unknown data
