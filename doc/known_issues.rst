@@ -188,13 +188,21 @@ none                                   The runs outside CI have not all run at t
                                        ``make test-long-extra``, ``make tb-test-loops``, ``make tb-test-sweep``,
                                        ``make tb-test-sweep-large``, ``make test-long-sim2`` and ``make test-large`` ran on the
                                        tree before the backpropagation unit.
-none                                   ``dbp`` and ``dbp_s8`` pass synthesis and timing, and ``dbp_s8`` its layout (460.9 ps
-                                       setup slack routed), but the synthesis estimate leaves only 60 ps and 12 ps on the paths
-                                       from the tap registers into the tap products. Each tap register drives the products of
-                                       every sample, and the estimate is within the 90 ps spread between estimate and layout.
+none                                   The synthesis estimate of ``dbp`` leaves 35 ps, and that of ``dbp_s8`` 22 ps, on the
+                                       paths from the tap registers into the tap products, within the 90 ps spread between
+                                       estimate and layout. Each tap register drove the products of every sample, with 60 ps
+                                       and 12 ps to spare. The unit now keeps one copy of the taps and of ``XI`` for every 16
+                                       samples, and the netlist holds all of them, but synthesis builds the multipliers' tap
+                                       recoding once per copy and shares it across the copy's products, so each recoded net
+                                       still drives 140 to 400 pins and the estimate did not widen. The netlist timing of those
+                                       paths gives 470.1 ps. A product structure that recodes the sample rather than the tap
+                                       has not been tried.
 none                                   ``adc_if_s16`` passes its layout, but its synthesis estimate misses the clock by 36 ps on
                                        the polarization loop's product paths, while the netlist's timing gives 181.8 ps of slack
                                        and the routed design 183.0 ps. The large-build ``adc_if`` row meets the estimate.
+none                                   ``make pnr`` fails at its signoff step when ``BUILD`` is an absolute path, because
+                                       ``pnr_unit.sh`` joins the repository root and the unit's folder for the signoff output.
+                                       A relative ``BUILD``, the default, works.
 none                                   The digests that let ``make synth`` and ``make pnr`` reuse a result cover the sources, the
                                        unit's row, the scripts, the constraints and the unit's layout settings, but not the tool
                                        versions or thread counts, so a tool upgrade does not mark results stale.
