@@ -5,7 +5,7 @@
 # ============================================================================
 """Prints the Monte Carlo figures of the pilot unit's specification.
 
-Run from any folder: python3 dv/model/pilot_figures.py [residual | scan]
+Run from any folder: python3 dv/model/pilot_figures.py [residual | check | scan]
 With no argument both are printed. Seeds are fixed, and a run takes a few
 minutes.
 """
@@ -136,6 +136,22 @@ def print_residual():
                                              abs(mean) ** 2 / variance, cells))
 
 
+def print_check(updates=300, snr_db=10, avg_log2=6):
+    rng = np.random.default_rng(RESIDUAL_SEED)
+    pairs = PAIRS_PER_WORD * 2 ** avg_log2
+    angles = []
+    for _ in range(updates):
+        y = stream(rng, 2 * pairs, SHAPING_3_2_BITS, 64, snr_db) * SYM_UNIT
+        y = y * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        z4 = fourth_power(np.round(y.real), np.round(y.imag), True)
+        angles.append(np.angle((z4[1::2] * np.conj(z4[0::2]) / 4096).sum()))
+    error = np.angle(np.exp(1j * np.array(angles)))
+    direct = np.sqrt(np.mean(error ** 2)) / (2 * np.pi * 4) * RS / 1e6
+    mean, variance = pair_statistics(rng, SHAPING_3_2_BITS, 64, snr_db, True)
+    print("Ring select, %d dB, AVG_LOG2 %d: %d whole periods %.1f MHz rms, pair statistics %.1f MHz"
+          % (snr_db, avg_log2, updates, direct, residual_mhz(mean, variance, avg_log2)))
+
+
 # ----------------------------------------------------------------------------
 # Pilot scan in floating point
 # ----------------------------------------------------------------------------
@@ -189,6 +205,8 @@ def main():
     which = sys.argv[1] if len(sys.argv) > 1 else "all"
     if which in ("all", "residual"):
         print_residual()
+    if which in ("all", "check"):
+        print_check()
     if which in ("all", "scan"):
         print_scan()
 
