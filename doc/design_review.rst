@@ -182,3 +182,55 @@ B5     The saturation event has no interrupt bit, because              Medium   
                                                                                                                                        ``IRQ2_ENABLE``, no event from a channel in
                                                                                                                                        reset
 =====  ==============================================================  ========  ====================================================  ==============================================
+
+Pilot review
+============
+
+Pilot-aided carrier recovery was reviewed before its design work in the same way as the plan, by
+a reviewer who had no part in it, with the requirements and the whole plan. The following table
+lists the findings. No check named here exists yet. The names are those under which the test
+plan will list them, ``top-small`` with the test of the small list in parentheses and
+``top-`` with a model scenario otherwise.
+
+=====  ==============================================================  ========  ====================================================  ==============================================
+ID     Failing case                                                    Severity  Fix                                                   Covered by
+=====  ==============================================================  ========  ====================================================  ==============================================
+P1     PS-16QAM at 3.2 bits, ``P`` = 32, a residual offset of 426 MHz  High      A ring-select mode of the frequency-offset unit       ``top-ps_pilot_fo_p2`` and
+       left by the blind fourth-power estimate. The pilot phase                  takes only inner-ring and corner symbols, with the    ``top-ps_pilot_fo_m2`` (±2 GHz, penalty
+       advances 230 degrees per pilot, which wraps to -130, so the               inner fourth powers shifted up, and its residual is   against the model, ``FOE_STEP`` residual
+       data between pilots drift by up to 180 degrees while every                stated with the averaging that keeps it within        against the carrier recovery document's
+       pilot is still estimated right and the unit stays locked.                 ``Rs/(4P)``. A pilot error is also counted when two   table); ``top-ps_pilot_p64``; ``unit-pilot``
+                                                                                 consecutive pilot phases differ by more than 3 pi/4.  step test; ``unit-carrier`` ring select; a
+                                                                                                                                       planted fault with ring select off, which
+                                                                                                                                       ``top-ps_pilot_fo_p2`` must fail
+P2     With ``M`` = 0 a pilot derotated by its own phase always lands  High      Pilot errors use estimates that leave the pilot out,  ``top-pilot_seq_change`` (``M`` = 0, the
+       on its point. Pilot mode on a link without pilots locks on a              the window sum without it or, at ``M`` = 0, the mean  transmitter changes its sequence: loss
+       noise peak, never loses lock and turns every symbol by a                  of its neighbours' phases. A candidate is verified    counted, event, new lock);
+       random phase while the phase search's unwrap is off.                      only if it exceeds five times the mean of its dwell.  ``top-pilot_no_pilots`` (never locks,
+                                                                                                                                       ``LOCK_LOSSES`` zero, symbols as the blind
+                                                                                                                                       receiver's); ``unit-pilot`` error tests at
+                                                                                                                                       ``M`` = 0 and the peak test at its boundary
+P3     Small build, ``P`` = 16, ``M`` = 7, locked, and a COMMIT        Medium    Settings take effect where the words leave the unit,  ``top-small`` (pilot_commit): pilot COMMITs at
+       tagged at word B. Words B-2 and B-1 need phases from pilots in            and the pilots that serve earlier words are read on   every block phase under traffic, the soft
+       words B and B+1, which the new settings read on another grid              the old grid, so the front end switches two words     symbols and pilot masks of the two words
+       or not at all, so up to 128 symbols per polarization leave                later. Any change restarts acquisition. ``M`` is      before each COMMIT against the model, no lost
+       mis-rotated and masked as pilots.                                         clamped to ``128/P - 1`` at the register write and    word, ``L`` unchanged; ``unit-pilot`` settings
+                                                                                 reads back.                                           changes; ``unit-regs`` clamp and read-back
+P4     Fixed gradient positions 0, 16, 32 and 48 with pilots at a      Low       The gradient symbols advance one position per word,   ``top-ps_pilot_p16`` (pilots at position 0,
+       position that is a multiple of 16 make pilots half (``P`` =               the CMA radius is a register tabled per shaping and   ``P`` = 16, penalty against the model);
+       32) or all (``P`` = 16) of the gradient symbols. CMA settles              ``P``, and the update delay of 84 clocks and the      ``unit-mimo`` at the new positions and delay;
+       3.0 or 3.5 dB low and the radius-directed mode puts the                   reinit landing are stated. Every existing scenario    every test of ``top-small`` and the long
+       corners on the middle ring. The update delay and the                      runs again against the model.                         scenarios against the model; ``top-small``
+       MIMO_REINIT landing also grow, which the plan had not said.                                                                     (gaps) MIMO_REINIT landing at 84 clocks
+P5     At a lock loss the pilot phase fell to zero and the blind       Low       After a loss the unit holds its last phase until the  ``top-pilot_seq_change`` (output continuous
+       search restarted from its fine estimate, a jump of up to 45               next lock. The phase search counts no slip in a       across the loss, ``CYCLE_SLIPS`` zero);
+       degrees that counted a false slip for 1 in 8 carrier phases               locked word or where the word or the next one         ``unit-pilot`` held angle; ``unit-carrier``
+       and then ran in an arbitrary quadrant during the rescan.                  changes phase source.                                 slips around lock changes
+=====  ==============================================================  ========  ====================================================  ==============================================
+
+The reviewer found these to hold: the latency totals of 145 and 161 clocks and the budget of 24
+clocks, the look-ahead of two words for pilots at either edge of a word and a frame start in
+mid-word, the scan time of ``D * P^2`` words, correlators of adders only, the return of 68 clocks
+and the larger gradient delay, the stability of decision-directed updates at the longer delay,
+the phase convention and the sum of three phases, exchanged outputs with separate positions, and
+pilot counters that advance on invalid words.

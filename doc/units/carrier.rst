@@ -465,9 +465,9 @@ and better at 18 dB (30.6 against 73.4 MHz), so software selects it for shaped s
 Phase search in pilot mode
 --------------------------
 
-The phase search gains the input ``in_pilot`` (``pilot_info_t [1:0]``, the pilot unit's
-``out_info``) and the output ``out_pilot``, which is ``in_pilot`` delayed by ``LAT_BPS`` beside
-the word. For each polarization it reads the lock flag (``state`` LOCKED) and the change flag of
+The phase search gains the input ``in_pilot_info`` (``pilot_info_t [1:0]``, the pilot unit's
+``out_info``) and the output ``out_pilot_info``, which is ``in_pilot_info`` delayed by
+``LAT_BPS`` beside the word. For each polarization it reads the lock flag (``state`` LOCKED) and the change flag of
 every word.
 
 * In a locked word the quadrant ``q_i`` of every symbol is zero and no quarter turn is taken, so
@@ -494,19 +494,20 @@ gradient symbols visit every position of the word once.
 FEC output framer in pilot mode
 -------------------------------
 
-The framer gains the input ``in_pilot`` (``pilot_info_t [1:0]``, the phase search's
-``out_pilot``) and four 64-bit outputs, a pilot mask and a sequence-start mark for each
-polarization, registered with the soft symbols. For polarization ``p`` and symbol ``i`` of the
-word, with ``P = 16 * 2^spacing``:
+The framer gains the input ``in_pilot_info`` (``pilot_info_t [1:0]``, the phase search's
+``out_pilot_info``) and four 64-bit outputs registered with the soft symbols: the pilot masks
+``out_pilot_x`` and ``out_pilot_y`` and the sequence-start marks ``out_pilot_start_x`` and
+``out_pilot_start_y``. For symbol ``i`` of the word and the fields of the polarization's
+description, with ``P = 16 * 2^spacing``:
 
-* ``out_pilot_mask[i]`` is one when ``in_side.valid`` is high, ``state`` is LOCKED and
+* the mask bit ``i`` is one when ``in_side.valid`` is high, ``state`` is LOCKED and
   ``i mod P = position``.
-* ``out_pilot_start[i]`` is one when ``out_pilot_mask[i]`` is one and
+* the start bit ``i`` is one when the mask bit ``i`` is one and
   ``(index + (i - position) / P) mod 64 = 0``, which marks the pilot that carries symbol 0 of the
   tracked sequence.
 
 Both are zero in every word whose valid mark is low or whose polarization is not locked, so the
 FEC can skip the pilots and find the start of the pilot frame from the output alone. The framer
-also registers ``in_pilot`` with the word as ``out_pilot``, from which the channel takes the
+also registers ``in_pilot_info`` with the word as ``out_pilot_info``, from which the channel takes the
 pilot status, the pilot statistics and the pilot events at the edge that samples the word at the
 soft-symbol ports. The latency stays ``LAT_FEC`` = 3.
