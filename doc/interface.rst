@@ -217,10 +217,11 @@ polarization's sequence is tracked with it and reported as exchanged in ``PILOT_
 outputs are not swapped.
 
 The pilot phases are interpolated between pilots, which follows a residual frequency offset of
-up to ``Rs / (2 P)``, and the unit is specified for a residual within ``Rs / (4 P)``. For
-probabilistically shaped 16QAM the blind fourth-power estimate does not reach this, so software
-sets ``FOE_CTRL.RING_SELECT`` and an ``FOE_CTRL.AVG_LOG2`` from the table of the carrier recovery
-document (Carrier recovery and FEC output units, section Pilot-aided carrier recovery). Software
+up to ``Rs / (2 P)``, and the unit is specified for a residual within ``Rs / (4 P)``. Software
+sets ``FOE_CTRL.AVG_LOG2`` from the table of the carrier recovery document for the signal and
+``P`` in use, and for probabilistically shaped 16QAM, where the blind fourth-power estimate does
+not reach the bound, also ``FOE_CTRL.RING_SELECT`` (Carrier recovery and FEC output units,
+section Pilot-aided carrier recovery). Software
 also sets ``CMA_RADIUS`` to the value that the equalizer document gives for the shaping and ``P``
 in use (MIMO equalizer, section 10.2). The reset value suits uniform 16QAM without pilots.
 

@@ -445,22 +445,34 @@ Es/N0   Mode    AVG_LOG2 6   AVG_LOG2 8   AVG_LOG2 10  AVG_LOG2 12
 
 The blind figures are far beyond the reach of the pilot unit, whose interpolation needs a residual
 within ``Rs / (2 P)``. The specification of the pilot unit asks for a residual within
-``Rs / (4 P)``, which is 333, 167 and 83 MHz at ``P`` = 16, 32 and 64. In ring-select mode on
-PS-16QAM at 3.2 bits, the residual meets that bound with four standard deviations to spare when
-``AVG_LOG2`` is at least the value in the following table, from the same script. Higher shaping
-entropies have a stronger tone and need no more.
+``Rs / (4 P)``, which is 333, 167 and 83 MHz at ``P`` = 16, 32 and 64. The residual meets that
+bound with four standard deviations to spare when ``AVG_LOG2`` is at least the value in the
+following table, from the same script, with a pilot every 64 symbols in the stream. "None" means
+that even ``AVG_LOG2`` = 15 does not reach it. Ring select does not act on QPSK, so QPSK has
+one set of values.
 
-======  ========  ========  ========
-Es/N0   P = 16    P = 32    P = 64
-======  ========  ========  ========
-10 dB   7         9         11
-14 dB   4         6         8
-18 dB   2         4         6
-======  ========  ========  ========
+=======  ======  ========  ========  ========  ========  ========  ========
+Entropy  Es/N0   Blind 16  Blind 32  Blind 64  Ring 16   Ring 32   Ring 64
+=======  ======  ========  ========  ========  ========  ========  ========
+3.2      10 dB   None      None      None      7         9         11
+3.2      14 dB   None      None      None      4         6         8
+3.2      18 dB   15        None      None      2         4         6
+3.6      10 dB   13        15        None      9         11        13
+3.6      14 dB   12        14        None      5         7         9
+3.6      18 dB   12        14        None      3         5         7
+4.0      10 dB   8         10        12        8         10        12
+4.0      14 dB   7         9         11        6         8         10
+4.0      18 dB   6         8         10        4         6         8
+QPSK     10 dB   4         6         8         4         6         8
+QPSK     14 dB   1         3         5         1         3         5
+QPSK     18 dB   0         2         4         0         2         4
+=======  ======  ========  ========  ========  ========  ========  ========
 
-The reset ``AVG_LOG2`` of 6 therefore serves every spacing at 18 dB. On uniform 16QAM the ring
-select is worse than the blind estimate at 10 dB (172.6 against 146.3 MHz at ``AVG_LOG2`` = 6)
-and better at 18 dB (30.6 against 73.4 MHz), so software selects it for shaped signals.
+Shaped 16QAM therefore needs ring select, and pilot mode with ``P`` = 64 needs more averaging
+than the reset ``AVG_LOG2`` of 6 for every 16QAM signal. On uniform 16QAM ring select is worse
+than the blind estimate at 10 dB (172.6 against 146.3 MHz at ``AVG_LOG2`` = 6) and better at 18 dB
+(30.6 against 73.4 MHz). A longer average also makes the estimate slower to follow a drifting
+offset, which the stimulus of a scenario must allow for.
 
 Phase search in pilot mode
 --------------------------

@@ -21,6 +21,7 @@ RING_EDGE_HIGH = 5615
 INNER_SHIFT = 8
 CORNER_SHIFT = 13
 SHAPING_3_2_BITS = 0.2207
+SHAPINGS = ((3.2, 0.2207), (3.6, 0.1420), (4.0, 0.0))
 AVG_LOG2 = (6, 8, 10, 12)
 SPACINGS = (16, 32, 64)
 PAIRS_PER_WORD = 64
@@ -53,7 +54,11 @@ def sequence(words):
 
 
 def stream(rng, count, nu, spacing, snr_db, pilots=None, offset=0):
-    s = POINTS[rng.choice(16, count, p=weights(nu))]
+    if nu is None:
+        s = 1j ** rng.integers(0, 4, count) * (1 + 1j) / np.sqrt(2.0)
+        spacing = None
+    else:
+        s = POINTS[rng.choice(16, count, p=weights(nu))]
     if spacing:
         index = np.arange(offset, count, spacing)
         if pilots is None:
@@ -112,7 +117,6 @@ def smallest_average(mean, variance, spacing):
 
 def print_residual():
     rng = np.random.default_rng(RESIDUAL_SEED)
-    needed = {}
     print("Rms residual offset in MHz, PS-16QAM at 3.2 bits with pilots every 64 symbols")
     print("Es/N0  Mode    Pair SNR   " + "  ".join("AVG_LOG2 %2d" % a for a in AVG_LOG2))
     for snr_db in (10, 14, 18):
@@ -121,12 +125,6 @@ def print_residual():
             cells = "  ".join("%11.1f" % residual_mhz(mean, variance, a) for a in AVG_LOG2)
             print("%2d dB  %-6s  %.2e   %s" % (snr_db, "ring" if ring else "blind",
                                              abs(mean) ** 2 / variance, cells))
-            if ring:
-                needed[snr_db] = [smallest_average(mean, variance, p) for p in SPACINGS]
-    print("Smallest AVG_LOG2 with four times the rms residual within Rs/(4P), ring select")
-    print("Es/N0  " + "  ".join("P = %d" % p for p in SPACINGS))
-    for snr_db, values in needed.items():
-        print("%2d dB  %s" % (snr_db, "  ".join("%6d" % v for v in values)))
     print("Uniform 16QAM for comparison")
     for snr_db in (10, 18):
         for ring in (False, True):
@@ -134,6 +132,20 @@ def print_residual():
             cells = "  ".join("%11.1f" % residual_mhz(mean, variance, a) for a in AVG_LOG2)
             print("%2d dB  %-6s  %.2e   %s" % (snr_db, "ring" if ring else "blind",
                                              abs(mean) ** 2 / variance, cells))
+    print("Smallest AVG_LOG2 with four times the rms residual within Rs/(4P),")
+    print("pilots every 64 symbols, -1 where 15 is not enough")
+    print("Entropy  Es/N0  Mode    " + "  ".join("P = %d" % p for p in SPACINGS))
+    for bits, nu in SHAPINGS:
+        for snr_db in (10, 14, 18):
+            for ring in (False, True):
+                mean, variance = pair_statistics(rng, nu, 64, snr_db, ring)
+                values = [smallest_average(mean, variance, p) for p in SPACINGS]
+                print("%.1f      %2d dB  %-6s  %s" % (bits, snr_db, "ring" if ring else "blind",
+                                                   "  ".join("%6d" % v for v in values)))
+    for snr_db in (10, 14, 18):
+        mean, variance = pair_statistics(rng, None, None, snr_db, False)
+        values = [smallest_average(mean, variance, p) for p in SPACINGS]
+        print("QPSK     %2d dB  blind   %s" % (snr_db, "  ".join("%6d" % v for v in values)))
 
 
 def print_check(updates=300, snr_db=10, avg_log2=6):
