@@ -216,14 +216,14 @@ continues blind from there and counts no slip at the change. An output that find
 polarization's sequence is tracked with it and reported as exchanged in ``PILOT_STATUS``. The
 outputs are not swapped.
 
-The pilot phases are interpolated between pilots, which follows a residual frequency offset of
-up to ``Rs / (2 P)``, and the unit is specified for a residual within ``Rs / (4 P)``. Software
-sets ``FOE_CTRL.AVG_LOG2`` from the table of the carrier recovery document for the signal and
-``P`` in use, and for probabilistically shaped 16QAM, where the blind fourth-power estimate does
-not reach the bound, also ``FOE_CTRL.RING_SELECT`` (Carrier recovery and FEC output units,
-section Pilot-aided carrier recovery). Software
-also sets ``CMA_RADIUS`` to the value that the equalizer document gives for the shaping and ``P``
-in use (MIMO equalizer, section 10.2). The reset value suits uniform 16QAM without pilots.
+The pilot phases are interpolated between pilots, which follows a residual frequency offset of up
+to ``Rs / (2 P)``, and the unit is specified for a residual within ``Rs / (4 P)``. Software sets
+``FOE_CTRL.AVG_LOG2`` from the table of the carrier recovery document for the signal and ``P`` in
+use, and for probabilistically shaped 16QAM, where the blind fourth-power estimate does not reach
+the bound, also ``FOE_CTRL.RING_SELECT`` (Carrier recovery and FEC output units, section
+Pilot-aided carrier recovery). Software also sets ``CMA_RADIUS`` to the value that the equalizer
+document gives for the shaping and ``P`` in use (MIMO equalizer, section 10.2). The reset value
+suits uniform 16QAM without pilots.
 
 The equalizer's gradient symbols advance by one position per word, so that pilots are a
 ``1 / P`` share of them wherever they sit, and their decisions return 68 clocks after the symbols

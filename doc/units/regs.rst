@@ -428,6 +428,6 @@ snapshots sit at ``0xC0`` and ``0xC4``, outside the range ``0x60`` to ``0x7C`` t
 index of the first eight reads, so they get a decode of their own. SNAPSHOT and CLEAR act on all
 ten counters in the same clock.
 
-``ch_evt.pilot_lock`` and ``ch_evt.pilot_loss`` set events 1 and 2 of ``IRQ2_STATUS`` with the
-rules of section Interrupt. The writable bits of ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` become
+``ch_evt.pilot_lock`` sets event 1 of ``IRQ2_STATUS`` and a nonzero ``ch_evt.pilot_losses``
+sets event 2, with the rules of section Interrupt. The writable bits of ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` become
 ``0x00000707`` in the small build and ``0x07070707`` in the large build.
