@@ -8,6 +8,7 @@ import scipy.fft as sfft
 import scipy.signal as ssig
 
 import fiber
+import pilot
 
 # ----------------------------------------------------------------------------
 # Rates and constants
@@ -136,12 +137,15 @@ def haar_unitary(rng):
 # ----------------------------------------------------------------------------
 # Channel
 # ----------------------------------------------------------------------------
-def transmit_symbols(rng, count, modulation_of):
-    # modulation_of: per-symbol modulation array
+def transmit_symbols(rng, count, modulation_of, entropy=None):
+    # modulation_of: per-symbol modulation array; entropy, where given, shapes 16QAM
     sym = np.empty((2, count), dtype=complex)
     for pol in range(2):
         for mod in (MOD_QPSK, MOD_16QAM):
             sel = modulation_of == mod
+            if mod == MOD_16QAM and entropy is not None:
+                sym[pol, sel] = pilot.shaped_symbols(rng, np.count_nonzero(sel), entropy)
+                continue
             pts = constellation(mod)
             sym[pol, sel] = pts[rng.integers(0, pts.size, np.count_nonzero(sel))]
     return sym
@@ -184,10 +188,14 @@ def generate(p, rng):
     freq = sfft.fftfreq(total, dt)
 
     # The fiber link propagates a periodic pattern and applies the dispersion itself
+    pilot_mask = None
     if p["link"]:
         sym, sig, link_info = fiber.received_field(p, q, k_index)
     else:
-        sym = transmit_symbols(rng, count, modulation_of)
+        sym = transmit_symbols(rng, count, modulation_of, p.get("entropy"))
+        if p.get("pilot_send"):
+            pilot_mask = pilot.insert_pilots(sym, k_index, modulation_of, p["pilot_period"],
+                                             p["pilot_segments"])
 
         # Pulse shaping on the transmitter grid, then onto the receiver grid
         h = rrc_taps()
@@ -265,6 +273,7 @@ def generate(p, rng):
         "tx_mod": modulation_of,
         "signal_power": power,
         "link": link_info if p["link"] else None,
+        "pilot_mask": pilot_mask,
     }
 
 

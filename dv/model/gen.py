@@ -19,6 +19,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import channel as ch  # noqa: E402
 import dbp  # noqa: E402
 import fiber  # noqa: E402
+import pilot  # noqa: E402
 import receiver as rx  # noqa: E402
 import scenario as scn  # noqa: E402
 import score  # noqa: E402
@@ -74,7 +75,7 @@ def build(definition, folder, write_vectors=True, record=None):
             raise RuntimeError("pattern waveform does not reproduce its codes")
 
     # Receiver, and the one of compensation alone for a plain channel
-    s = rx.decode_registers(p["regs"])
+    s = scn.model_settings(p, rx.decode_registers(p["regs"]))
     step = {} if record is None else record
 
     def receive(nonlinear):
@@ -109,6 +110,8 @@ def build(definition, folder, write_vectors=True, record=None):
             for w, (snr, _) in zip(results["windows"], snrs):
                 w["plain_snr_db"] = float(snr)
                 w["gain_db"] = w["snr_db"] - float(snr)
+    if p.get("pilot_schedule") and not p["pattern"]:
+        results["pilot"] = pilot_results(p, res, chan)
     if p["link"]:
         results["link"] = chan["link"]
     if step:
@@ -162,6 +165,7 @@ def build(definition, folder, write_vectors=True, record=None):
             theory = chan["link"]["ase_snr_db"]
         rows.append("snr_theory_mdb %d" % int(round(theory * 1000)))
         rows += dbp_result_rows(p, results)
+        rows += pilot_result_rows(results)
         with open(os.path.join(folder, "model.txt"), "w") as f:
             f.write("\n".join(rows) + "\n")
         resolved = {k: v for k, v in p.items() if k not in ("jones", "regs")}
@@ -176,6 +180,51 @@ def build(definition, folder, write_vectors=True, record=None):
 def slips_in_windows(res, windows):
     slip_words = np.array(res["slip_symbols"], dtype=np.int64) // ch.SYMS
     return [int(np.count_nonzero((slip_words >= first) & (slip_words <= last))) for first, last in windows]
+
+
+def pilot_results(p, res, chan):
+    """The pilot unit's lock of each output polarization against the transmitter: the
+    position, shift and sequence that the output's alignment in the last window implies,
+    and the locked words whose quadrant is not the transmitted one."""
+    unit = res["pilot"]
+    first, last = p["score_windows"][-1]
+    _, starts, sequences = p["pilot_segments"][-1]
+    period = p["pilot_period"]
+    receiver_sequences = list(p["pilot_schedule"][-1][1]["sequences"])
+    rows = []
+    for pol in range(2):
+        status = unit.status(pol)
+        lock = unit.first_lock_word(pol)
+        tx_pol, delay, _ = score.word_quadrants(res["z"][pol], first, last, chan["tx"], chan["tx_k0"])
+        position, shift = pilot.expected_lock(starts[tx_pol], delay, period)
+        sequence = receiver_sequences.index(sequences[tx_pol]) if sequences[tx_pol] in receiver_sequences else -1
+        row = {"state": status["state"], "lock_word": lock, "losses": status["losses"],
+               "expect": [position, shift, sequence], "turned_words": -1, "match": 0}
+        if "position" in status:
+            row["found"] = [status["position"], status["shift"], status["sequence"]]
+            row["exchanged"] = status["exchanged"]
+            row["match"] = int(row["found"] == row["expect"] and status["state"] == "LOCKED")
+        if lock >= 0 and lock <= last:
+            _, _, quadrants = score.word_quadrants(res["z"][pol], lock, last, chan["tx"], chan["tx_k0"])
+            locked = unit.locked[pol, lock:last + 1]
+            row["turned_words"] = int(np.count_nonzero(quadrants[locked] != 0))
+        rows.append(row)
+    return rows
+
+
+def pilot_result_rows(results):
+    rows = []
+    for pol, r in enumerate(results.get("pilot", [])):
+        found = r.get("found", [-1, -1, -1])
+        rows += ["pilot_lock_word_%d %d" % (pol, r["lock_word"]),
+                 "pilot_position_%d %d" % (pol, found[0]),
+                 "pilot_shift_%d %d" % (pol, found[1]),
+                 "pilot_sequence_%d %d" % (pol, found[2]),
+                 "pilot_exchanged_%d %d" % (pol, r.get("exchanged", -1)),
+                 "pilot_losses_%d %d" % (pol, r["losses"]),
+                 "pilot_turned_words_%d %d" % (pol, r["turned_words"]),
+                 "pilot_match_%d %d" % (pol, r["match"])]
+    return rows
 
 
 def nonlinear_step(p, record):
@@ -221,6 +270,10 @@ def describe(results):
         parts.append("word 0x%04X to 0x%04X, settled within %d (means %.0f), tau within %.0f (mean %.0f)"
                      % (d["lowest"], d["highest"], d["word_worst"], d["mean_worst"], d["tau_worst"],
                         d["tau_mean"]))
+    for pol, r in enumerate(results.get("pilot", [])):
+        parts.append("pilot %d: %s from word %d, found %s expected %s, %d losses, %d turned words"
+                     % (pol, r["state"], r["lock_word"], r.get("found"), r["expect"], r["losses"],
+                        r["turned_words"]))
     if "pattern_mismatches" in results:
         parts.append("pattern mismatches %d" % results["pattern_mismatches"])
     parts.append("slips in run %d" % results["slips"])

@@ -7,6 +7,7 @@ import collections
 
 import numpy as np
 
+import pilot
 from channel import LANES, SYMS, FS, SYNTH_MID, MOD_QPSK, MOD_16QAM, cd_phase_constant, decide
 
 # ----------------------------------------------------------------------------
@@ -38,6 +39,13 @@ GUARD_UPDATES = 32
 STEP_OFFSET = 4
 POWER_LIMIT = 8.0
 RING_EDGES = (0.5236, 1.3708)
+CMA_RADIUS = {MOD_QPSK: 1.0, MOD_16QAM: 1.32}
+# Ring select of the frequency estimator: corner terms shifted down to the inner ring's weight
+FOE_CORNER_SHIFT = 6
+# Words between the filtering of a word and its phase search: the pilot unit's look-ahead
+# of two words and the one word that the search window reaches into
+PILOT_LAG = 2
+SEARCH_LAG = PILOT_LAG + 1
 MIMO_TAPS = 15
 MIMO_CENTER = MIMO_TAPS // 2
 BPS_PHASES = 32
@@ -96,7 +104,19 @@ def decode_registers(regs):
     s["bps_half_window"] = field(regs["BPS_CTRL"], 0, 4)
     s["bps_slip_threshold"] = field(regs["BPS_CTRL"], 8, 8)
     s["fec_scale"] = field(regs["FEC_SCALE"], 0, 16)
+    s.update(OPTION_DEFAULTS)
     return s
+
+
+# Settings of the pilot feature, in the model's units rather than register fields
+OPTION_DEFAULTS = {
+    "mimo_cma_radius": None,
+    "mimo_grad_advance": 0,
+    "mimo_update_delay": UPDATE_DELAY,
+    "foe_ring_select": 0,
+    "foe_corner_shift": FOE_CORNER_SHIFT,
+    "pilot_schedule": None,
+}
 
 
 # ----------------------------------------------------------------------------
@@ -312,6 +332,10 @@ class BackEnd:
         half = np.pi / 4
         self.test_phase = -half + np.arange(BPS_PHASES) * (np.pi / 2 / BPS_PHASES)
         self.test_rot = np.exp(-1j * self.test_phase)
+        self.pilot = None
+        if s.get("pilot_schedule"):
+            self.v = np.zeros((2, symbols), dtype=complex)
+            self.pilot = pilot.PilotUnit(self.v, s["pilot_schedule"], symbols // SYMS)
 
     def step_size(self, mode):
         s = self.s
@@ -334,13 +358,22 @@ class BackEnd:
         self.foe_rot[:, sl] = np.exp(-1j * rot)[None, :]
         self.theta[:, sl] = rot[None, :]
         self.foe_phase = self.foe_phase + SYMS * self.foe_step
+        if self.pilot is not None:
+            self.v[:, sl] = self.y[:, sl] * self.foe_rot[:, sl]
 
         # Fourth-power estimate on the pairs (2k, 2k+1), averaged over 2^avg words
         while self.foe_pending and self.foe_pending[0][0] <= c + 1:
             self.foe_step = self.foe_pending.popleft()[1]
+        ring_select = self.s.get("foe_ring_select") and self.mod_word[c] == MOD_16QAM
         for yp in (yx, yy):
             yp = np.clip(yp.real, -8, 8) + 1j * np.clip(yp.imag, -8, 8)
             p4 = yp ** 4
+            if ring_select:
+                # Only the inner ring and the corners lie on the diagonals
+                power = np.abs(yp) ** 2
+                corner = 2.0 ** -self.s["foe_corner_shift"]
+                weight = np.where(power < RING_EDGES[0], 1.0, np.where(power >= RING_EDGES[1], corner, 0.0))
+                p4 = p4 * weight
             self.foe_acc += np.sum(p4[1::2] * np.conj(p4[0::2]))
         self.foe_words += 1
         if self.foe_words == 1 << self.s["foe_avg_log2"]:
@@ -361,6 +394,9 @@ class BackEnd:
         ext_lo = max(lo - w, 0)
         ext_hi = min(hi + w, total)
         v = self.y[:, ext_lo:ext_hi] * self.foe_rot[:, ext_lo:ext_hi]
+        unit = self.pilot
+        if unit is not None:
+            v = v * np.exp(-1j * unit.phase[:, ext_lo:ext_hi])
         # Distance for every test phase, then sliding window sums
         trial = v[:, :, None] * self.test_rot[None, None, :]
         dist = np.abs(trial - decide(trial, mod)) ** 2
@@ -375,17 +411,40 @@ class BackEnd:
         quarter = np.pi / 2
         thr = s["bps_slip_threshold"] / 256.0 * 2 * np.pi
         for pol in range(2):
+            locked, quiet = self.pilot_flags(pol, c)
+            if locked:
+                # Pilot mode: the pilot phase is absolute, so no quadrant is kept or counted
+                self.bps_prev[pol] = est[pol, -1]
+                self.bps_quadrant[pol] = 0
+                self.theta[pol, lo:hi] += unit.phase[pol, lo:hi] + est[pol]
+                continue
             prev = np.concatenate([[self.bps_prev[pol]], est[pol, :-1]])
             step = np.round((prev - est[pol]) / quarter)
             jump = est[pol] + quarter * step - prev
             slip = np.nonzero(np.abs(jump) > thr)[0]
-            self.slips += slip.size
-            self.slip_symbols.extend((lo + slip).tolist())
+            if not quiet:
+                self.slips += slip.size
+                self.slip_symbols.extend((lo + slip).tolist())
             quad = self.bps_quadrant[pol] + np.cumsum(step)
             self.bps_prev[pol] = est[pol, -1]
             self.bps_quadrant[pol] = quad[-1]
             self.theta[pol, lo:hi] += est[pol] + quarter * quad
+            if unit is not None:
+                self.theta[pol, lo:hi] += unit.phase[pol, lo:hi]
         self.z[:, lo:hi] = self.y[:, lo:hi] * np.exp(-1j * self.theta[:, lo:hi])
+
+    def pilot_flags(self, pol, c):
+        """Pilot mode of the phase search for word c: locked, and quiet where the
+        search window spans a change of the lock flag, so that no slip is counted."""
+        unit = self.pilot
+        if unit is None:
+            return False, False
+        flags = unit.fine[pol]
+        locked = bool(flags[c])
+        quiet = c > 0 and flags[c - 1] != locked
+        if self.s["bps_half_window"] > 0 and c + 1 < flags.size:
+            quiet = quiet or flags[c + 1] != locked
+        return locked, quiet
 
     # Gradient of one word's update symbols, after its carrier returns
     def gradient_word(self, c, wx, wy):
@@ -393,13 +452,15 @@ class BackEnd:
         mode = self.mode
         mod = self.mod_word[c]
         pos = np.arange(GRAD_SYMS) * GRAD_STRIDE
+        if s["mimo_grad_advance"]:
+            pos = pos + c % GRAD_STRIDE
         k = SYMS * c + pos
         err = np.empty((2, GRAD_SYMS), dtype=complex)
         for pol in range(2):
             yk = self.y[pol, k]
             power = np.minimum(np.abs(yk) ** 2, POWER_LIMIT)
             if mode == EQ_CMA:
-                r2 = 1.0 if mod == MOD_QPSK else 1.32
+                r2 = s["mimo_cma_radius"] or CMA_RADIUS[mod]
                 err[pol] = yk * (r2 - power)
             elif mode == EQ_RDE:
                 if mod == MOD_16QAM:
@@ -426,7 +487,7 @@ class BackEnd:
             if mode == EQ_CMA and count == GUARD_UPDATES:
                 new[1, 1] = np.conj(new[0, 0][::-1])
                 new[1, 0] = -np.conj(new[0, 1][::-1])
-            self.pending.append((c + UPDATE_DELAY, new))
+            self.pending.append((c + s["mimo_update_delay"], new))
             self.updates += 1
         else:
             count = self.count
@@ -526,14 +587,26 @@ def run(s, fft_points, clocks, adc_words=None, adc_model=None,
         sl = slice(SYMS * c, SYMS * c + SYMS)
         return wins_x[sl], wins_y[sl]
 
+    # The taps of an update land after the lag, so the lag changes no result
+    if s["mimo_update_delay"] <= SEARCH_LAG:
+        raise ValueError("an update delay of %d words is within the phase search's lag" % s["mimo_update_delay"])
+
+    def behind(c):
+        if be.pilot is not None and 0 <= c - PILOT_LAG < clocks:
+            be.pilot.word(c - PILOT_LAG)
+        d = c - SEARCH_LAG
+        if 0 <= d < clocks:
+            be.search_word(d)
+            if d < clocks - 1:
+                px, py = windows(d)
+                be.gradient_word(d, px, py)
+
     for c in range(clocks):
         wx, wy = windows(c)
         be.filter_word(c, wx, wy)
-        if c >= 1:
-            be.search_word(c - 1)
-            px, py = windows(c - 1)
-            be.gradient_word(c - 1, px, py)
-    be.search_word(clocks - 1)
+        behind(c)
+    for c in range(clocks, clocks + SEARCH_LAG):
+        behind(c)
 
     return {
         "z": be.z,
@@ -548,6 +621,7 @@ def run(s, fft_points, clocks, adc_words=None, adc_model=None,
         "mode_trace": np.array(be.mode_trace),
         "taps": be.h,
         "mod_word": mod_word,
+        "pilot": be.pilot,
     }
 
 

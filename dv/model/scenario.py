@@ -11,6 +11,7 @@ import numpy as np
 import channel as ch
 import dbp
 import fiber
+import pilot
 
 # ----------------------------------------------------------------------------
 # Register reset values of a channel page
@@ -121,6 +122,29 @@ DRIFT_FIELDS = [
 
 MODULATIONS = {"qpsk": ch.MOD_QPSK, "16qam": ch.MOD_16QAM}
 
+# Pilot entry of a definition, see resolve_pilot
+PILOT_DEFAULTS = {
+    "period":           32,
+    "send":             True,
+    "start":            "random",
+    "sequences":        None,
+    "change":           None,
+    "receiver":         {},
+    "receiver_changes": [],
+}
+PILOT_RECEIVER_FIELDS = ("enable", "period", "half_window", "dwell", "threshold", "peak_ratio",
+                         "step_limit", "sequences", "bps_pilot_mode")
+PILOT_CHANGE_FIELDS = ("enable", "period", "half_window", "dwell", "threshold")
+
+# Receiver options of the pilot feature, definition field to model setting
+RECEIVER_OPTIONS = {
+    "cma_radius":       "mimo_cma_radius",
+    "grad_advance":     "mimo_grad_advance",
+    "update_delay":     "mimo_update_delay",
+    "foe_ring_select":  "foe_ring_select",
+    "foe_corner_shift": "foe_corner_shift",
+}
+
 
 def to_signed32(v):
     v = int(v) & 0xFFFFFFFF
@@ -211,7 +235,142 @@ def resolve(definition):
         p["lock_keys"] = lock_keys(p)
     if p["drift"]:
         p["drift_keys"] = drift_keys(p)
+
+    # Drawn last, so that a definition without them draws what it always did
+    if any(p.get(key) for key in ("shaping", "pilot", "receiver_options")):
+        resolve_pilot(p, rng)
     return p
+
+
+def sequence_value(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def pilot_starts(value, period, rng):
+    frame = pilot.SEQUENCE_LENGTH * period
+    if value == "random":
+        return [int(v) for v in rng.integers(0, frame, 2)]
+    starts = [int(v) for v in value]
+    if len(starts) != 2 or min(starts) < 0 or max(starts) >= frame:
+        raise ValueError("pilot frame starts %s outside 0 to %d" % (value, frame - 1))
+    return starts
+
+
+def resolve_pilot(p, rng):
+    """Shaping, pilot transmitter and pilot unit settings, and the receiver options."""
+    if p["link"]:
+        raise ValueError("a link scenario has no shaping and no pilots")
+    shaping = p.get("shaping") or {}
+    p["entropy"] = None
+    if shaping:
+        if p["modulation"] != ch.MOD_16QAM and p["mod_after"] != ch.MOD_16QAM:
+            raise ValueError("shaping needs 16QAM")
+        entropy = float(shaping["entropy"])
+        if not pilot.ENTROPY_MIN <= entropy <= pilot.ENTROPY_MAX:
+            raise ValueError("entropy %.2f bits outside %.1f to %.1f" % (entropy, pilot.ENTROPY_MIN,
+                                                                          pilot.ENTROPY_MAX))
+        p["entropy"] = entropy
+        p["mb_parameter"] = pilot.mb_parameter(entropy)
+
+    entry = p.get("pilot")
+    p["pilot_schedule"] = None
+    if entry:
+        d = dict(PILOT_DEFAULTS)
+        for key, value in entry.items():
+            if key not in d:
+                raise ValueError("unknown pilot setting " + key)
+            d[key] = value
+        period = int(d["period"])
+        if period not in pilot.PERIODS:
+            raise ValueError("pilot period %d not in %s" % (period, pilot.PERIODS))
+        sequences = [sequence_value(v) for v in (d["sequences"] or pilot.DEFAULT_SEQUENCES)]
+        starts = pilot_starts(d["start"], period, rng)
+        segments = [(-(1 << 62), starts, sequences)]
+        if d["change"]:
+            change = dict(d["change"])
+            clock = int(change["clock"])
+            if not 0 < clock < p["clocks"]:
+                raise ValueError("pilot sequence change outside the run")
+            after = sequences[::-1] if change.get("swap") else [
+                sequence_value(v) for v in change.get("sequences", sequences)]
+            after_starts = pilot_starts(change["start"], period, rng) if change.get("start") else starts
+            segments.append((ch.SYMS * clock, after_starts, after))
+        p["pilot_send"] = bool(d["send"])
+        p["pilot_period"] = period
+        p["pilot_segments"] = segments
+
+        receiver = {"period": period, "sequences": sequences}
+        for key, value in d["receiver"].items():
+            if key not in PILOT_RECEIVER_FIELDS:
+                raise ValueError("unknown pilot receiver setting " + key)
+            receiver[key] = [sequence_value(v) for v in value] if key == "sequences" else value
+        schedule = [(0, pilot.receiver_settings(**receiver))]
+        block_words = p["fft_points"] // 256
+        for change in sorted(d["receiver_changes"], key=lambda e: int(e["clock"])):
+            clock = int(change["clock"])
+            if not 0 < clock < p["clocks"] or clock % block_words or clock <= schedule[-1][0]:
+                raise ValueError("pilot receiver change at word %d off a block boundary or out of order"
+                                 % clock)
+            for key in change:
+                if key != "clock" and key not in PILOT_CHANGE_FIELDS:
+                    raise ValueError("pilot receiver change of " + key)
+            receiver.update({k: v for k, v in change.items() if k != "clock"})
+            schedule.append((clock, pilot.receiver_settings(**receiver)))
+        p["pilot_schedule"] = schedule
+
+    options = {}
+    for key, value in (p.get("receiver_options") or {}).items():
+        if key not in RECEIVER_OPTIONS:
+            raise ValueError("unknown receiver option " + key)
+        options[RECEIVER_OPTIONS[key]] = value
+    if options.get("mimo_cma_radius") == "auto":
+        sent = p["pilot_period"] if entry and p["pilot_send"] else None
+        options["mimo_cma_radius"] = pilot.cma_radius(p["modulation"], p["entropy"] or pilot.ENTROPY_MAX, sent)
+    p["model_options"] = options
+
+
+def model_settings(p, s):
+    """Model receiver settings s with the pilot unit and the receiver options of p."""
+    s = dict(s)
+    s.update(p.get("model_options", {}))
+    if p.get("pilot_schedule"):
+        s["pilot_schedule"] = p["pilot_schedule"]
+    return s
+
+
+def pilot_keys(p):
+    """config.txt keys of the pilot unit: its settings from word 0 and every change."""
+    if not p.get("pilot_schedule"):
+        return []
+    first = p["pilot_schedule"][0][1]
+    rows = [("pilot_send", int(p["pilot_send"]))]
+    rows += [("pilot_" + key, int(first[key])) for key in ("enable", "period", "dwell", "threshold")]
+    rows.append(("pilot_half_window", first["half_window_written"]))
+    for q, name in enumerate("xy"):
+        rows += [("pilot_seq_%s_%d" % (name, i), to_signed32(v))
+                 for i, v in enumerate(pilot.sequence_words(first["sequences"][q]))]
+    changes = p["pilot_schedule"][1:]
+    rows.append(("pilot_changes", len(changes)))
+    for i, (clock, s) in enumerate(changes):
+        rows.append(("pilot_change_%d_clock" % i, clock))
+        rows += [("pilot_change_%d_%s" % (i, key), int(s[key])) for key in ("enable", "period", "dwell",
+                                                                           "threshold")]
+        rows.append(("pilot_change_%d_half_window" % i, s["half_window_written"]))
+    return rows
+
+
+def option_keys(p):
+    """config.txt keys of the receiver options, where the definition sets any."""
+    if not p.get("receiver_options"):
+        return []
+    o = p["model_options"]
+    radius = o.get("mimo_cma_radius")
+    return [
+        ("cma_radius_e4", -1 if radius is None else int(round(float(radius) * 1e4))),
+        ("grad_advance", int(o.get("mimo_grad_advance", 0))),
+        ("update_delay", int(o.get("mimo_update_delay", -1))),
+        ("foe_ring_select", int(o.get("foe_ring_select", 0))),
+    ]
 
 
 def resolve_link(p, definition):
@@ -359,6 +518,8 @@ def config_lines(p, wave_points, expect_slips, run_slips):
              ("dbp_scale_clock", p["dbp_scale_clock"])]
     rows += p.get("lock_keys", [])
     rows += p.get("drift_keys", [])
+    rows += pilot_keys(p)
+    rows += option_keys(p)
     rows += [("reg_" + name, to_signed32(p["regs"][name])) for name in REGISTER_ORDER]
     return ["%s %d" % (k, v) for k, v in rows]
 

@@ -122,6 +122,20 @@ def quadrant_changes(z, first, last, tx, tx_k0):
     return changes
 
 
+def word_quadrants(z, first, last, tx, tx_k0):
+    """Quadrant of every word first..last of one output polarization against its aligned
+    transmitted symbols, 0 at the transmitted phase. Returns (tx_pol, delay, quadrants)."""
+    lo = SYMS * first
+    hi = SYMS * (last + 1)
+    if lo < 0 or hi > z.size or hi <= lo:
+        raise ScoreError("words %d..%d outside the run" % (first, last))
+    q, delay, _, _ = align_polarization(z[lo:hi], lo, tx, tx_k0)
+    start = lo - delay - tx_k0
+    t = tx[q, start:start + hi - lo]
+    corr = np.sum((t * np.conj(z[lo:hi])).reshape(-1, SYMS), axis=1)
+    return q, delay, np.round(np.angle(corr) / (np.pi / 2)).astype(np.int64) % 4
+
+
 def windows_snr(z, windows, tx, tx_k0):
     out = []
     for first, last in windows:
