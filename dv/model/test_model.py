@@ -18,6 +18,7 @@ import dbp  # noqa: E402
 import fiber  # noqa: E402
 import fftref  # noqa: E402
 import gen  # noqa: E402
+import pilot  # noqa: E402
 import probe  # noqa: E402
 import receiver as rx  # noqa: E402
 import scenario as scn  # noqa: E402
@@ -605,6 +606,311 @@ def test_dbp_gain_end_to_end():
         bad = os.path.join(tmp, "turned.txt")
         open(bad, "w").write("\n".join(turned) + "\n")
         assert score.main(["score", bad, folder, "0"]) == 1
+
+
+# ----------------------------------------------------------------------------
+# Shaping and pilots
+# ----------------------------------------------------------------------------
+def pilot_stream(rng, words, period, starts, esn0_db, entropy=3.2, delays=(0, 0), exchange=False,
+                 linewidth_hz=0.0, freq_hz=0.0, send=True, segments=None):
+    """Derotator output of a link with a perfect equalizer: output q carries transmitted
+    polarization q (the other one where exchanged) delayed by delays[q] symbols, with a
+    common carrier phase, offset and Wiener phase noise, at Es/N0 over the stream's power.
+    Returns the output and the transmitted symbols aligned with it."""
+    margin = 256
+    n = words * ch.SYMS
+    k_index = np.arange(-margin, n + margin)
+    tx = np.stack([pilot.shaped_symbols(rng, k_index.size, entropy) for _ in range(2)])
+    if send:
+        segments = segments or [(-(1 << 62), starts, pilot.DEFAULT_SEQUENCES)]
+        pilot.insert_pilots(tx, k_index, np.ones(k_index.size, dtype=np.int8), period, segments)
+    sent = np.empty((2, n), dtype=complex)
+    for q in range(2):
+        sent[q] = tx[q ^ int(exchange), np.arange(n) - delays[q] + margin]
+    phase = rng.uniform(-np.pi, np.pi) + 2 * np.pi * freq_hz / ch.RS * np.arange(n)
+    if linewidth_hz > 0:
+        phase = phase + np.cumsum(rng.standard_normal(n) * np.sqrt(2 * np.pi * linewidth_hz / ch.RS))
+    out = sent * np.exp(1j * phase)[None, :]
+    sigma = np.sqrt(np.mean(np.abs(out) ** 2) * 10 ** (-esn0_db / 10) / 2)
+    return out + sigma * (rng.standard_normal(out.shape) + 1j * rng.standard_normal(out.shape)), sent
+
+
+def run_pilot_unit(v, schedule):
+    words = v.shape[1] // ch.SYMS
+    unit = pilot.PilotUnit(v, schedule, words)
+    for w in range(words):
+        unit.word(w)
+    return unit
+
+
+def phase_search(y, schedule=None, mode=ch.MOD_16QAM):
+    """The back end's phase search, and the pilot unit where a schedule is given, on
+    derotated symbols."""
+    words = y.shape[1] // ch.SYMS
+    s = settings(BPS_CTRL=0x1C0F, FOE_CTRL=0x6, MODE=mode)
+    s["pilot_schedule"] = schedule
+    be = rx.BackEnd(s, y.shape[1], np.full(words, mode, dtype=np.int8))
+    be.y[:] = y
+    be.foe_rot[:] = 1.0
+    if schedule:
+        be.v[:] = y
+    for w in range(words):
+        if schedule:
+            be.pilot.word(w)
+        if w >= 1:
+            be.search_word(w - 1)
+    be.search_word(words - 1)
+    return be
+
+
+def word_quadrants(z, sent):
+    corr = np.sum((sent * np.conj(z)).reshape(2, -1, ch.SYMS), axis=2)
+    return np.round(np.angle(corr) / (np.pi / 2)).astype(np.int64) % 4
+
+
+def test_shaping_entropy():
+    rng = np.random.default_rng(91)
+    previous = np.inf
+    for target in (3.2, 3.4, 3.6, 3.8, 4.0):
+        nu = pilot.mb_parameter(target)
+        assert 0.0 <= nu < previous
+        previous = nu
+        assert abs(pilot.entropy_bits(nu) - target) < 0.01
+        # The drawn symbols carry the same entropy
+        symbols = pilot.shaped_symbols(rng, 200000, target)
+        _, counts = np.unique(np.round(symbols * pilot.GRID_SCALE), return_counts=True)
+        freq = counts / counts.sum()
+        drawn = -np.sum(freq * np.log2(freq))
+        assert abs(drawn - target) < 0.01, "entropy %.3f drawn for %.2f" % (drawn, target)
+    for bad in (3.0, 4.1):
+        try:
+            scn.resolve({"name": "s", "seed": 1, "clocks": 100, "score_windows": [], "modulation": "16qam",
+                         "shaping": {"entropy": bad}})
+        except ValueError:
+            continue
+        raise AssertionError("entropy %.1f was accepted" % bad)
+
+
+def test_shaping_fourth_power():
+    shaped = pilot.fourth_power_ratio(3.2)
+    uniform = pilot.fourth_power_ratio(4.0)
+    assert abs(uniform - 0.68) < 0.005 and abs(shaped - 0.15) < 0.01, (uniform, shaped)
+    assert shaped < uniform / 4
+    rng = np.random.default_rng(92)
+    s = pilot.shaped_symbols(rng, 400000, 3.2)
+    drawn = abs(np.mean(s ** 4)) / np.mean(np.abs(s) ** 2) ** 2
+    assert abs(drawn - shaped) < 0.01
+    # Godard radius of the stream: uniform 16QAM, and shaped with one corner pilot in 32
+    assert abs(pilot.cma_radius(ch.MOD_16QAM) - 1.32) < 1e-9
+    e2, e4, _ = pilot.moments(pilot.shaped_probabilities(3.2), pilot.GRID / pilot.GRID_SCALE)
+    expect = (31 * e4 + 1.8 ** 2) / (31 * e2 + 1.8)
+    assert abs(pilot.cma_radius(ch.MOD_16QAM, 3.2, 32) - expect) < 1e-12
+    print("      |E[s^4]|/E[|s|^2]^2 %.3f at 3.2 bits, %.3f uniform; CMA radius %.3f at 3.2 bits, P = 32"
+          % (shaped, uniform, expect))
+
+
+def test_pilot_insertion():
+    figures = pilot.correlation_figures(pilot.DEFAULT_SEQUENCES)
+    assert abs(figures["peak"] - 64) < 1e-9
+    assert max(figures["auto_x"], figures["auto_y"], figures["cross"]) < 10.5, figures
+    rng = np.random.default_rng(93)
+    k_index = np.arange(-100, 9000)
+    mod = np.where(k_index < 4000, ch.MOD_16QAM, ch.MOD_QPSK).astype(np.int8)
+    sym = ch.transmit_symbols(rng, k_index.size, mod, 3.2)
+    seq = list(pilot.DEFAULT_SEQUENCES)
+    segments = [(-(1 << 62), [70, 1000], seq), (6400, [5, 9], seq[::-1])]
+    mask = pilot.insert_pilots(sym, k_index, mod, 16, segments)
+    for pol, (start, later) in enumerate(((70, 5), (1000, 9))):
+        ks = k_index[mask[pol]]
+        before = ks[ks < 6400]
+        assert np.all((before - start) % 16 == 0) and np.all(np.diff(before) == 16)
+        assert np.all((ks[ks >= 6400] - later) % 16 == 0)
+        # Element ((k - start) / 16) mod 64 of the sequence, on the 16QAM corners, then QPSK
+        k = 70 + 16 * 3 if pol == 0 else 1000 - 16 * 5
+        value = sym[pol, k - k_index[0]]
+        element = ((k - start) // 16) % 64
+        assert np.isclose(value, np.sqrt(1.8) * pilot.sequence_points(seq[pol])[element])
+        k = later + 16 * 400
+        element = ((k - later) // 16) % 64
+        assert np.isclose(sym[pol, k - k_index[0]], pilot.sequence_points(seq[1 - pol])[element])
+    assert np.count_nonzero(mask) == sum(np.count_nonzero(mask[q]) for q in range(2))
+
+
+def test_pilot_acquisition():
+    # Outputs exchanged and a few symbols apart, laser phase noise and a small offset
+    rng = np.random.default_rng(94)
+    dwell = 1
+    for period in pilot.PERIODS:
+        bound = dwell * period * period + period
+        words = bound + 2 * period
+        starts = [int(v) for v in rng.integers(0, 64 * period, 2)]
+        delays = (3, -2)
+        v, _ = pilot_stream(rng, words, period, starts, 18.0, delays=delays, exchange=True,
+                            linewidth_hz=2e5, freq_hz=2e7)
+        unit = run_pilot_unit(v, [(0, pilot.receiver_settings(period=period, dwell=dwell))])
+        for q in range(2):
+            status = unit.status(q)
+            expect = pilot.expected_lock(starts[1 - q], delays[q], period)
+            found = (status.get("position"), status.get("shift"))
+            assert status["state"] == "LOCKED" and found == expect, (period, q, status, expect)
+            assert status["sequence"] == 1 - q and status["exchanged"] == 1
+            lock = unit.first_lock_word(q)
+            assert 0 < lock <= bound, "P = %d locked at word %d, bound %d" % (period, lock, bound)
+        print("      P = %d: locked at word %d and %d (scan and verify %d words)"
+              % (period, unit.first_lock_word(0), unit.first_lock_word(1), bound))
+
+
+def test_pilot_no_lock_without_pilots():
+    # Several scans of a link without pilots: never locked, so the phase stays exactly zero
+    # and the receiver's symbols are those of the blind receiver bit for bit
+    rng = np.random.default_rng(95)
+    period = 16
+    scans = 6
+    words = scans * (period * period + period)
+    y, _ = pilot_stream(rng, words, period, [0, 0], 18.0, send=False, linewidth_hz=2e5)
+    schedule = [(0, pilot.receiver_settings(period=period))]
+    with_unit = phase_search(y, schedule)
+    blind = phase_search(y)
+    unit = with_unit.pilot
+    verifies = [info for _, _, name, info in unit.events if name == "verify"]
+    assert len(verifies) >= 2 * (scans - 1)
+    assert not np.any(unit.state_trace == pilot.STATE_LOCKED)
+    assert not np.any(unit.phase)
+    assert np.array_equal(with_unit.z, blind.z) and with_unit.slips == blind.slips
+    ratio = max(info["ratio"] for info in verifies)
+    assert ratio < pilot.PEAK_RATIO
+    print("      %d scans, no lock, highest peak over mean %.2f against %.1f"
+          % (len(verifies) // 2, ratio, pilot.PEAK_RATIO))
+
+
+def test_pilot_sequence_change_at_m0():
+    # The transmitter exchanges its sequences at word 700: a lock loss, the held phase, then
+    # a new lock on the other sequence, reported as exchanged. With M = 0 the pilot error
+    # leaves the pilot under test out, so the change is seen. The phase search takes over
+    # from the held phase and counts no slip.
+    rng = np.random.default_rng(96)
+    period = 16
+    words = 1400
+    seq = list(pilot.DEFAULT_SEQUENCES)
+    segments = [(-(1 << 62), [40, 300], seq), (700 * ch.SYMS, [40, 300], seq[::-1])]
+    y, sent = pilot_stream(rng, words, period, None, 18.0, segments=segments, linewidth_hz=2e5)
+    be = phase_search(y, [(0, pilot.receiver_settings(period=period, half_window=0))])
+    unit = be.pilot
+    first = max(unit.first_lock_word(q) for q in range(2))
+    again = max(unit.first_lock_word(q, 700) for q in range(2))
+    quadrants = word_quadrants(be.z, sent)
+    assert not np.any(quadrants[:, first:700]) and not np.any(quadrants[:, again:])
+    assert not any(n >= ch.SYMS * first for n in be.slip_symbols)
+    # Until the failing frame ends the unit tracks the other polarization's pilots, so the
+    # phase that it holds is not the transmitted one
+    print("      loss at word %d, new lock at word %d, %d of %d words between off the transmitted phase"
+          % (min(w for w, _, name, _ in unit.events if name == "loss"), again, np.count_nonzero(quadrants[:, 700:again]), 2 * (again - 700)))
+    for q in range(2):
+        names = [(w, name) for w, pol, name, _ in unit.events if pol == q and name in ("lock", "loss")]
+        assert [name for _, name in names] == ["lock", "loss", "lock"], names
+        loss = names[1][0]
+        assert 700 < loss <= 700 + 2 * period
+        status = unit.status(q)
+        assert status["state"] == "LOCKED" and status["sequence"] == 1 - q and status["exchanged"] == 1
+        assert status["losses"] == 1
+        # Phase held from the loss to the new lock
+        held = unit.phase[q, ch.SYMS * loss:ch.SYMS * names[2][0]]
+        assert np.all(held == held[0]) and held[0] == unit.phase[q, ch.SYMS * loss - 1]
+
+
+def test_pilot_phase_noise_slips():
+    # PS-16QAM at Es/N0 = 10 dB with 200 kHz of laser linewidth: the blind phase search
+    # slips, the pilot receiver keeps the transmitted phase in every locked word
+    rng = np.random.default_rng(97)
+    period = 16
+    words = 800
+    y, sent = pilot_stream(rng, words, period, [100, 600], 10.0, linewidth_hz=2e5)
+    blind = phase_search(y)
+    aided = phase_search(y, [(0, pilot.receiver_settings(period=period, half_window=3))])
+    unit = aided.pilot
+    lock = max(unit.first_lock_word(q) for q in range(2))
+    assert 0 < lock <= period * period + period
+    blind_slips = int(np.count_nonzero(np.diff(word_quadrants(blind.z, sent)[:, lock:], axis=1)))
+    counted = sum(1 for n in blind.slip_symbols if n >= ch.SYMS * lock)
+    assert blind_slips >= 1 and counted >= 1
+    turned = word_quadrants(aided.z, sent)[:, lock:]
+    assert not np.any(turned), "%d locked words off the transmitted phase" % np.count_nonzero(turned)
+    assert np.all(unit.locked[:, lock:])
+    assert all(unit.status(q)["losses"] == 0 for q in range(2))
+    assert not any(n >= ch.SYMS * lock for n in aided.slip_symbols)
+    err = aided.z[:, ch.SYMS * lock:] - sent[:, ch.SYMS * lock:]
+    snr = 10 * np.log10(np.mean(np.abs(sent[:, ch.SYMS * lock:]) ** 2) / np.mean(np.abs(err) ** 2))
+    print("      blind: %d slips, %d counted; pilots: locked at word %d, no slip, %.2f dB"
+          % (blind_slips, counted, lock, snr))
+
+
+def foe_residuals(y, ring_select, avg_log2):
+    """Every step estimate of the frequency estimator on the equalizer output y, in Hz."""
+    words = y.shape[1] // ch.SYMS
+    s = settings(FOE_CTRL=0x100 | avg_log2, MODE=1)
+    s["foe_ring_select"] = ring_select
+    be = rx.BackEnd(s, y.shape[1], np.ones(words, dtype=np.int8))
+    wx = np.zeros((ch.SYMS, rx.MIMO_TAPS), dtype=complex)
+    wy = np.zeros_like(wx)
+    steps = []
+    for c in range(words):
+        wx[:, rx.MIMO_CENTER] = y[0, ch.SYMS * c:ch.SYMS * c + ch.SYMS]
+        wy[:, rx.MIMO_CENTER] = y[1, ch.SYMS * c:ch.SYMS * c + ch.SYMS]
+        count = len(be.foe_pending)
+        be.filter_word(c, wx, wy)
+        if len(be.foe_pending) > count:
+            steps.append(be.foe_pending[-1][1])
+    return np.array(steps) / (2 * np.pi) * ch.RS
+
+
+def test_foe_ring_select():
+    # PS-16QAM at 3.2 bits with pilots at P = 64 and Es/N0 = 18 dB at both capture edges
+    rng = np.random.default_rng(98)
+    limit = ch.RS / (4 * 64)
+    for offset in (2e9, -2e9):
+        y, _ = pilot_stream(rng, 4096, 64, [0, 0], 18.0, linewidth_hz=2e5, freq_hz=offset)
+        ring = np.abs(foe_residuals(y, 1, 8) - offset)
+        every = np.abs(foe_residuals(y, 0, 8) - offset)
+        assert ring.size == 16 and np.max(ring) < limit, np.max(ring)
+        # Over all symbols the estimate leaves the interpolation's reach
+        assert np.max(every) > limit
+        print("      %+.0f GHz: ring select within %.1f MHz (limit %.1f MHz), all symbols %.0f MHz"
+              % (offset / 1e9, np.max(ring) / 1e6, limit / 1e6, np.max(every) / 1e6))
+
+
+def test_pilot_scenario_end_to_end():
+    # A definition asks for shaping, pilots and the receiver options. Pilot mode is switched on
+    # at word 1300, after the equalizer has entered DD mode, and both outputs lock where the
+    # transmitter put their pilots
+    definition = {"name": "ps", "seed": 99, "clocks": 1900, "modulation": "16qam", "esn0_db": 18.0,
+                  "disp_ps_nm": 2000, "rotation": "identity", "freq_offset_hz": 3e8,
+                  "shaping": {"entropy": 3.2},
+                  "pilot": {"period": 16, "receiver": {"enable": 0, "half_window": 7},
+                            "receiver_changes": [{"clock": 1300, "enable": 1}]},
+                  "receiver_options": {"cma_radius": "auto", "grad_advance": 1, "foe_ring_select": 1},
+                  "score_windows": [[1600, 1890]],
+                  "registers": dict(SCENARIO_REGISTERS, FOE_CTRL=0x108, BPS_CTRL=0x1C0F,
+                                    MIMO_UPDATES=0x00200020)}
+    with tempfile.TemporaryDirectory() as tmp:
+        folder = os.path.join(tmp, "ps")
+        results, res = gen.build(definition, folder)
+        config = scn.read_keys(os.path.join(folder, "config.txt"))
+        model = scn.read_keys(os.path.join(folder, "model.txt"))
+    assert config["pilot_period"] == 16 and config["pilot_enable"] == 0 and config["pilot_changes"] == 1
+    assert config["pilot_change_0_clock"] == 1300 and config["pilot_change_0_enable"] == 1
+    assert config["foe_ring_select"] == 1 and config["grad_advance"] == 1
+    assert abs(config["cma_radius_e4"] - 1e4 * pilot.cma_radius(ch.MOD_16QAM, 3.2, 16)) < 1
+    seq = [(config["pilot_seq_x_%d" % i] & 0xFFFFFFFF) << (32 * i) for i in range(4)]
+    assert sum(seq) == pilot.DEFAULT_SEQUENCES[0]
+    unit = res["pilot"]
+    assert not np.any(unit.phase[:, :ch.SYMS * 1300]) and not np.any(unit.locked[:, :1300])
+    for q, row in enumerate(results["pilot"]):
+        assert row["match"] == 1 and row["state"] == "LOCKED", row
+        assert row["lock_word"] == 1300 + 16 * 16 + 16 and row["turned_words"] == 0 and row["losses"] == 0
+        assert model["pilot_lock_word_%d" % q] == row["lock_word"] and model["pilot_match_%d" % q] == 1
+    assert results["windows"][0]["slips"] == 0
+    print("      locked at word %d, %.2f dB at Es/N0 18 dB" % (results["pilot"][0]["lock_word"],
+                                                            results["windows"][0]["snr_db"]))
 
 
 TESTS = [v for k, v in sorted(globals().items()) if k.startswith("test_") and callable(v)]
