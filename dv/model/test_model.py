@@ -844,6 +844,24 @@ def test_pilot_phase_noise_slips():
           % (blind_slips, counted, lock, snr))
 
 
+def test_pilot_offset_reach():
+    # The estimate that leaves pilot k out sums cos(m * a) over m = 1 to M for a phase step a
+    # per pilot, which changes sign at a = pi / (M + 1). A residual offset below
+    # Rs / (2 (M + 1) P) locks, one above it fails every pilot and never locks.
+    rng = np.random.default_rng(100)
+    for period, half in ((32, 3), (16, 7), (64, 1)):
+        reach = ch.RS / (2 * (half + 1) * period)
+        for fraction, locks in ((0.9, True), (1.1, False)):
+            words = period * period + 5 * period
+            v, _ = pilot_stream(rng, words, period, [10, 20], 18.0, freq_hz=fraction * reach)
+            unit = run_pilot_unit(v, [(0, pilot.receiver_settings(period=period, half_window=half))])
+            assert (unit.first_lock_word(0) > 0) == locks, (period, half, fraction)
+            if locks:
+                assert unit.status(0)["state"] == "LOCKED" and unit.status(0)["losses"] == 0
+            else:
+                assert min(errors for _, _, errors in unit.frame_errors[0]) > 60
+
+
 def foe_residuals(y, ring_select, avg_log2):
     """Every step estimate of the frequency estimator on the equalizer output y, in Hz."""
     words = y.shape[1] // ch.SYMS
