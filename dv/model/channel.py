@@ -137,13 +137,19 @@ def haar_unitary(rng):
 # ----------------------------------------------------------------------------
 # Channel
 # ----------------------------------------------------------------------------
-def transmit_symbols(rng, count, modulation_of, entropy=None):
-    # modulation_of: per-symbol modulation array; entropy, where given, shapes 16QAM
+def transmit_symbols(rng, count, modulation_of, entropy=None, shaped=None):
+    # modulation_of: per-symbol modulation array; entropy, where given, shapes 16QAM, and
+    # shaped, where given, marks the symbols that are shaped (the rest are uniform)
     sym = np.empty((2, count), dtype=complex)
     for pol in range(2):
         for mod in (MOD_QPSK, MOD_16QAM):
             sel = modulation_of == mod
             if mod == MOD_16QAM and entropy is not None:
+                if shaped is not None:
+                    start = sel & ~shaped
+                    pts = constellation(mod)
+                    sym[pol, start] = pts[rng.integers(0, pts.size, np.count_nonzero(start))]
+                    sel = sel & shaped
                 sym[pol, sel] = pilot.shaped_symbols(rng, np.count_nonzero(sel), entropy)
                 continue
             pts = constellation(mod)
@@ -192,7 +198,10 @@ def generate(p, rng):
     if p["link"]:
         sym, sig, link_info = fiber.received_field(p, q, k_index)
     else:
-        sym = transmit_symbols(rng, count, modulation_of, p.get("entropy"))
+        shaped = None
+        if p.get("shaping_from_clock") is not None:
+            shaped = k_index >= SYMS * p["shaping_from_clock"]
+        sym = transmit_symbols(rng, count, modulation_of, p.get("entropy"), shaped)
         if p.get("pilot_send"):
             pilot_mask = pilot.insert_pilots(sym, k_index, modulation_of, p["pilot_period"],
                                              p["pilot_segments"])

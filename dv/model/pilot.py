@@ -94,9 +94,10 @@ SEQUENCE_LENGTH = 64
 SEQUENCE_BITS = 2 * SEQUENCE_LENGTH
 PERIODS = (16, 32, 64)
 
-# Differential sequences with a periodic autocorrelation sidelobe and a
-# cross-correlation of at most 10.2 against a peak of 64
-DEFAULT_SEQUENCES = (0x786DD0049BF203C9DA34FAC6EAD1408A, 0x30FC4E631396D943B9F50421D0C9A643)
+# Reset values of PILOT_SEQ_X3..X0 and PILOT_SEQ_Y3..Y0. Their differential sequences have
+# periodic autocorrelation sidelobes of 10.0 and 8.9 and a cross-correlation of at most 10.0
+# against a peak of 64.
+DEFAULT_SEQUENCES = (0xCB5AA4935DF5A3247AE60C8B8E889CE8, 0xEAF558AC2604457371FDDEB8846E45A8)
 
 
 def sequence_points(value):
@@ -186,22 +187,26 @@ STATE_LOCKED = 3
 STATE_NAMES = ("OFF", "SEARCH", "VERIFY", "LOCKED")
 
 LOOK_AHEAD_SYMBOLS = 128
-PEAK_RATIO = 6.0
+PILOT_GAP = 24
+PEAK_RATIO = 5.0
 STEP_LIMIT = 0.75 * np.pi
+THRESHOLD_MAX = 15
 
 
-def receiver_settings(enable=1, period=32, half_window=3, dwell=1, threshold=8,
+def receiver_settings(enable=1, period=32, half_window=1, dwell=1, threshold=8,
                       peak_ratio=PEAK_RATIO, step_limit=STEP_LIMIT, sequences=DEFAULT_SEQUENCES,
                       bps_pilot_mode=1):
     """Settings of the pilot unit. The half window M is clamped to 128/P - 1, so that
-    (M + 1) P stays within the look-ahead, as at COMMIT."""
+    (M + 1) P stays within the look-ahead, as the register write does."""
     period = int(period)
     if period not in PERIODS:
         raise ValueError("pilot period %d not in %s" % (period, PERIODS))
     if not 1 <= int(dwell) <= 8:
         raise ValueError("dwell of %d frames outside 1 to 8" % int(dwell))
-    if int(half_window) < 0 or int(threshold) < 0:
-        raise ValueError("negative pilot half window or threshold")
+    if int(half_window) < 0:
+        raise ValueError("negative pilot half window")
+    if not 0 <= int(threshold) <= THRESHOLD_MAX:
+        raise ValueError("pilot error threshold %d outside 0 to %d" % (int(threshold), THRESHOLD_MAX))
     return {
         "enable": int(bool(enable)),
         "period": period,
@@ -216,8 +221,26 @@ def receiver_settings(enable=1, period=32, half_window=3, dwell=1, threshold=8,
     }
 
 
+def _pilot_fields(settings):
+    return None if settings is None else {k: v for k, v in settings.items() if k != "half_window_written"}
+
+
+def offset_reach(period, half_window):
+    """Residual frequency offset, as a fraction of the symbol rate, at which the pilot errors
+    fail every pilot: the leave-one-out estimate turns over at a step of pi / (M + 1) per
+    pilot, and at M = 0 the neighbours' mean wraps at a quarter turn."""
+    return 1.0 / (2 * max(int(half_window) + 1, 2) * int(period))
+
+
 def wrap(phase):
     return (phase + np.pi) % (2 * np.pi) - np.pi
+
+
+def magnitude(value):
+    """The scan's magnitude, max plus three eighths of min of the component magnitudes."""
+    x = np.abs(np.real(value))
+    y = np.abs(np.imag(value))
+    return np.maximum(x, y) + 0.375 * np.minimum(x, y)
 
 
 # ----------------------------------------------------------------------------
@@ -228,10 +251,12 @@ class _Polarization:
         self.state = STATE_OFF
         self.ever_locked = False
         self.held = 0.0
+        self.scan_start = None
         self.position = 0
         self.dwell_start = 0
         self.acc = np.zeros((2, SEQUENCE_LENGTH), dtype=complex)
         self.best = None
+        self.pending = None
         self.candidate = None
         self.frame_start = 0
         self.errors = 0
@@ -243,10 +268,12 @@ class PilotUnit:
 
     v is the derotated symbol array [2, words * 64], which the caller fills at least two
     words ahead of the word asked for. schedule lists (word, settings or None), the
-    settings in force from that word at the rotation stage. Each change restarts
+    settings in force from that word at the rotation stage. A change of any field restarts
     acquisition. phase[q, n] is the phase that the unit removes from symbol n,
     locked[q, w] the lock flag that travels with word w, and fine[q, w] that flag where
-    the phase search runs in pilot mode."""
+    the phase search runs in pilot mode. The states follow the unit's rules word by word:
+    a scan starts PILOT_GAP words after a restart or a failed frame, and its best candidate
+    is judged PILOT_GAP words after its last word."""
 
     def __init__(self, v, schedule, words):
         self.v = v
@@ -265,34 +292,44 @@ class PilotUnit:
     # Settings and restarts
     def _apply_schedule(self, w):
         while self.next_change < len(self.schedule) and self.schedule[self.next_change][0] <= w:
-            self.settings = self.schedule[self.next_change][1]
+            settings = self.schedule[self.next_change][1]
             self.next_change += 1
+            if _pilot_fields(settings) == _pilot_fields(self.settings):
+                continue
+            self.settings = settings
             for pol in range(2):
-                self._restart(pol, w, keep_phase=False)
+                self._restart(pol, w)
 
     def _enabled(self):
         return self.settings is not None and self.settings["enable"]
 
-    def _restart(self, pol, w, keep_phase):
+    def _restart(self, pol, w):
         st = self.pols[pol]
-        if not keep_phase:
-            st.ever_locked = False
-            st.held = 0.0
+        st.ever_locked = False
+        st.held = 0.0
         st.state = STATE_SEARCH if self._enabled() else STATE_OFF
-        st.position = 0
-        st.dwell_start = w
-        st.acc[:] = 0
-        st.best = None
+        st.scan_start = w + PILOT_GAP if self._enabled() else None
+        st.pending = None
+        st.candidate = None
+        st.errors = 0
+
+    def _search_again(self, pol, w):
+        st = self.pols[pol]
+        st.state = STATE_SEARCH
+        st.scan_start = w + PILOT_GAP
         st.candidate = None
         st.errors = 0
 
     # Pilots around a word for one candidate
-    def _pilots(self, pol, w, position, shift, sequence):
+    def _pilots(self, pol, w, candidate):
         """Theta and the error count of the candidate's pilots for word w. Returns
-        (theta of pilots k_lo .. k_hi, k_lo, errors of the word's own pilots)."""
+        (theta of pilots k_lo .. k_hi, k_lo, errors of the word's own pilots). Pilots in
+        words before the candidate's first word are not tracked and add nothing."""
         s = self.settings
         period = s["period"]
         half = s["half_window"]
+        position = candidate["position"]
+        shift = candidate["shift"]
         n0 = ch.SYMS * w
         k_lo = (n0 - position) // period
         k_in = -((position - n0) // period)
@@ -301,22 +338,26 @@ class PilotUnit:
         k_from = min(k_lo, k_in - 1)
         k = np.arange(k_from - half, k_hi + half + 1)
         n = position + k * period
-        inside = (n >= 0) & (n < self.symbols)
-        points = sequence_points(s["sequences"][sequence])
-        r = np.where(inside, self.v[pol, np.clip(n, 0, self.symbols - 1)], 0.0)
+        tracked = (n >= ch.SYMS * candidate["first_word"]) & (n < self.symbols)
+        points = sequence_points(s["sequences"][candidate["sequence"]])
+        r = np.where(tracked, self.v[pol, np.clip(n, 0, self.symbols - 1)], 0.0)
         z = r * np.conj(points[(k + shift) % SEQUENCE_LENGTH])
         window = np.convolve(z, np.ones(2 * half + 1), mode="valid")
         theta = np.angle(window)
-        # window[j] is centered on pilot k_from + j
+        # window[j] is centered on pilot k_from + j, tracked[j + half] says whether it is tracked
 
         own = np.arange(k_in, k_last + 1) - k_from
+        here = tracked[own + half]
+        before = tracked[own + half - 1]
         if half > 0:
             estimate = np.angle(window[own] - z[own + half])
+            quadrant = here & (np.abs(wrap(np.angle(z[own + half]) - estimate)) > np.pi / 4)
         else:
+            after = tracked[own + half + 1]
             estimate = theta[own - 1] + wrap(theta[own + 1] - theta[own - 1]) / 2.0
-        quadrant = np.abs(wrap(np.angle(z[own + half]) - estimate)) > np.pi / 4
-        step = np.abs(wrap(theta[own + 1] - theta[own])) > s["step_limit"]
-        errors = int(np.count_nonzero(quadrant) + np.count_nonzero(step))
+            quadrant = here & before & after & (np.abs(wrap(theta[own] - estimate)) > np.pi / 4)
+        step = here & before & (np.abs(wrap(theta[own] - theta[own - 1])) > s["step_limit"])
+        errors = int(np.count_nonzero(quadrant | step))
         return theta[k_lo - k_from:], k_lo, errors
 
     def _track(self, theta, k_lo, position, w):
@@ -332,6 +373,11 @@ class PilotUnit:
         s = self.settings
         st = self.pols[pol]
         period = s["period"]
+        if w == st.scan_start:
+            st.position = 0
+            st.dwell_start = w
+            st.acc[:] = 0
+            st.best = None
         n = ch.SYMS * w + (st.position - ch.SYMS * w) % period + period * np.arange(ch.SYMS // period)
         prev = n - period
         use = prev >= ch.SYMS * st.dwell_start
@@ -345,7 +391,7 @@ class PilotUnit:
 
         if w != st.dwell_start + s["dwell"] * period - 1:
             return
-        mags = np.abs(st.acc)
+        mags = magnitude(st.acc)
         q, shift = np.unravel_index(int(np.argmax(mags)), mags.shape)
         peak = float(mags[q, shift])
         ratio = peak / float(np.mean(mags)) if np.mean(mags) > 0 else 0.0
@@ -356,35 +402,44 @@ class PilotUnit:
         st.position += 1
         st.dwell_start = w + 1
         if st.position == period:
-            st.candidate = st.best
-            st.state = STATE_VERIFY
-            st.frame_start = w + 1
-            st.errors = 0
-            self.events.append((w + 1, pol, "verify", dict(st.candidate)))
+            st.pending = (w + PILOT_GAP, dict(st.best))
+            st.scan_start = None
+            self.events.append((w, pol, "scan", dict(st.best)))
 
-    def _frame_end(self, pol, w):
+    # Decisions that take effect at word w
+    def _decide(self, pol, w):
         s = self.settings
         st = self.pols[pol]
+        if st.pending is not None and st.pending[0] == w:
+            best = st.pending[1]
+            st.pending = None
+            if best["ratio"] > s["peak_ratio"]:
+                st.candidate = dict(best, first_word=w)
+                st.state = STATE_VERIFY
+                st.frame_start = w
+                st.errors = 0
+                self.events.append((w, pol, "verify", dict(st.candidate)))
+            else:
+                st.scan_start = w
+            return
+        if st.state not in (STATE_VERIFY, STATE_LOCKED) or w != st.frame_start + s["period"]:
+            return
         self.frame_errors[pol].append((st.frame_start, st.state, st.errors))
-        if st.state == STATE_VERIFY:
-            good = st.errors <= s["threshold"] and st.candidate["ratio"] > s["peak_ratio"]
-            if good:
-                st.state = STATE_LOCKED
+        if st.errors <= s["threshold"]:
+            if st.state == STATE_VERIFY:
                 st.ever_locked = True
                 info = dict(st.candidate, errors=st.errors, exchanged=int(st.candidate["sequence"] != pol))
-                self.events.append((w + 1, pol, "lock", info))
-            else:
-                self.events.append((w + 1, pol, "verify_fail",
-                                    {"errors": st.errors, "ratio": st.candidate["ratio"]}))
-                self._restart(pol, w + 1, keep_phase=True)
-                return
-        elif st.errors > s["threshold"]:
+                self.events.append((w, pol, "lock", info))
+            st.state = STATE_LOCKED
+            st.frame_start = w
+            st.errors = 0
+        elif st.state == STATE_VERIFY:
+            self.events.append((w, pol, "verify_fail", {"errors": st.errors}))
+            self._search_again(pol, w)
+        else:
             st.losses += 1
-            self.events.append((w + 1, pol, "loss", {"errors": st.errors}))
-            self._restart(pol, w + 1, keep_phase=True)
-            return
-        st.frame_start = w + 1
-        st.errors = 0
+            self.events.append((w, pol, "loss", {"errors": st.errors}))
+            self._search_again(pol, w)
 
     def word(self, w):
         """Phase and lock flag of word w, then the unit's pilot work on word w."""
@@ -392,24 +447,23 @@ class PilotUnit:
         sl = slice(ch.SYMS * w, ch.SYMS * w + ch.SYMS)
         for pol in range(2):
             st = self.pols[pol]
+            if self._enabled():
+                self._decide(pol, w)
             self.state_trace[pol, w] = st.state
             self.locked[pol, w] = st.state == STATE_LOCKED
             self.fine[pol, w] = self.locked[pol, w] and self.settings["bps_pilot_mode"]
             if st.state in (STATE_VERIFY, STATE_LOCKED):
-                c = st.candidate
-                theta, k_lo, errors = self._pilots(pol, w, c["position"], c["shift"], c["sequence"])
+                theta, k_lo, errors = self._pilots(pol, w, st.candidate)
                 if st.state == STATE_LOCKED:
-                    self.phase[pol, sl] = self._track(theta, k_lo, c["position"], w)
+                    self.phase[pol, sl] = self._track(theta, k_lo, st.candidate["position"], w)
                     st.held = float(self.phase[pol, ch.SYMS * w + ch.SYMS - 1])
                 elif st.ever_locked:
                     self.phase[pol, sl] = st.held
                 st.errors += errors
-                if w == st.frame_start + self.settings["period"] - 1:
-                    self._frame_end(pol, w)
             else:
                 if st.ever_locked:
                     self.phase[pol, sl] = st.held
-                if st.state == STATE_SEARCH:
+                if st.state == STATE_SEARCH and st.scan_start is not None and w >= st.scan_start:
                     self._accumulate(pol, w)
 
     def status(self, pol):
@@ -425,3 +479,9 @@ class PilotUnit:
     def first_lock_word(self, pol, after=0):
         words = [w for w, q, name, _ in self.events if q == pol and name == "lock" and w >= after]
         return words[0] if words else -1
+
+
+def acquisition_word(restart, settings):
+    """First LOCKED word after a restart whose first scan finds the pilots."""
+    period = settings["period"]
+    return restart + 2 * PILOT_GAP + settings["dwell"] * period * period + period - 1

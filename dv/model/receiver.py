@@ -41,7 +41,7 @@ POWER_LIMIT = 8.0
 RING_EDGES = (0.5236, 1.3708)
 CMA_RADIUS = {MOD_QPSK: 1.0, MOD_16QAM: 1.32}
 # Ring select of the frequency estimator: corner terms shifted down to the inner ring's weight
-FOE_CORNER_SHIFT = 6
+FOE_CORNER_SHIFT = 5
 # Words between the filtering of a word and its phase search: the pilot unit's look-ahead
 # of two words and the one word that the search window reaches into
 PILOT_LAG = 2

@@ -271,6 +271,11 @@ def resolve_pilot(p, rng):
                                                                           pilot.ENTROPY_MAX))
         p["entropy"] = entropy
         p["mb_parameter"] = pilot.mb_parameter(entropy)
+        if shaping.get("from_clock") is not None:
+            clock = int(shaping["from_clock"])
+            if not 0 < clock < p["clocks"]:
+                raise ValueError("shaping start outside the run")
+            p["shaping_from_clock"] = clock
 
     entry = p.get("pilot")
     p["pilot_schedule"] = None
@@ -325,7 +330,9 @@ def resolve_pilot(p, rng):
         options[RECEIVER_OPTIONS[key]] = value
     if options.get("mimo_cma_radius") == "auto":
         sent = p["pilot_period"] if entry and p["pilot_send"] else None
-        options["mimo_cma_radius"] = pilot.cma_radius(p["modulation"], p["entropy"] or pilot.ENTROPY_MAX, sent)
+        # The equalizer's CMA sees the uniform start where shaping starts later
+        entropy = p["entropy"] if p["entropy"] and p.get("shaping_from_clock") is None else pilot.ENTROPY_MAX
+        options["mimo_cma_radius"] = pilot.cma_radius(p["modulation"], entropy, sent)
     p["model_options"] = options
 
 

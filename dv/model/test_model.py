@@ -741,13 +741,14 @@ def test_pilot_acquisition():
     rng = np.random.default_rng(94)
     dwell = 1
     for period in pilot.PERIODS:
-        bound = dwell * period * period + period
+        settings = pilot.receiver_settings(period=period, dwell=dwell)
+        bound = pilot.acquisition_word(0, settings)
         words = bound + 2 * period
         starts = [int(v) for v in rng.integers(0, 64 * period, 2)]
         delays = (3, -2)
         v, _ = pilot_stream(rng, words, period, starts, 18.0, delays=delays, exchange=True,
                             linewidth_hz=2e5, freq_hz=2e7)
-        unit = run_pilot_unit(v, [(0, pilot.receiver_settings(period=period, dwell=dwell))])
+        unit = run_pilot_unit(v, [(0, settings)])
         for q in range(2):
             status = unit.status(q)
             expect = pilot.expected_lock(starts[1 - q], delays[q], period)
@@ -755,32 +756,34 @@ def test_pilot_acquisition():
             assert status["state"] == "LOCKED" and found == expect, (period, q, status, expect)
             assert status["sequence"] == 1 - q and status["exchanged"] == 1
             lock = unit.first_lock_word(q)
-            assert 0 < lock <= bound, "P = %d locked at word %d, bound %d" % (period, lock, bound)
-        print("      P = %d: locked at word %d and %d (scan and verify %d words)"
+            assert lock == bound, "P = %d locked at word %d, not %d" % (period, lock, bound)
+        print("      P = %d: locked at word %d and %d (acquisition word %d)"
               % (period, unit.first_lock_word(0), unit.first_lock_word(1), bound))
 
 
 def test_pilot_no_lock_without_pilots():
-    # Several scans of a link without pilots: never locked, so the phase stays exactly zero
-    # and the receiver's symbols are those of the blind receiver bit for bit
+    # Several scans of a link without pilots: no candidate passes the peak test, so none is
+    # verified, the phase stays exactly zero and the receiver's symbols are those of the blind
+    # receiver bit for bit
     rng = np.random.default_rng(95)
     period = 16
     scans = 6
-    words = scans * (period * period + period)
+    words = scans * (period * period + pilot.PILOT_GAP) + pilot.PILOT_GAP
     y, _ = pilot_stream(rng, words, period, [0, 0], 18.0, send=False, linewidth_hz=2e5)
     schedule = [(0, pilot.receiver_settings(period=period))]
     with_unit = phase_search(y, schedule)
     blind = phase_search(y)
     unit = with_unit.pilot
-    verifies = [info for _, _, name, info in unit.events if name == "verify"]
-    assert len(verifies) >= 2 * (scans - 1)
-    assert not np.any(unit.state_trace == pilot.STATE_LOCKED)
+    ends = [info for _, _, name, info in unit.events if name == "scan"]
+    assert len(ends) == 2 * scans
+    assert not any(name == "verify" for _, _, name, _ in unit.events)
+    assert not np.any(unit.state_trace >= pilot.STATE_VERIFY)
     assert not np.any(unit.phase)
     assert np.array_equal(with_unit.z, blind.z) and with_unit.slips == blind.slips
-    ratio = max(info["ratio"] for info in verifies)
+    ratio = max(info["ratio"] for info in ends)
     assert ratio < pilot.PEAK_RATIO
-    print("      %d scans, no lock, highest peak over mean %.2f against %.1f"
-          % (len(verifies) // 2, ratio, pilot.PEAK_RATIO))
+    print("      %d scans, none verified, highest peak over mean %.2f against %.1f"
+          % (len(ends) // 2, ratio, pilot.PEAK_RATIO))
 
 
 def test_pilot_sequence_change_at_m0():
@@ -826,10 +829,11 @@ def test_pilot_phase_noise_slips():
     words = 800
     y, sent = pilot_stream(rng, words, period, [100, 600], 10.0, linewidth_hz=2e5)
     blind = phase_search(y)
-    aided = phase_search(y, [(0, pilot.receiver_settings(period=period, half_window=3))])
+    settings = pilot.receiver_settings(period=period, half_window=3)
+    aided = phase_search(y, [(0, settings)])
     unit = aided.pilot
     lock = max(unit.first_lock_word(q) for q in range(2))
-    assert 0 < lock <= period * period + period
+    assert lock == pilot.acquisition_word(0, settings)
     blind_slips = int(np.count_nonzero(np.diff(word_quadrants(blind.z, sent)[:, lock:], axis=1)))
     counted = sum(1 for n in blind.slip_symbols if n >= ch.SYMS * lock)
     assert blind_slips >= 1 and counted >= 1
@@ -846,13 +850,14 @@ def test_pilot_phase_noise_slips():
 
 def test_pilot_offset_reach():
     # The estimate that leaves pilot k out sums cos(m * a) over m = 1 to M for a phase step a
-    # per pilot, which changes sign at a = pi / (M + 1). A residual offset below
-    # Rs / (2 (M + 1) P) locks, one above it fails every pilot and never locks.
+    # per pilot, which changes sign at a = pi / (M + 1), and at M = 0 the neighbours' mean
+    # wraps at a = pi / 2. A residual offset below Rs / (2 K), K = max(M + 1, 2) P, locks, one
+    # above it fails every pilot and never locks.
     rng = np.random.default_rng(100)
-    for period, half in ((32, 3), (16, 7), (64, 1)):
-        reach = ch.RS / (2 * (half + 1) * period)
+    for period, half in ((32, 3), (16, 7), (64, 1), (32, 0)):
+        reach = ch.RS * pilot.offset_reach(period, half)
         for fraction, locks in ((0.9, True), (1.1, False)):
-            words = period * period + 5 * period
+            words = period * period + 5 * period + 2 * pilot.PILOT_GAP
             v, _ = pilot_stream(rng, words, period, [10, 20], 18.0, freq_hz=fraction * reach)
             unit = run_pilot_unit(v, [(0, pilot.receiver_settings(period=period, half_window=half))])
             assert (unit.first_lock_word(0) > 0) == locks, (period, half, fraction)
@@ -883,8 +888,9 @@ def foe_residuals(y, ring_select, avg_log2):
 
 def test_foe_ring_select():
     # PS-16QAM at 3.2 bits with pilots at P = 64 and Es/N0 = 18 dB at both capture edges
+    # The residual must stay within half the pilot errors' reach, Rs / (4 K), with K = 128
     rng = np.random.default_rng(98)
-    limit = ch.RS / (4 * 64)
+    limit = ch.RS / (4 * 128)
     for offset in (2e9, -2e9):
         y, _ = pilot_stream(rng, 4096, 64, [0, 0], 18.0, linewidth_hz=2e5, freq_hz=offset)
         ring = np.abs(foe_residuals(y, 1, 8) - offset)
@@ -898,15 +904,15 @@ def test_foe_ring_select():
 
 def test_pilot_scenario_end_to_end():
     # A definition asks for shaping, pilots and the receiver options. Pilot mode is switched on
-    # at word 1300, after the equalizer has entered DD mode, and both outputs lock where the
-    # transmitter put their pilots
+    # at word 1300, after the equalizer has entered DD mode and the frequency estimator has
+    # averaged a whole period since, and both outputs lock where the transmitter put their pilots
     definition = {"name": "ps", "seed": 99, "clocks": 1900, "modulation": "16qam", "esn0_db": 18.0,
                   "disp_ps_nm": 2000, "rotation": "identity", "freq_offset_hz": 3e8,
                   "shaping": {"entropy": 3.2},
                   "pilot": {"period": 16, "receiver": {"enable": 0, "half_window": 7},
                             "receiver_changes": [{"clock": 1300, "enable": 1}]},
                   "receiver_options": {"cma_radius": "auto", "grad_advance": 1, "foe_ring_select": 1},
-                  "score_windows": [[1600, 1890]],
+                  "score_windows": [[1650, 1890]],
                   "registers": dict(SCENARIO_REGISTERS, FOE_CTRL=0x108, BPS_CTRL=0x1C0F,
                                     MIMO_UPDATES=0x00200020)}
     with tempfile.TemporaryDirectory() as tmp:
@@ -924,11 +930,59 @@ def test_pilot_scenario_end_to_end():
     assert not np.any(unit.phase[:, :ch.SYMS * 1300]) and not np.any(unit.locked[:, :1300])
     for q, row in enumerate(results["pilot"]):
         assert row["match"] == 1 and row["state"] == "LOCKED", row
-        assert row["lock_word"] == 1300 + 16 * 16 + 16 and row["turned_words"] == 0 and row["losses"] == 0
+        lock = pilot.acquisition_word(1300, pilot.receiver_settings(period=16, half_window=7))
+        assert row["lock_word"] == lock and row["turned_words"] == 0 and row["losses"] == 0
         assert model["pilot_lock_word_%d" % q] == row["lock_word"] and model["pilot_match_%d" % q] == 1
     assert results["windows"][0]["slips"] == 0
     print("      locked at word %d, %.2f dB at Es/N0 18 dB" % (results["pilot"][0]["lock_word"],
                                                             results["windows"][0]["snr_db"]))
+
+
+def test_pilot_alias_lock():
+    # +2 GHz is exactly 3 Rs / 32, so before the frequency estimate the pilots at P = 32 turn by
+    # whole turns between pilots. The unit verifies and locks on them while the symbols between
+    # them spin, which no pilot test can see: pilot mode waits for the frequency estimate.
+    rng = np.random.default_rng(101)
+    period = 32
+    settings = pilot.receiver_settings(period=period)
+    words = pilot.acquisition_word(0, settings) + 3 * period
+    starts = [100, 700]
+    v, sent = pilot_stream(rng, words, period, starts, 18.0, freq_hz=3 * ch.RS / 32)
+    unit = run_pilot_unit(v, [(0, settings)])
+    lock = pilot.acquisition_word(0, settings)
+    z = v * np.exp(-1j * unit.phase)
+    n = np.arange(ch.SYMS * lock, ch.SYMS * words)
+    for q in range(2):
+        assert unit.first_lock_word(q) == lock and unit.status(q)["losses"] == 0
+        found = (unit.status(q)["position"], unit.status(q)["shift"])
+        assert found == pilot.expected_lock(starts[q], 0, period)
+        data = n[(n - starts[q]) % period != 0]
+        corr = abs(np.sum(sent[q, data] * np.conj(z[q, data]))) / np.sum(np.abs(sent[q, data]) ** 2)
+        assert corr < 0.05, corr
+    print("      locked at word %d with the data spinning" % lock)
+
+
+def test_pilot_shaped_uniform_start():
+    # A rotation on which CMA leaves shaped 16QAM at 3.2 bits mixed: with uniform symbols until
+    # the equalizer is decision directed, both outputs separate and follow the shaped signal
+    definition = {"name": "start", "seed": 2101, "clocks": 5000, "modulation": "16qam", "esn0_db": 18.0,
+                  "disp_ps_nm": 6000, "freq_offset_hz": 1e9, "score_windows": [[4000, 4990]],
+                  "shaping": {"entropy": 3.2, "from_clock": 3000},
+                  "receiver_options": {"cma_radius": "auto", "grad_advance": 1, "foe_ring_select": 1},
+                  "registers": dict(SCENARIO_REGISTERS, FOE_CTRL=0x10A, BPS_CTRL=0x1C0F,
+                                    MIMO_UPDATES=0x00400060)}
+    p = scn.resolve(definition)
+    assert p["shaping_from_clock"] == 3000
+    assert abs(p["model_options"]["mimo_cma_radius"] - pilot.cma_radius(ch.MOD_16QAM)) < 1e-12
+    with tempfile.TemporaryDirectory() as tmp:
+        results, res = gen.build(definition, os.path.join(tmp, "start"), write_vectors=False)
+    # The mode trace has one entry per update period
+    assert np.count_nonzero(res["mode_trace"] == rx.EQ_DD) > 0
+    first_dd = int(np.argmax(res["mode_trace"] == rx.EQ_DD)) * rx.UPDATE_WORDS
+    assert first_dd < 3000, first_dd
+    snr = results["windows"][0]["snr_db"]
+    assert snr > 13.0, snr
+    print("      decision directed from word %d, shaped from word 3000, %.2f dB" % (first_dd, snr))
 
 
 TESTS = [v for k, v in sorted(globals().items()) if k.startswith("test_") and callable(v)]
