@@ -72,8 +72,8 @@ CTRL_SPACING_LSB = 4
 CTRL_DWELL_LSB = 8
 CTRL_HALF_WINDOW_LSB = 12
 CTRL_THRESHOLD_LSB = 16
-CTRL_MASK = 0x007F7731
-CTRL_RESET = 0x00083110
+CTRL_MASK = 0x000F7731
+CTRL_RESET = 0x00081110
 SEQ_X_RESET = (0x8E889CE8, 0x7AE60C8B, 0x5DF5A324, 0xCB5AA493)
 SEQ_Y_RESET = (0x846E45A8, 0x71FDDEB8, 0x26044573, 0xEAF558AC)
 
@@ -215,13 +215,15 @@ class PilotCfg:
                    spacing=(ctrl >> CTRL_SPACING_LSB) & 3,
                    dwell=(ctrl >> CTRL_DWELL_LSB) & 7,
                    half_window=(ctrl >> CTRL_HALF_WINDOW_LSB) & 7,
-                   threshold=(ctrl >> CTRL_THRESHOLD_LSB) & 0x7F,
+                   threshold=(ctrl >> CTRL_THRESHOLD_LSB) & 0xF,
                    seq_x=sequence_from_registers(seq_x),
                    seq_y=sequence_from_registers(seq_y))
 
     @classmethod
     def make(cls, en=1, spacing_p=16, dwell_d=1, half_window=1, threshold=8,
              seq_x=None, seq_y=None):
+        if not 0 <= threshold <= 15:
+            raise ValueError("THRESHOLD is a 4-bit field")
         return cls(en=en, spacing=int(math.log2(spacing_p)) - 4, dwell=dwell_d - 1,
                    half_window=half_window, threshold=threshold,
                    seq_x=sequence_from_registers(SEQ_X_RESET) if seq_x is None else seq_x,
@@ -240,7 +242,7 @@ class PilotCfg:
     def d(self):
         return self.dwell + 1
 
-    # M is clamped again here, so an unclamped input acts as the register value
+    # The unit clamps M itself, so an unclamped input acts as the register value
     @property
     def m(self):
         return min(self.half_window, 128 // self.p - 1)
@@ -249,12 +251,12 @@ class PilotCfg:
         return self.seq_y if q else self.seq_x
 
     def pack(self):
-        """Assumed packing, first field in the most significant bits."""
+        """pilot_cfg_t, the first field in the most significant bits."""
         value = self.en & 1
         value = (value << 2) | (self.spacing & 3)
         value = (value << 3) | (self.dwell & 7)
         value = (value << 3) | (self.half_window & 7)
-        value = (value << 7) | (self.threshold & 0x7F)
+        value = (value << 4) | (self.threshold & 0xF)
         value = (value << 128) | (self.seq_x & ((1 << 128) - 1))
         value = (value << 128) | (self.seq_y & ((1 << 128) - 1))
         return value
@@ -297,6 +299,11 @@ class InWord:
         return (self.x_re, self.x_im) if pol == 0 else (self.y_re, self.y_im)
 
 
+# Widths of the packed structures
+CFG_BITS = 1 + 2 + 3 + 3 + 4 + 2 * 2 * SEQ_LENGTH
+INFO_BITS = 2 + 1 + 1 + 6 + 6 + 2 + 6 + 3 + 1
+
+
 @dataclass
 class PilotInfo:
     """pilot_info_t of one polarization."""
@@ -311,7 +318,7 @@ class PilotInfo:
     loss: int = 0
 
     def pack(self):
-        """Assumed packing, fields in table order with state in the top bits."""
+        """pilot_info_t, fields in table order with state in the top bits."""
         value = self.state
         for width, item in ((1, self.change), (1, self.sequence), (6, self.position),
                             (6, self.shift), (2, self.spacing), (6, self.index),
@@ -792,6 +799,13 @@ class PilotRef:
 
     def events(self, pol):
         return self.pols[pol].events
+
+
+def after_reset():
+    """Valid mark and descriptions of the LAT_PILOT words that leave after a reset ends.
+    They entered before the reset ended, so their symbols, phases and other sideband
+    fields are undefined."""
+    return [(False, (PilotInfo(), PilotInfo())) for _ in range(LAT_PILOT)]
 
 
 def acquisition_word(restart, cfg):

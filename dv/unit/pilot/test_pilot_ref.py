@@ -214,9 +214,12 @@ def test_sequences():
 
 
 def test_ctrl_clamp():
+    reset = ref.PilotCfg.from_registers(ref.CTRL_RESET)
+    check((reset.en, reset.p, reset.d, reset.m, reset.threshold) == (0, 32, 2, 1, 8),
+          "PILOT_CTRL reset fields")
     value = ref.ctrl_write(ref.CTRL_RESET, 0x00087721)
     check((value >> 12) & 7 == 1 and (value >> 4) & 3 == 2, f"M not clamped at P64: {value:08x}")
-    value = ref.ctrl_write(ref.CTRL_RESET, 0x00000030, 0x1)
+    value = ref.ctrl_write(0x00083110, 0x00000030, 0x1)
     check((value >> 4) & 3 == 2, "SPACING 3 not stored as 2")
     check((value >> 12) & 7 == 1, "a write of SPACING alone did not lower M")
     value = ref.ctrl_write(0x00000001, 0x00007000, 0x2)
@@ -225,6 +228,13 @@ def test_ctrl_clamp():
     check(value == 0x00001021, f"zero strobes left {value:08x}")
     cfg = ref.PilotCfg.from_registers(ref.ctrl_write(ref.CTRL_RESET, 0x00087711))
     check(cfg.m == 3 and cfg.p == 32 and cfg.d == 8, "settings from PILOT_CTRL")
+    value = ref.ctrl_write(0, 0x007F0000)
+    check(value == 0x000F0000, f"THRESHOLD is not 4 bits: {value:08x}")
+    value = ref.ctrl_write(0, 0xFFFFFFFF)
+    check(value == 0x000F1721, f"reserved bits or clamps: {value:08x}")
+    check(ref.PilotCfg.make(threshold=15).pack() >> 256 == 0x101F, "pilot_cfg_t order")
+    check(ref.PilotInfo(state=3, loss=1).pack() == (3 << 26) | 1, "pilot_info_t order")
+    check(ref.CFG_BITS == 269 and ref.INFO_BITS == 28, "structure widths")
 
 
 # ----------------------------------------------------------------------------
@@ -572,33 +582,63 @@ def quadrant_sum(m, step):
     return sum(math.cos(l * step) for l in range(1, m + 1))
 
 
+def reach(p, m):
+    """Residual offset in turns per symbol at which the pilot errors fail every pilot."""
+    return 1.0 / (2 * max(m + 1, 2) * p)
+
+
 def test_quadrant_reach():
-    # Noiseless ramps. The leave-one-out estimate of a pilot in a full window
-    # is a real multiple of the pilot, positive while the cosine sum is. For M
-    # of 2 or more this fails every pilot well inside a residual of Rs / (4P).
-    cases = [(16, 1, 0.9), (16, 2, 0.3), (16, 2, 0.8), (16, 3, 0.3), (16, 3, 0.7),
-             (32, 3, 0.3), (32, 3, 0.7), (16, 7, 0.2), (16, 7, 0.35)]
+    # Noiseless ramps at 0.9 and 1.1 of the reach Rs / (2K), K = max(M + 1, 2) P. The
+    # leave-one-out estimate of a pilot in a full window is a real multiple of the pilot,
+    # positive while the cosine sum is, and at M = 0 the neighbours' mean wraps at a
+    # quarter turn per pilot.
+    cases = [(16, 1, 0.9), (16, 1, 1.1), (16, 2, 0.9), (16, 2, 1.1), (16, 3, 0.9),
+             (16, 3, 1.1), (32, 3, 0.9), (32, 3, 1.1), (16, 7, 0.9), (16, 7, 1.1),
+             (64, 1, 0.9), (64, 1, 1.1), (32, 0, 0.9), (32, 0, 1.1)]
     for p, m, fraction in cases:
-        step = 2.0 * math.pi * fraction / 4
-        positive = quadrant_sum(m, step) > 0.05
-        negative = quadrant_sum(m, step) < -0.05
+        offset = fraction * reach(p, m)
+        step = 2.0 * math.pi * offset * p
+        if m:
+            positive = quadrant_sum(m, step) > 0.05
+            negative = quadrant_sum(m, step) < -0.05
+        else:
+            positive = step < 0.95 * math.pi / 2
+            negative = step > 1.05 * math.pi / 2
         check(positive or negative, "case too close to the edge")
         cfg = ref.PilotCfg.make(spacing_p=p, dwell_d=1, half_window=m, threshold=8)
         lock = acquisition_word(0, cfg)
         tracks_x = [stim.PilotTrack(p, 1, SEQ_X, 44)]
         tracks_y = [stim.PilotTrack(p, 2, SEQ_Y, 45)]
-        case = scenario(16, cfg, lock + 2 * p + 3, tracks_x, tracks_y, "qpsk",
-                        offset=fraction / (4 * p))
+        case = scenario(16, cfg, lock + 2 * p + 3, tracks_x, tracks_y, "qpsk", offset=offset)
         got = first_word(case["out"], 0, ref.PILOT_LOCKED)
         if positive:
-            check(got == lock, f"P {p} M {m} at {fraction} Rs/(4P): no lock")
+            check(got == lock, f"P {p} M {m} at {fraction} of the reach: no lock")
         else:
-            check(got is None, f"P {p} M {m} at {fraction} Rs/(4P): locked")
+            check(got is None, f"P {p} M {m} at {fraction} of the reach: locked")
             errors = sum(sum(f[1] for f in o.pilot_errors[0])
                          for o in case["out"][lock - p:lock])
-            check(errors >= 64 - 2 * m, f"P {p} M {m}: only {errors} quadrant failures")
-        print(f"    P {p:2d} M {m} residual {fraction:.2f} Rs/(4P): "
+            check(errors >= 64 - 2 * max(m, 1), f"P {p} M {m}: only {errors} quadrant failures")
+        print(f"    P {p:2d} M {m} residual {fraction:.1f} of Rs/(2K): "
               f"{'locked' if got else 'no lock'}")
+
+
+def test_specified_residual():
+    # PS-16QAM at Es/N0 = 10 dB and the largest residual that the unit is specified for,
+    # Rs / (4K), half the reach: a clean lock at the reset THRESHOLD
+    for p, m in ((16, 1), (16, 7), (32, 0), (32, 1), (32, 3), (64, 1)):
+        cfg = ref.PilotCfg.make(spacing_p=p, dwell_d=1, half_window=m, threshold=8)
+        lock = acquisition_word(0, cfg)
+        tracks_x = [stim.PilotTrack(p, 3, SEQ_X, 10)]
+        tracks_y = [stim.PilotTrack(p, p - 2, SEQ_Y, 50)]
+        case = scenario(24, cfg, lock + 2 * p + 3, tracks_x, tracks_y, "ps16",
+                        offset=-0.5 * reach(p, m), noise=0.155)
+        out = case["out"]
+        errors = [sum(len([f for f in o.pilot_errors[pol] if f[0]]) for o in out[lock - p:lock])
+                  for pol in (0, 1)]
+        for pol in (0, 1):
+            check(first_word(out, pol, ref.PILOT_LOCKED) == lock, f"P {p} M {m} pol {pol}: no lock")
+        check(max(errors) <= 2, f"P {p} M {m}: verify frame errors {errors}")
+        print(f"    P {p:2d} M {m}: verify frame errors {errors[0]} and {errors[1]}")
 
 
 def sequence_change_case(cfgs, change_word, words=900):
@@ -705,11 +745,37 @@ def test_enable_off_on():
               "relock after enable")
 
 
-def test_threshold_never_fails():
-    cfg = ref.PilotCfg.make(spacing_p=16, dwell_d=1, half_window=1, threshold=64)
-    case = sequence_change_case(cfg, 400)
-    check(not any(o.loss_event for o in case["out"]), "threshold 64 lost lock")
-    check(sum(o.info[0].errors for o in case["out"][400:]) > 64, "no errors after the change")
+def test_pilots_stop():
+    # At the largest THRESHOLD a lock whose pilots stop is lost, and a candidate whose
+    # pilots stop before its verify frame is not locked
+    for m in (0, 1, 7):
+        cfg = ref.PilotCfg.make(spacing_p=16, dwell_d=1, half_window=m, threshold=15)
+        lock = acquisition_word(0, cfg)
+        for stop, locks in ((lock + 40, True), (lock - cfg.p, False)):
+            tracks_x = [stim.PilotTrack(16, 6, SEQ_X, 20)]
+            tracks_y = [stim.PilotTrack(16, 13, SEQ_Y, 7)]
+
+            def silence(tx_x, tx_y):
+                # Data in place of every pilot from the stop on
+                for tx in (tx_x, tx_y):
+                    n = np.arange(stop * ref.SYMBOLS, len(tx))
+                    tx[n] = stim.data_symbols(np.random.default_rng(stop), n.size, "ps16")
+
+            case = scenario(23, cfg, lock + 4 * cfg.p, tracks_x, tracks_y, "ps16", extra=silence)
+            out = case["out"]
+            for pol in (0, 1):
+                got = first_word(out, pol, ref.PILOT_LOCKED)
+                check((got == lock) == locks, f"M {m} stop {stop} pol {pol}: lock at {got}")
+                frames = [sum(o.info[pol].errors for o in out[w:w + cfg.p])
+                          for w in range(lock, len(out) - cfg.p + 1, cfg.p)] if locks else []
+                if locks:
+                    losses = [o.word for o in out if o.info[pol].loss]
+                    check(len(losses) == 1 and stop < losses[0] <= stop + 2 * cfg.p,
+                          f"M {m} pol {pol}: loss words {losses}")
+                    check(max(frames) > 15, f"M {m} pol {pol}: frame errors {frames}")
+                else:
+                    check(out[lock].info[pol].state == ref.PILOT_SEARCH, "verify frame passed")
+        print(f"    M {m}: lock lost after the pilots stop, false verify frame failed")
 
 
 def test_threshold_zero():
@@ -774,9 +840,17 @@ def test_restart_grid():
 
 
 def test_unclamped_input():
-    # M above 128 / P - 1 at the unit input acts as the clamped value
+    # M above 128 / P - 1 and a spacing code of 3 at the unit input act as the register
+    # would store them, and a restart compares the fields as they arrive
     wide = ref.PilotCfg.make(spacing_p=64, dwell_d=1, half_window=7)
     check(wide.m == 1, "M not clamped at the unit")
+    odd = ref.PilotCfg(**{**wide.__dict__, "spacing": 3})
+    check(odd.p == 64 and odd.spacing_code == 2 and odd.m == 1, "spacing code 3")
+    other = ref.PilotCfg(**{**wide.__dict__, "half_window": 5})
+    rng = np.random.default_rng(25)
+    words = stim.random_words(rng, 24, [wide] * 8 + [other] * 8 + [odd] * 8)
+    out = ref.PilotRef().run(words)
+    check([o.word for o in out if o.restart] == [0, 8, 16], "restarts on raw fields")
 
 
 TESTS = [name for name in list(globals()) if name.startswith("test_")]
