@@ -76,7 +76,7 @@ the path from the ADC interface input to the pilot unit input. That is ``LAT_ADC
 frequency-domain path, ``LAT_DBP``, ``LAT_FARROW``, ``LAT_MIMO`` and ``LAT_FOE``, 86 clocks in
 the small build and 102 in the large build. The enable travels in a flop delay line that the
 channel reset clears, so every word in flight at a reset reaches the unit with pilot mode
-disabled. The other 271 bits (27,642 bits of storage in the large build) travel in a 1R1W memory
+disabled. The other 268 bits (27,336 bits of storage in the large build) travel in a 1R1W memory
 behind the RAM wrapper. The ring select of the frequency-offset unit and the equalizer's CMA radius
 are read live from the active set, like the other settings of those units.
 

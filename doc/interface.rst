@@ -212,18 +212,27 @@ A polarization that has locked and then sees a pilot frame with more than
 ``PILOT_CTRL.THRESHOLD`` pilot errors loses lock. The loss is counted in ``LOCK_LOSSES`` and is
 event 2 of ``IRQ2_STATUS``, and each lock is event 1. After a loss the polarization keeps turning
 its symbols by the last phase of its locked words until it locks again, and the phase search
-continues blind from there and counts no slip at the change. An output that finds the other
-polarization's sequence is tracked with it and reported as exchanged in ``PILOT_STATUS``. The
-outputs are not swapped.
+continues blind from there and counts no slip at the change. When the pilots themselves change
+under a lock, that held phase comes from pilots that no longer match, so from the change to the
+next lock the soft symbols carry no absolute phase, and the loss event marks this. An output that
+finds the other polarization's sequence is tracked with it and reported as exchanged in
+``PILOT_STATUS``. The outputs are not swapped.
 
-The pilot phases are interpolated between pilots, which follows a residual frequency offset of up
-to ``Rs / (2 P)``, and the unit is specified for a residual within ``Rs / (4 P)``. Software sets
-``FOE_CTRL.AVG_LOG2`` from the table of the carrier recovery document for the signal and ``P`` in
-use, and for probabilistically shaped 16QAM, where the blind fourth-power estimate does not reach
-the bound, also ``FOE_CTRL.RING_SELECT`` (Carrier recovery and FEC output units, section
-Pilot-aided carrier recovery). Software also sets ``CMA_RADIUS`` to the value that the equalizer
-document gives for the shaping and ``P`` in use (MIMO equalizer, section 10.2). The reset value
-suits uniform 16QAM without pilots.
+The pilot errors reach a residual frequency offset of ``Rs / (2 K)``, with the window span
+``K = max(M + 1, 2) * P``, and the unit is specified for a residual within ``Rs / (4 K)``.
+Software sets ``FOE_CTRL.AVG_LOG2`` from the table of the carrier recovery document for the
+signal and ``K`` in use, and for probabilistically shaped 16QAM, where the blind fourth-power
+estimate does not reach the bound, also ``FOE_CTRL.RING_SELECT`` (Carrier recovery and FEC output
+units, section Pilot-aided carrier recovery). Software also sets ``CMA_RADIUS`` to the value that
+the equalizer document gives for the shaping and ``P`` in use (MIMO equalizer, section 10.2). The
+reset value suits uniform 16QAM without pilots.
+
+Software sets ``PILOT_CTRL.EN`` only once ``STATUS.MIMO_MODE`` reads decision directed and the
+frequency-offset unit has since averaged a whole period with those settings, and on a shaped link
+only after a start with uniform symbols. Before that a residual at a multiple of ``Rs / P`` can
+look like still pilots and give a false lock (Pilot-aided carrier recovery unit, section
+Conditions of use). A channel reset keeps ``EN``, so software that resets a channel in pilot mode
+clears ``EN`` first and sets it again under these conditions.
 
 The equalizer's gradient symbols advance by one position per word, so that pilots are a
 ``1 / P`` share of them wherever they sit, and their decisions return 68 clocks after the symbols
@@ -234,9 +243,11 @@ polarizations together. A word's pilot errors and lock losses are counted, and i
 events are flagged, at the edge that samples the word at the soft-symbol ports, as cycle slips
 are. ``PILOT_STATUS`` shows the state of both polarizations for the word at the soft-symbol ports.
 Its ``SHIFT`` says that the pilot in slot ``m`` carries symbol ``(m + SHIFT) mod 64`` of the
-tracked sequence, where pilot ``j`` of channel word ``n``, counting every word from the channel's
-release as the block counter does, has the slot ``((n + U) * 64 / P + j) mod 64``, with ``U`` of
-86 in the small build and 102 in the large build.
+tracked sequence, where pilot ``j`` of channel word ``n`` has the slot
+``((n + U) * 64 / P + j) mod 64``, with ``U`` of 86 in the small build and 102 in the large
+build. Channel words are counted from the same origin as the block counter, so word 0 is the word
+at the ADC interface input in the first clock out of reset, and every word counts, valid or not.
+The description, the counts and the events are taken from every word in the same way.
 
 A channel reset returns both polarizations to OFF with the zero phase and drops their scans,
 candidates, frames and held phases with no event. After the release the first word of block 0
@@ -285,7 +296,7 @@ Signal                            Type                                   Meaning
 ``pilot_bps_x_s0``                ``cpx_t [63:0]``                       Pilot unit output, X
 ``pilot_bps_y_s0``                ``cpx_t [63:0]``                       Pilot unit output, Y
 ``pilot_bps_side_s0``             ``side_t``                             Its sideband
-``pilot_bps_phase_s0``            ``theta_t [63:0]``                     Phase removed from each symbol so far
+``pilot_bps_phase_s0``            ``theta_t [1:0][63:0]``                Phase removed from each symbol so far, X and Y
 ``pilot_bps_info_s0``             ``pilot_info_t [1:0]``                 Pilot description of the word, X and Y
 ================================  =====================================  ==========================================
 
@@ -603,9 +614,9 @@ Offset      Name               Type    Reset         Fields
 ``0xA8``    ``DBP_TAP45``      RW      0             [15:0] ``TAP4``, [31:16] ``TAP5``, signed
 ``0xAC``    ``DBP_TAP67``      RW      0             [15:0] ``TAP6``, [31:16] ``TAP7``, signed
 ``0xB0``    ``DBP_TAP8``       RW      0             [15:0] ``TAP8``, signed
-``0xB4``    ``PILOT_CTRL``     RW      0x00083110    [0] ``EN``, [5:4] ``SPACING`` (0 P16, 1 P32, 2 P64),
+``0xB4``    ``PILOT_CTRL``     RW      0x00081110    [0] ``EN``, [5:4] ``SPACING`` (0 P16, 1 P32, 2 P64),
                                                      [10:8] ``DWELL``, [14:12] ``HALF_WINDOW``,
-                                                     [22:16] ``THRESHOLD``
+                                                     [19:16] ``THRESHOLD``
 ``0xB8``    ``CMA_RADIUS``     RW      0x0000151F    [15:0] ``RADIUS``, CMA radius of 16QAM words, Q.12
 ``0xBC``    ``PILOT_STATUS``   RO      0             [1:0] ``X_STATE`` (0 OFF, 1 SEARCH, 2 VERIFY, 3 LOCKED),
                                                      [2] ``X_SEQUENCE``, [3] ``X_EXCHANGED``,
@@ -631,9 +642,11 @@ each side of a pilot that its phase is averaged over. A write to ``PILOT_CTRL`` 
 clamped to ``128 / P - 1`` (7, 3 or 1) for the ``SPACING`` that the register holds after the
 write, byte strobes included, so a write of ``SPACING`` alone can lower the stored ``M``, and the
 register always reads back the value that a COMMIT applies. ``THRESHOLD`` is the number of pilot
-errors that a pilot frame may have and pass, and 64 or more never fails a frame. Symbol
-``16 r + k`` of a sequence is held in bits ``2k + 1`` (sign of the imaginary part, 1 for
-negative) and ``2k`` (sign of the real part) of ``PILOT_SEQ_X`` or ``PILOT_SEQ_Yr``. The reset
+errors that a pilot frame may have and pass, 0 to 15, a limit that a frame of a false candidate
+does not pass (Pilot-aided carrier recovery unit, section Pilot errors). The other bits of
+``PILOT_CTRL`` read zero like every unlisted bit. Symbol ``16 r + k`` of a sequence is held in
+bits ``2k + 1`` (sign of the imaginary part, 1 for negative) and ``2k`` (sign of the real part) of
+``PILOT_SEQ_Xr`` or ``PILOT_SEQ_Yr``. The reset
 values are the pair of the pilot unit document. ``RADIUS`` is ``E|s|^4 / E|s|^2`` of the
 transmitted 16QAM stream in Q.12, and QPSK words always use 1.0. ``RING_SELECT`` lets only the
 inner-ring and corner symbols of 16QAM words into the frequency estimate. ``X_SEQUENCE`` is 0

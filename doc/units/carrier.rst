@@ -389,7 +389,9 @@ Chain latency
 
 The phase search takes its input from the pilot unit, ``LAT_PILOT`` = 24 clocks after the
 frequency-offset unit. ``in_phase`` of the phase search is the pilot unit's ``out_phase``, which
-is the frequency-offset phase plus the pilot phase of each symbol. The decisions and phases of the
+is the frequency-offset phase plus the pilot phase of each symbol. The two polarizations have
+pilot phases of their own, so ``in_phase`` becomes ``theta_t [1:0][63:0]``, index 0 for X and 1
+for Y, and the search of each polarization reads its own. The decisions and phases of the
 gradient symbols therefore return to the equalizer
 
     LAT_GRAD_RET = LAT_FOE + LAT_PILOT + LAT_BPS = 68
@@ -422,7 +424,14 @@ A pair with a middle-ring symbol therefore adds nothing. The smaller shift bring
 2,620 against 6,637 for a corner, so both rings weigh in, and it keeps the inner points well clear
 of the rounding of ``z4`` and of the correlation ``c``, which a larger shift on the corners would
 have lost. An inner symbol stays below 17,973 up to the ring edge and does not saturate. The angle,
-the step, the capture range and the derotator are unchanged.
+the step, the capture range and the derotator are unchanged. Relative to the inner ring the
+corners weigh 2^-5. A weight of 2^-6 gives about the same residual at 3.2 bits and a larger one at
+3.6 and 4 bits below 18 dB (``dv/model/pilot_figures.py``, section weights).
+
+The classes are right only while the equalizer puts the symbols on the grid, so the residuals
+below hold from the first whole averaging period in decision-directed mode. In the model's runs
+of the MIMO equalizer document, section 10.4, the estimate was off by up to 3.3 GHz before that
+mode and by at most 22 MHz from its second period in it, at ``AVG_LOG2`` = 10 and 18 dB.
 
 The following table gives the rms residual frequency offset, the error of ``step`` times the
 symbol rate, that the estimator leaves on PS-16QAM at 3.2 bits per symbol with a pilot every 64
@@ -443,33 +452,33 @@ Es/N0   Mode    AVG_LOG2 6   AVG_LOG2 8   AVG_LOG2 10  AVG_LOG2 12
 18 dB   Ring    18.5 MHz     9.3 MHz      4.6 MHz      2.3 MHz
 ======  ======  ===========  ===========  ===========  ===========
 
-The blind figures are far beyond the reach of the pilot unit, whose interpolation needs a residual
-within ``Rs / (2 P)``. The specification of the pilot unit asks for a residual within
-``Rs / (4 P)``, which is 333, 167 and 83 MHz at ``P`` = 16, 32 and 64. The residual meets that
-bound with four standard deviations to spare when ``AVG_LOG2`` is at least the value in the
-following table, from the same script, with a pilot every 64 symbols in the stream. "None" means
-that even ``AVG_LOG2`` = 15 does not reach it. Ring select does not act on QPSK, so QPSK has
-one set of values.
+The blind figures are far beyond the reach of the pilot unit. The specification of the pilot unit
+asks for a residual within ``Rs / (4 K)``, half the reach of its pilot errors, where the window
+span ``K = max(M + 1, 2) * P`` is 32, 64 or 128 symbols (167, 83 and 42 MHz). The residual meets
+that bound with four standard deviations to spare when ``AVG_LOG2`` is at least the value in the
+following table, from the same script, with a pilot every 64 symbols in the stream. A span
+between the columns takes the next larger column. "None" means that even ``AVG_LOG2`` = 15 does
+not reach it. Ring select does not act on QPSK, so QPSK has one set of values.
 
-=======  ======  ========  ========  ========  ========  ========  ========
-Entropy  Es/N0   Blind 16  Blind 32  Blind 64  Ring 16   Ring 32   Ring 64
-=======  ======  ========  ========  ========  ========  ========  ========
-3.2      10 dB   None      None      None      7         9         11
-3.2      14 dB   None      None      None      4         6         8
-3.2      18 dB   15        None      None      2         4         6
-3.6      10 dB   13        15        None      9         11        13
-3.6      14 dB   12        14        None      5         7         9
-3.6      18 dB   12        14        None      3         5         7
-4.0      10 dB   8         10        12        8         10        12
-4.0      14 dB   7         9         11        6         8         10
-4.0      18 dB   6         8         10        4         6         8
-QPSK     10 dB   4         6         8         4         6         8
-QPSK     14 dB   1         3         5         1         3         5
-QPSK     18 dB   0         2         4         0         2         4
-=======  ======  ========  ========  ========  ========  ========  ========
+=======  ======  ========  ========  =========  ========  ========  =========
+Entropy  Es/N0   Blind 32  Blind 64  Blind 128  Ring 32   Ring 64   Ring 128
+=======  ======  ========  ========  =========  ========  ========  =========
+3.2      10 dB   None      None      None       9         11        13
+3.2      14 dB   None      None      None       6         8         10
+3.2      18 dB   None      None      None       4         6         8
+3.6      10 dB   15        None      None       11        13        15
+3.6      14 dB   14        None      None       7         9         11
+3.6      18 dB   14        None      None       5         7         9
+4.0      10 dB   10        12        14         10        12        14
+4.0      14 dB   9         11        13         8         10        12
+4.0      18 dB   8         10        12         6         8         10
+QPSK     10 dB   6         8         10         6         8         10
+QPSK     14 dB   3         5         7          3         5         7
+QPSK     18 dB   2         4         6          2         4         6
+=======  ======  ========  ========  =========  ========  ========  =========
 
-Shaped 16QAM therefore needs ring select, and pilot mode with ``P`` = 64 needs more averaging
-than the reset ``AVG_LOG2`` of 6 for every 16QAM signal. On uniform 16QAM ring select is worse
+Shaped 16QAM therefore needs ring select, and the reset ``AVG_LOG2`` of 6 is enough only where
+the table gives 6 or less. On uniform 16QAM ring select is worse
 than the blind estimate at 10 dB (172.6 against 146.3 MHz at ``AVG_LOG2`` = 6) and better at 18 dB
 (30.6 against 73.4 MHz). A longer average also makes the estimate slower to follow a drifting
 offset, which the stimulus of a scenario must allow for.
@@ -494,9 +503,10 @@ every word.
   its change flag set. So no slip is counted in a locked word or in a word whose window can reach
   symbols turned by another phase source, whatever the window.
 
-The total phase returned to the equalizer is ``theta = in_phase + b * 2^9 + q * 2^14`` as before,
-and ``in_phase`` now holds the pilot phase, so ``theta`` is the sum of the frequency-offset, pilot
-and phase-search phases.
+The total phase returned to the equalizer is ``theta = in_phase[p] + b * 2^9 + q * 2^14`` for
+polarization ``p``, and ``in_phase[p]`` now holds the pilot phase, so ``theta`` is the sum of the
+frequency-offset, pilot and phase-search phases. With pilot mode off both halves of ``in_phase``
+are the frequency-offset phase, as before.
 
 The gradient symbols of a word are the symbols ``16 g + side.grad_pos`` (``g`` = 0 to 3) instead
 of ``g * GRAD_STRIDE``. ``side.grad_pos`` is the word's place in its update period, which the

@@ -387,3 +387,32 @@ The gradient delay keeps 76 words of windows and 66 words of gradient symbols, 2
 which is 98,304 more bits per channel. The window buffer becomes 128 words deep, so each of its
 six wrappers holds 20 register-file macros instead of 10. The symbol buffer needs 63 words ahead of
 its read stages and stays 64 deep.
+
+10.4 Start on shaped 16QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Blind CMA separates the polarizations by the constant-modulus cost, which weakens as the signal
+approaches a Gaussian one. The normalized kurtosis ``E|s|^4 / E[|s|^2]^2`` is 1.32 for uniform
+16QAM, 1.68 at 3.6 bits and 1.85 at 3.2 bits, against 2 for a Gaussian signal. On some
+rotations CMA then leaves both outputs mixed, and the decision-directed mode cannot recover them.
+The following table gives the SNR over words 4,000 to 5,990 of 16QAM at Es/N0 = 18 dB with eight
+random rotations, the CMA radius of the symbols that CMA sees, ring select and ``AVG_LOG2`` = 10,
+from ``dv/model/pilot_figures.py`` (section equalizer). A dash marks outputs that are not
+separated or an SNR below 10 dB.
+
+=======  ============  =====  =====  =====  =====  =====  =====  =====  =====
+Entropy  Start         2101   2102   2103   2104   2105   2106   2107   2108
+=======  ============  =====  =====  =====  =====  =====  =====  =====  =====
+3.2      Shaped        -      16.48  16.63  -      16.33  16.41  -      16.55
+3.6      Shaped        -      16.92  16.96  14.44  16.97  16.95  16.89  16.91
+4.0      Uniform       17.32  17.32  17.37  17.38  17.36  17.33  17.34  17.35
+3.2      Uniform to    14.74  14.75  14.75  14.80  14.77  14.77  14.78  14.74
+         word 3,000
+=======  ============  =====  =====  =====  =====  =====  =====  =====  =====
+
+The blind start of the equalizer is therefore specified for QPSK and uniform 16QAM only. A link
+with shaped 16QAM starts with uniform 16QAM and shapes its symbols once ``STATUS.MIMO_MODE``
+reads decision directed, which the last row does at word 3,000. The decision-directed mode
+then follows the shaped signal on every rotation of the table. The pilots do not help here,
+because the pilot unit needs separated outputs to find them, and an equalizer start aided by the
+pilots is later work.

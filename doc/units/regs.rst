@@ -415,8 +415,9 @@ as the other configuration registers and reach ``ch_cfg`` only at the boundary t
 COMMIT, as the fields ``pilot``, ``mimo_cma_radius`` and (with ``FOE_CTRL.RING_SELECT``)
 ``foe_ring_select``. The clamp of ``HALF_WINDOW`` sits in the shadow write: the stored field is
 the smaller of the written or kept value and ``128 / P - 1`` for the ``SPACING`` field that the
-write leaves, and a written ``SPACING`` of 3 is stored as 2. The pending and active sets copy the
-shadow unchanged, so COMMIT needs no clamp of its own.
+write leaves, and a written ``SPACING`` of 3 is stored as 2. ``THRESHOLD`` is four bits wide, so
+every value it can hold is allowed. The pending and active sets copy the shadow unchanged, so
+COMMIT needs no clamp of its own.
 
 ``PILOT_STATUS`` is a status register. It reads ``ch_stat.pilot`` live, which the channel takes from
 the FEC output framer's register of the pilot description, and it completes with ``pslverr``
