@@ -104,8 +104,9 @@ C4     Three CORDIC vectoring units implemented one algorithm in       Low      
        three styles.                                                              the frequency estimator and the estimator.
 C5     The slip counter led the soft-symbol port by three clocks, so   Medium    A word's slips are counted at the edge that samples   ``unit-carrier`` slips per output line; ``top-phase_step``, ``top-phase_noise`` windows
        a scenario window counted the wrong words.                                 it at the ports.
-C6     Mutant M16 survived, and the mutant runner counted any failing  Medium    Each test runs clean first, and a kill needs a        ``mutants``; M16 proved equivalent at 4 samples
-       test as a kill.                                                            passing clean run and a failed testbench check. M16   per clock
+C6     Mutant M16 survived, and the mutant runner counted any failing  Medium    Each test has a passing clean run of the same tree    ``mutants``; M16 proved equivalent at 4 samples
+       test as a kill.                                                            first, and a kill needs it and a failed testbench     per clock
+                                                                                  check. M16
                                                                                   changes only words marked invalid, and a sequential
                                                                                   proof shows it equal on valid words.
 C7     The loop gains' reset values were never exercised, because      Low       The interface specification states the lock time of   ``loops_reset`` (``make tb-test-loops``, outside
@@ -133,8 +134,8 @@ C12    The register block formed ``pready`` as the synchronized reset  Low      
        against the house rule that a reset reaches reset pins only.               It rises at the same edge, so the port's behaviour    before the fix; bound assertion that the copy
                                                                                   is unchanged.                                         equals the reset; ``top-small`` (gaps,
                                                                                                                                         global_reset)
-C13    The netlist reset checks of the FEC framer, the overlap-save    Medium    The reset check drives random inputs and marks        ``make gls-units`` (25 of 27 rows pass, the phase
-       framer and discard and the Farrow passed with no reset at all,             through twelve reset pulses and compares each         search's two rows fail as listed); ``make
+C13    The netlist reset checks of the FEC framer, the overlap-save    Medium    The reset check drives random inputs and marks        ``make gls-units`` (all 27 rows pass, the phase
+       framer and discard and the Farrow passed with no reset at all,             through twelve reset pulses and compares each         search's two in a run of their own); ``make
        because inputs held at zero flush their control pipelines.                 unit's valid and first marks with its delayed         gls-planted`` R1 to R5, a missing reset planted
                                                                                   inputs.                                               in each of the four units, caught, and passed by
                                                                                                                                         the earlier check

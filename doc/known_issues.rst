@@ -47,13 +47,16 @@ none                                   A CI run on two cores takes over the 60-m
                                        ``make test-long-extra``). The last full run in a fresh clone took 31.8 minutes on an
                                        8-core machine beside a large-build compile and other jobs, and its checks took about
                                        205 CPU minutes, so about 103 minutes on two cores, estimated from CPU minutes, which is
-                                       not well inside the two hours that CI allows. The mutant step, with the clean run of every
-                                       test and the equivalence proofs and their controls (51 CPU minutes of proofs), takes
-                                       about 110 of them. On a loaded machine the M11 proof took 32 minutes of wall time, so a
-                                       proof and its controls have a wall-clock limit of an hour of their own. The mutant
-                                       runner's clean runs repeat the unit tests of the same run (15 CPU minutes), and they are
-                                       the first saving to make. No two-core run has finished. The build folder peaked at
-                                       3.10 GB.
+                                       not well inside the two hours that CI allows. In that run the mutant step, with the clean
+                                       run of every test and the equivalence proofs and their controls (51 CPU minutes of
+                                       proofs), took about 110 of them. On a loaded machine the M11 proof took 32 minutes of
+                                       wall time, so a proof and its controls have a wall-clock limit of an hour of their own.
+                                       The mutant step has since taken the clean results of its unit tests from the unit checks
+                                       of the same run instead of repeating them. With one killed mutant of each of its eight
+                                       tests, the runner of ``make mutants`` (``run_mutants.py --only``) took 18.1 CPU minutes
+                                       with its own clean runs, 12.0 of them clean, and 5.3 with the results of the unit checks.
+                                       A full run has not been repeated since. No two-core run has finished. The build folder
+                                       peaked at 3.10 GB.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of
@@ -106,20 +109,6 @@ none                                   No netlist of the whole top exists. ``mak
 none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, FFT and MIMO are
                                        left out, and the estimator's in the top-level runs, because they connect names inside
                                        their units. The estimator's checker runs on its netlist in the unit test.
-``gls-reset-bps_s16``                  On the netlist of the phase search at 16 symbols and 4 test phases, from unknown
-                                       state, ``out_slips`` is unknown 48 and 57 clocks after the first release, once
-                                       valid words with random phases reach the unwrap, while the RTL run of the same
-                                       stimulus stays known. The first reset lasts 8 clocks, fewer than the data
-                                       pipeline ahead of the window's running sum, so the prefix sums are still unknown
-                                       at the release. The running-sum base ``base_q`` of ``bmj_bps_window_phase``, a
-                                       reset accumulator, adds them in the first clock after the release and stays
-                                       unknown, and so do the window sums, which are differences of two running sums. In
-                                       hardware such a common offset cancels in the differences, and the RTL's minimum
-                                       search resolves the unknown comparisons to a known index, so this may be an
-                                       artifact of unknown-value simulation. It has not been traced further. Later
-                                       releases pass, and the earlier check with inputs held at zero passed because no
-                                       valid word reached the slip count.
-``gls-reset-bps_s16_p32``              The same failure at 16 symbols and all 32 test phases, at the same two clocks.
 none                                   The netlist reset check (``make gls-units``) compares the valid and first marks
                                        of the datapath units, the FEC saturation count and the Farrow clamp flag with
                                        expected values. The other control outputs that it names (register block,
@@ -199,13 +188,21 @@ none                                   The runs outside CI have not all run at t
                                        ``make test-long-extra``, ``make tb-test-loops``, ``make tb-test-sweep``,
                                        ``make tb-test-sweep-large``, ``make test-long-sim2`` and ``make test-large`` ran on the
                                        tree before the backpropagation unit.
-none                                   ``dbp`` and ``dbp_s8`` pass synthesis and timing, and ``dbp_s8`` its layout (460.9 ps
-                                       setup slack routed), but the synthesis estimate leaves only 60 ps and 12 ps on the paths
-                                       from the tap registers into the tap products. Each tap register drives the products of
-                                       every sample, and the estimate is within the 90 ps spread between estimate and layout.
+none                                   The synthesis estimate of ``dbp`` leaves 35 ps, and that of ``dbp_s8`` 22 ps, on the
+                                       paths from the tap registers into the tap products, within the 90 ps spread between
+                                       estimate and layout. Each tap register drove the products of every sample, with 60 ps
+                                       and 12 ps to spare. The unit now keeps one copy of the taps and of ``XI`` for every 16
+                                       samples, and the netlist holds all of them, but synthesis builds the multipliers' tap
+                                       recoding once per copy and shares it across the copy's products, so each recoded net
+                                       still drives 140 to 400 pins and the estimate did not widen. The netlist timing of those
+                                       paths gives 470.1 ps. A product structure that recodes the sample rather than the tap
+                                       has not been tried.
 none                                   ``adc_if_s16`` passes its layout, but its synthesis estimate misses the clock by 36 ps on
                                        the polarization loop's product paths, while the netlist's timing gives 181.8 ps of slack
                                        and the routed design 183.0 ps. The large-build ``adc_if`` row meets the estimate.
+none                                   ``make pnr`` fails at its signoff step when ``BUILD`` is an absolute path, because
+                                       ``pnr_unit.sh`` joins the repository root and the unit's folder for the signoff output.
+                                       A relative ``BUILD``, the default, works.
 none                                   The digests that let ``make synth`` and ``make pnr`` reuse a result cover the sources, the
                                        unit's row, the scripts, the constraints and the unit's layout settings, but not the tool
                                        versions or thread counts, so a tool upgrade does not mark results stale.

@@ -1080,6 +1080,20 @@ mutant that its test did not kill is then linted with its unit, to tell a copy t
 build from a survivor. A survivor whose row has a proof command is then proved equivalent or
 stays a survivor, and a survivor with a waiver passes.
 
+A kill also needs a passing clean result of the same test on the same tree. ``make mutants``
+therefore depends on the unit checks of the joined units, which in CI are the checks of
+``make test``, and each of them records its command, its result, the settings that its script
+takes (``FRONT_PARTS``, for example) and a digest of the files that a mutant copy holds, taken
+before and after the check. The runner takes a passing record as the clean result of every row
+whose test runs the same unit script with the same arguments, where both digests equal the
+digest of the tree and the row's settings name only parts that the check ran. A missing or
+failed record, a record of another tree and a record of other settings each make every row of
+that test an error, so the mutant check fails. The mutants of such a test are built with line
+coverage, as its unit check was, so they take the check's compiled objects from the compiler
+cache, and their coverage data stays in their own copies. A test that runs no unit script, such
+as a top-level test, runs once clean on its own copy, and ``run_mutants.py`` without
+``--unit-records`` does so for every test.
+
 Four survivors change a clamp comparison to include equality, where both branches give the same
 value. ``equiv/prove.py`` proves each with eqy against the module that holds the line, at that
 module's own parameters. Only ports and register outputs keep their names, so every register is
@@ -1259,7 +1273,7 @@ scenario's checks and ``TB CHECK FAILED`` as soon as the scenario is checked, an
 scenarios and builds still running, so a fault that an early scenario catches does not cost the
 whole run. The scenarios run two at a time, the short ones first. The following table gives the times
 of a clean run and of the P7 run with the test command of the MIMO rows of the mutant table
-(``bash dv/unit/mimo/run.sh``, without coverage), as ``make mutants`` runs it. Other jobs held
+(``bash dv/unit/mimo/run.sh``), built without coverage. Other jobs held
 the machine at a load average of 12 to 19, so the times vary between runs.
 
 ===========  =========  =========  ==============================================================
@@ -1270,23 +1284,27 @@ P7           116        158        ``guard`` passed, ``qpsk_sequence`` failed, `
                                    stopped, ``controls`` not started
 ===========  =========  =========  ==============================================================
 
-R1 to R5 are deliberate test bugs for the netlist reset check (``make gls-units``), which starts
-each unit from unknown state, drives random inputs and marks through twelve reset pulses and
-compares the valid and first marks with the unit's inputs delayed by its latency. Each takes the
-reset off one control register (in R2 off the two head stages of a delay line) of a copy of the
-unit in the build folder, never of the product, by the line edits of
-``dv/mutants/reset_plants.tsv``. ``make gls-planted`` synthesizes each copy
-and runs the reset check on its RTL and on its netlist twice, once with the random inputs and
-once with every input held at zero through 8 clocks of reset, as the check drove them before.
-The following table lists them and their outcome on the netlist. The RTL runs gave the same
-result in every case.
+R1 to R6 are deliberate test bugs for the reset checks. The netlist reset check (``make
+gls-units``) starts each unit from unknown state, drives random inputs and marks through twelve
+reset pulses and compares the valid and first marks with the unit's inputs delayed by its latency.
+Each fault takes the reset off one control register (in R2 off the two head stages of a delay line)
+of a copy of the unit in the build folder, never of the product, by the line edits of
+``dv/mutants/reset_plants.tsv``. ``make gls-planted`` synthesizes each copy and runs the reset
+check on its RTL and on its netlist twice, once with the random inputs and once with every input
+held at zero through 8 clocks of reset, as the check drove them before. On the copies of the FEC
+framer (R1 and R6) it also runs the framer's own reset test as ``make unit-carrier`` runs it, in
+Verilator with the bound checker on three seeds (Carrier recovery and FEC output units, section
+Verification). A copy is caught only when every run with random inputs fails. The following table
+lists the faults and the outcome of the reset check on the netlist. The RTL runs gave the same
+result in every case. R1, R3 and R6 ran again on the present RTL, and R2, R4 and R5 were not run
+again.
 
 =====  ====================================  ==============  ===================================  ===========
 Fault  Register without reset                Row             Random inputs                        Zero inputs
 =====  ====================================  ==============  ===================================  ===========
-R1     ``valid_s1`` of ``bmj_fec_framer``    ``fec_framer``  Failed at 10 of 12 releases, first   Passed
+R1     ``valid_s1`` of ``bmj_fec_framer``    ``fec_framer``  Failed at 11 of 12 releases, first   Passed
                                                              ``out_frame_valid`` high 2 clocks
-                                                             after release 2
+                                                             after release 1
 R2     Both head stages of the sideband      ``os_framer``   Failed at 10 of 12 releases, first   Passed
        delay of ``bmj_os_framer``                            ``out_side.valid`` high 1 clock
                                                              after release 1
@@ -1299,12 +1317,36 @@ R4     ``side_s0`` of ``bmj_farrow`` at 4    ``farrow_s4``   Failed at 7 of 12 r
 R5     ``side_s0`` of ``bmj_farrow`` at      ``farrow``      Failed at all 12 releases, first     Passed
        128 samples                                           ``out_side.valid`` high 7 clocks
                                                              after release 1
+R6     ``out_sats`` of ``bmj_fec_framer``    ``fec_framer``  Failed at 8 of 12 releases, first    Passed
+                                                             ``out_sats`` unknown in reset 1
 =====  ====================================  ==============  ===================================  ===========
 
-With inputs held at zero, each of these registers loads zero in the first clock of reset, so the
-earlier check passed all five copies. With random inputs the register carries the mark of the last
-clock of reset past the release, and a copy fails at each release where that mark was high. The
-reset is therefore pulsed twelve times. The unmodified units pass the same check.
+The following table gives the outcome of the framer's own reset test on the two framer copies,
+and of its earlier version, which held every input idle through one reset of 4 clocks and checked
+the outputs after the release only. The earlier version ran once by hand, in Verilator on three
+seeds and in the second simulator on each copy's netlist. The reset test also ran once by hand
+without the bound checker, so that its own model had to find the fault.
+
+=====  ==============================================================  ==================
+Fault  Reset test with random inputs                                   Earlier reset test
+=====  ==============================================================  ==================
+R1     Failed on all three seeds. The testbench found                  Passed
+       ``out_frame_valid`` high 2 clocks after release 1 or 3, and
+       the checker's ``a_valid_latency`` then stopped the run.
+       Without the checker it failed at 9, 11 and 9 of 12 releases.
+R6     Failed on all three seeds. The testbench found ``out_sats``     Passed
+       nonzero in reset and in the first clock after the release of
+       a one-clock pulse, and the checker's ``a_sats_valid`` then
+       stopped the run. Without the checker it failed at 10, 10 and
+       9 of 12 releases.
+=====  ==============================================================  ==================
+
+With inputs held at zero, each of these registers loads zero within the first two clocks of reset,
+so the earlier check passed all six copies, and the earlier reset test of the framer passed R1 and
+R6. With random inputs the register carries the mark of the last clock of reset past the release,
+and a copy fails at each release where that mark was high. In R6 ``out_sats`` keeps the count of a
+word in flight into the first clocks of each reset, and past the release of a one-clock pulse. The
+reset is therefore pulsed twelve times, in traffic. The unmodified units pass the same checks.
 
 Not yet checked
 ===============

@@ -62,7 +62,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
 | `make coverage` | Line and branch coverage of the unit tests run by `make test` in the same build folder, and the test plan's cover points over the top-level runs |
-| `make mutants` | The mutant table, each test run clean first and then against each of its mutants, and the equivalence proof of a survivor whose row has one |
+| `make mutants` | The unit checks of the units that have joined the mutant table, run first also when the target runs alone, whose passing results on the same tree stand for the clean runs of their tests, then each mutant against its test and the equivalence proof of a survivor whose row has one (a missing, failed or stale unit result fails the mutants of that test) |
 | `make test-long-extra` | The other seven long scenarios (outside CI) |
 | `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator (outside CI) |
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
@@ -156,7 +156,9 @@ slip count twice after the first release (a listed known issue). The backpropaga
 rows ran with the unit, the other rows on the tree before it. `make gls-planted` runs the same
 check on copies with a planted missing reset in the FEC framer, the overlap-save framer and
 discard and the Farrow interpolator, deliberate test bugs that it catches and that the earlier
-check with inputs held at zero passed. The register, FEC, RAM, dispersion, ADC,
+check with inputs held at zero passed. On the two framer copies it also runs the framer's own
+reset test, which pulses reset twelve times in traffic with random inputs and fails both, where
+its earlier version with idle inputs passed them. The register, FEC, RAM, dispersion, ADC,
 timing-detector, frequency-estimator, Farrow and estimator testbenches pass with their units as
 netlists on the tree before the unit, the register testbench again with the new registers, and
 the backpropagation testbench on its netlists at 128 and 8 samples a clock (2.1 million and
