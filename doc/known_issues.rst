@@ -224,8 +224,10 @@ none                                   The estimator's grant bound and order wit
                                        or with the large build's sweep and drain, because ``sweep_all_large`` takes about six
                                        hours and has not run.
 none                                   Pilot-aided carrier recovery is specified and modelled but not built, so none of its
-                                       checks has run (Pilot-aided carrier recovery unit, section Verification). The equalizer's
-                                       blind start is specified for QPSK and uniform 16QAM only, because on shaped 16QAM at 3.2
-                                       bits CMA leaves the polarizations mixed on 3 of 8 random rotations in the floating-point
-                                       model, so a shaped link starts on uniform symbols (MIMO equalizer, section 10.4).
+                                       checks of the design has run, and its ports, registers and latency are not part of the
+                                       interface specification (Pilot-aided carrier recovery unit, section Verification). The
+                                       equalizer's blind start is specified for QPSK and uniform 16QAM only, because on shaped
+                                       16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in the
+                                       floating-point model, so a shaped link starts on uniform symbols (Pilot-aided carrier
+                                       recovery unit, section Start on shaped 16QAM).
 =====================================  ==========================================================================================

@@ -393,163 +393,3 @@ without a count.
 The fourth-power estimate of 16QAM carries strong pattern noise. With the pairs used here a
 period of 2^12 words is needed for an error of about 0.2 degrees per symbol at Es/N0 = 20 dB.
 QPSK reaches that with 2^8 words at 16 dB.
-
-Pilot-aided carrier recovery
-============================
-
-With pilot-aided carrier recovery the pilot unit (Pilot-aided carrier recovery unit) sits
-between the frequency-offset unit and the phase search, so the chain after the equalizer is
-``bmj_foe``, ``bmj_pilot``, ``bmj_bps`` and ``bmj_fec_framer``. This section gives what changes in
-the three units of this document. Where it differs from an earlier section, it replaces it. With
-pilot mode and ring select off, every unit of this document behaves as the earlier sections state,
-except that the phase search picks its gradient symbols as below.
-
-Chain latency
--------------
-
-The phase search takes its input from the pilot unit, ``LAT_PILOT`` = 24 clocks after the
-frequency-offset unit. ``in_phase`` of the phase search is the pilot unit's ``out_phase``, which
-is the frequency-offset phase plus the pilot phase of each symbol. The two polarizations have
-pilot phases of their own, so ``in_phase`` becomes ``theta_t [1:0][63:0]``, index 0 for X and 1
-for Y, and the search of each polarization reads its own. The decisions and phases of the
-gradient symbols therefore return to the equalizer
-
-    LAT_GRAD_RET = LAT_FOE + LAT_PILOT + LAT_BPS = 68
-
-clocks after the symbols left it, 24 clocks later than before.
-
-Frequency-offset ring select
-----------------------------
-
-With probabilistic shaping the inner points of 16QAM are sent more often, and the middle ring,
-whose fourth powers point the other way from those of the diagonals, cancels much of the
-fourth-power tone. At 3.2 bits per symbol ``|E[s^4]| / E[|s|^2]^2`` is 0.15 against 0.68 for
-uniform 16QAM (``dv/model/pilot_tables.py``). The ring-select mode (``cfg.foe_ring_select``,
-``FOE_CTRL.RING_SELECT``) lets only the symbols of the inner ring and the corners, which lie on
-the diagonals, into the estimate.
-
-Ring select acts on the words whose ``side.modulation`` is 16QAM and is read in the clock in which
-the word is at ``in_x``. QPSK words are estimated as in section Estimator whatever the setting,
-because all their points lie on the middle ring. Each symbol of a 16QAM word is classed by its
-power ``pw = floor((re^2 + im^2) / 2^12)``, in units where a unit-power point is 4096, against the
-ring edges of the equalizer's radius-directed mode:
-
-* ``pw < 2145``: inner ring. The fourth power is formed as in section Estimator, but its last step
-  shifts by 2^8 instead of 2^13, with the same rounding and saturation, so
-  ``z4 = ((re2^2 - im2^2) / 2^8, 2 * re2 * im2 / 2^8)``.
-* ``pw >= 5615``: corner. The fourth power is that of section Estimator.
-* otherwise: middle ring. ``z4 = 0``.
-
-A pair with a middle-ring symbol therefore adds nothing. The smaller shift brings an inner point to
-2,620 against 6,637 for a corner, so both rings weigh in, and it keeps the inner points well clear
-of the rounding of ``z4`` and of the correlation ``c``, which a larger shift on the corners would
-have lost. An inner symbol stays below 17,973 up to the ring edge and does not saturate. The angle,
-the step, the capture range and the derotator are unchanged. Relative to the inner ring the
-corners weigh 2^-5. A weight of 2^-6 gives about the same residual at 3.2 bits and a larger one at
-3.6 and 4 bits below 18 dB (``dv/model/pilot_figures.py``, section weights).
-
-The classes are right only while the equalizer puts the symbols on the grid, so the residuals
-below hold from the first whole averaging period in decision-directed mode. In the model's runs
-of the MIMO equalizer document, section 10.4, the estimate was off by up to 3.3 GHz before that
-mode and by at most 22 MHz from its second period in it, at ``AVG_LOG2`` = 10 and 18 dB.
-
-The following table gives the rms residual frequency offset, the error of ``step`` times the
-symbol rate, that the estimator leaves on PS-16QAM at 3.2 bits per symbol with a pilot every 64
-symbols, for both modes. It was computed by ``dv/model/pilot_figures.py`` (section residual) from
-the fixed-point forms above, with the statistics of 4,000,000 symbol pairs and no laser phase
-noise. The same script's section check runs 300 whole averaging periods at 10 dB and
-``AVG_LOG2`` = 6 and gives 110.1 MHz against the 108.9 MHz that the statistics of another draw
-predict.
-
-======  ======  ===========  ===========  ===========  ===========
-Es/N0   Mode    AVG_LOG2 6   AVG_LOG2 8   AVG_LOG2 10  AVG_LOG2 12
-======  ======  ===========  ===========  ===========  ===========
-10 dB   Blind   2,670 MHz    1,335 MHz    668 MHz      334 MHz
-10 dB   Ring    108.5 MHz    54.3 MHz     27.1 MHz     13.6 MHz
-14 dB   Blind   1,968 MHz    984 MHz      492 MHz      246 MHz
-14 dB   Ring    35.1 MHz     17.5 MHz     8.8 MHz      4.4 MHz
-18 dB   Blind   1,681 MHz    841 MHz      420 MHz      210 MHz
-18 dB   Ring    18.5 MHz     9.3 MHz      4.6 MHz      2.3 MHz
-======  ======  ===========  ===========  ===========  ===========
-
-The blind figures are far beyond the reach of the pilot unit. The specification of the pilot unit
-asks for a residual within ``Rs / (4 K)``, half the reach of its pilot errors, where the window
-span ``K = max(M + 1, 2) * P`` is 32, 64 or 128 symbols (167, 83 and 42 MHz). The residual meets
-that bound with four standard deviations to spare when ``AVG_LOG2`` is at least the value in the
-following table, from the same script, with a pilot every 64 symbols in the stream. A span
-between the columns takes the next larger column. "None" means that even ``AVG_LOG2`` = 15 does
-not reach it. Ring select does not act on QPSK, so QPSK has one set of values.
-
-=======  ======  ========  ========  =========  ========  ========  =========
-Entropy  Es/N0   Blind 32  Blind 64  Blind 128  Ring 32   Ring 64   Ring 128
-=======  ======  ========  ========  =========  ========  ========  =========
-3.2      10 dB   None      None      None       9         11        13
-3.2      14 dB   None      None      None       6         8         10
-3.2      18 dB   None      None      None       4         6         8
-3.6      10 dB   15        None      None       11        13        15
-3.6      14 dB   14        None      None       7         9         11
-3.6      18 dB   14        None      None       5         7         9
-4.0      10 dB   10        12        14         10        12        14
-4.0      14 dB   9         11        13         8         10        12
-4.0      18 dB   8         10        12         6         8         10
-QPSK     10 dB   6         8         10         6         8         10
-QPSK     14 dB   3         5         7          3         5         7
-QPSK     18 dB   2         4         6          2         4         6
-=======  ======  ========  ========  =========  ========  ========  =========
-
-Shaped 16QAM therefore needs ring select, and the reset ``AVG_LOG2`` of 6 is enough only where
-the table gives 6 or less. On uniform 16QAM ring select is worse
-than the blind estimate at 10 dB (172.6 against 146.3 MHz at ``AVG_LOG2`` = 6) and better at 18 dB
-(30.6 against 73.4 MHz). A longer average also makes the estimate slower to follow a drifting
-offset, which the stimulus of a scenario must allow for.
-
-Phase search in pilot mode
---------------------------
-
-The phase search gains the input ``in_pilot_info`` (``pilot_info_t [1:0]``, the pilot unit's
-``out_info``) and the output ``out_pilot_info``, which is ``in_pilot_info`` delayed by
-``LAT_BPS`` beside the word. For each polarization it reads the lock flag (``state`` LOCKED) and the change flag of
-every word.
-
-* In a locked word the quadrant ``q_i`` of every symbol is zero and no quarter turn is taken, so
-  the pilot phase fixes the absolute phase. The test phases, the window and the estimate ``b_i``
-  are as in section Window and estimate, so the search acts as a fine stage on the few degrees
-  that the pilot phase leaves.
-* ``b_prev`` follows the estimates through locked words as through any other, so the first
-  unlocked word after a lock is unwrapped from the last estimate of the locked word and from
-  quadrant zero. With the held phase of the pilot unit, blind operation resumes from the phase at
-  which the lock ended.
-* A word's slips are counted only if the word is not locked and neither it nor the next word has
-  its change flag set. So no slip is counted in a locked word or in a word whose window can reach
-  symbols turned by another phase source, whatever the window.
-
-The total phase returned to the equalizer is ``theta = in_phase[p] + b * 2^9 + q * 2^14`` for
-polarization ``p``, and ``in_phase[p]`` now holds the pilot phase, so ``theta`` is the sum of the
-frequency-offset, pilot and phase-search phases. With pilot mode off both halves of ``in_phase``
-are the frequency-offset phase, as before.
-
-The gradient symbols of a word are the symbols ``16 g + side.grad_pos`` (``g`` = 0 to 3) instead
-of ``g * GRAD_STRIDE``. ``side.grad_pos`` is the word's place in its update period, which the
-equalizer writes into the sideband (MIMO equalizer, section 10), so over a period of 16 words the
-gradient symbols visit every position of the word once.
-
-FEC output framer in pilot mode
--------------------------------
-
-The framer gains the input ``in_pilot_info`` (``pilot_info_t [1:0]``, the phase search's
-``out_pilot_info``) and four 64-bit outputs registered with the soft symbols: the pilot masks
-``out_pilot_x`` and ``out_pilot_y`` and the sequence-start marks ``out_pilot_start_x`` and
-``out_pilot_start_y``. For symbol ``i`` of the word and the fields of the polarization's
-description, with ``P = 16 * 2^spacing``:
-
-* the mask bit ``i`` is one when ``in_side.valid`` is high, ``state`` is LOCKED and
-  ``i mod P = position``.
-* the start bit ``i`` is one when the mask bit ``i`` is one and
-  ``(index + (i - position) / P) mod 64 = 0``, which marks the pilot that carries symbol 0 of the
-  tracked sequence.
-
-Both are zero in every word whose valid mark is low or whose polarization is not locked, so the
-FEC can skip the pilots and find the start of the pilot frame from the output alone. The framer
-also registers ``in_pilot_info`` with the word as ``out_pilot_info``, from which the channel takes the
-pilot status, the pilot statistics and the pilot events at the edge that samples the word at the
-soft-symbol ports. The latency stays ``LAT_FEC`` = 3.

@@ -402,33 +402,3 @@ output known (``make gls-units`` with ``GLS_UNITS=regs``). The other seeds of th
 simulation were last run, and passed, before the tests of requests that meet were added. The
 figures are in the tool set document (Bermejo-CDE tool set, sections Synthesis and timing, Layout
 and Netlist simulation).
-
-Pilot-aided carrier recovery
-============================
-
-Pilot-aided carrier recovery adds registers and events to every channel page, which the interface
-specification lists (section Registers). This section gives the choices of the register block for
-them. None of it is built yet, so the results of section Verification do not cover it.
-
-``PILOT_CTRL``, ``CMA_RADIUS`` and the eight ``PILOT_SEQ`` registers are shadows of the same set
-as the other configuration registers and reach ``ch_cfg`` only at the boundary that applies their
-COMMIT, as the fields ``pilot``, ``mimo_cma_radius`` and (with ``FOE_CTRL.RING_SELECT``)
-``foe_ring_select``. The clamp of ``HALF_WINDOW`` sits in the shadow write: the stored field is
-the smaller of the written or kept value and ``128 / P - 1`` for the ``SPACING`` field that the
-write leaves, and a written ``SPACING`` of 3 is stored as 2. ``THRESHOLD`` is four bits wide, so
-every value it can hold is allowed. The pending and active sets copy the shadow unchanged, so
-COMMIT needs no clamp of its own.
-
-``PILOT_STATUS`` is a status register. It reads ``ch_stat.pilot`` live, which the channel takes from
-the FEC output framer's register of the pilot description, and it completes with ``pslverr``
-while the channel is in reset like the other status registers.
-
-``PILOT_ERRORS`` and ``LOCK_LOSSES`` are the ninth and tenth counters of a page, with increments of
-up to 8 and up to 2 per clock from ``ch_evt.pilot_errors`` and ``ch_evt.pilot_losses``. Their
-snapshots sit at ``0xC0`` and ``0xC4``, outside the range ``0x60`` to ``0x7C`` that the 3-bit
-index of the first eight reads, so they get a decode of their own. SNAPSHOT and CLEAR act on all
-ten counters in the same clock.
-
-``ch_evt.pilot_lock`` sets event 1 of ``IRQ2_STATUS`` and a nonzero ``ch_evt.pilot_losses``
-sets event 2, with the rules of section Interrupt. The writable bits of ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` become
-``0x00000707`` in the small build and ``0x07070707`` in the large build.
