@@ -8,6 +8,7 @@ import scipy.fft as sfft
 import scipy.signal as ssig
 
 import fiber
+import pilot
 
 # ----------------------------------------------------------------------------
 # Rates and constants
@@ -136,12 +137,21 @@ def haar_unitary(rng):
 # ----------------------------------------------------------------------------
 # Channel
 # ----------------------------------------------------------------------------
-def transmit_symbols(rng, count, modulation_of):
-    # modulation_of: per-symbol modulation array
+def transmit_symbols(rng, count, modulation_of, entropy=None, shaped=None):
+    # modulation_of: per-symbol modulation array; entropy, where given, shapes 16QAM, and
+    # shaped, where given, marks the symbols that are shaped (the rest are uniform)
     sym = np.empty((2, count), dtype=complex)
     for pol in range(2):
         for mod in (MOD_QPSK, MOD_16QAM):
             sel = modulation_of == mod
+            if mod == MOD_16QAM and entropy is not None:
+                if shaped is not None:
+                    start = sel & ~shaped
+                    pts = constellation(mod)
+                    sym[pol, start] = pts[rng.integers(0, pts.size, np.count_nonzero(start))]
+                    sel = sel & shaped
+                sym[pol, sel] = pilot.shaped_symbols(rng, np.count_nonzero(sel), entropy)
+                continue
             pts = constellation(mod)
             sym[pol, sel] = pts[rng.integers(0, pts.size, np.count_nonzero(sel))]
     return sym
@@ -184,10 +194,17 @@ def generate(p, rng):
     freq = sfft.fftfreq(total, dt)
 
     # The fiber link propagates a periodic pattern and applies the dispersion itself
+    pilot_mask = None
     if p["link"]:
         sym, sig, link_info = fiber.received_field(p, q, k_index)
     else:
-        sym = transmit_symbols(rng, count, modulation_of)
+        shaped = None
+        if p.get("shaping_from_clock") is not None:
+            shaped = k_index >= SYMS * p["shaping_from_clock"]
+        sym = transmit_symbols(rng, count, modulation_of, p.get("entropy"), shaped)
+        if p.get("pilot_send"):
+            pilot_mask = pilot.insert_pilots(sym, k_index, modulation_of, p["pilot_period"],
+                                             p["pilot_segments"])
 
         # Pulse shaping on the transmitter grid, then onto the receiver grid
         h = rrc_taps()
@@ -265,6 +282,7 @@ def generate(p, rng):
         "tx_mod": modulation_of,
         "signal_power": power,
         "link": link_info if p["link"] else None,
+        "pilot_mask": pilot_mask,
     }
 
 
