@@ -90,23 +90,23 @@ the proofs in `doc/formal.rst` and the review findings in `doc/design_review.rst
 
 The following table gives the measured figures, each with the target that measured it. The
 figures of `make test`, `make coverage`, `make formal`, `make mutants` and `make ci` are of this
-tree. A figure of a target outside CI is of its last run, and the known issues name the runs that
-have not been repeated with the backpropagation unit.
+tree. A figure of a target outside CI is of its run on the design RTL of this tree (commit
+1668a41) unless the row names an earlier tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, small build | 150 clocks or fewer | 121 clocks, on every word of the sixteen small-build top-level tests and the thirteen long scenarios of CI | `make test` |
-| Latency, large build | 200 clocks or fewer | 137 clocks, on every word of `latency_large` and the other large-build tests that ran with the backpropagation unit | `make tb-test-large` |
+| Latency, large build | 200 clocks or fewer | 137 clocks, on every word of the 15 large-build tests | `make tb-test-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels, with the backpropagation unit disabled | `make tb-test-large` |
-| Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,944 (24,576), MIMO mode 4,096 (4,352), equalizer 10,240 (12,288), frequency 8,192 (12,416), before the backpropagation unit | `make tb-test-loops` |
+| Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,951 (24,576), MIMO mode 4,103 (4,352), equalizer 10,240 (12,288), frequency 8,199 (12,416), the later of the two channels | `make tb-test-loops` |
 | SNR penalty, 16QAM, Es/N0 18 dB, random rotation, Y output 40 degrees from X at the start of DD (in the model) | 0.3 dB or less | 0.01 dB (17.30 dB against 17.31 dB) | `make long-qam16_xy_phase` |
 | Timing loop under clock drift (+5 and -8 ppm, small build), from word 3,072 | `synth_word` within 2,048 of the need and its 512-word means within 256, `TED_TAU` within 4,096 and its mean within 1,024, word never saturated | word within 1,307 and 1,160 of the need, means within 100 and 141, `TED_TAU` at most 1,765, means -214 to 325 | `make long-timing_drift`, `make long-timing_drift_neg` |
-| SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.83 dB against 16.84 dB) and at -2 GHz (16.74 dB against 16.75 dB), before the backpropagation unit | `make tb-test-large` |
-| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 13 CI scenarios, on both channels; the other seven have not run with the backpropagation unit | `make test`, `make test-long-extra` |
+| SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.83 dB against 16.84 dB) and at -2 GHz (16.74 dB against 16.75 dB) | `make tb-test-large` |
+| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 13 CI scenarios and of the other seven, on both channels | `make test`, `make test-long-extra` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
-| Estimator sweep, small build | within 333,000 clocks | 101,951 clocks | `make test` |
-| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks, in the unit test and in a top-level sweep under traffic (result -31,260 ps/nm for -31,250 applied, equal to the model) | `make test-est-large`, `make tb-test-sweep-large` |
+| Estimator sweep, small build | within 333,000 clocks | 101,951 clocks, in the unit test and in top-level sweeps under traffic (result 4,260 ps/nm for 4,250 applied, the second channel after one wait in 203,620 clocks of its bound of 203,982) | `make test`, `make tb-test-sweep` |
+| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks, in the unit test and in a top-level sweep under traffic (result -31,260 ps/nm for -31,250 applied, equal to the model), both on the tree before the backpropagation unit | `make test-est-large`, `make tb-test-sweep-large` |
 | Estimator grant wait, four channels requesting while one resets (256 points) | no channel waits for more than three other sweeps | at most three (three reached), every grant in round-robin order; proved on the scheduler with four channels | `make test` (`unit-est-grant`), `make formal` |
 | Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks | `make test-est-lanes` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more in the unit test, 57.9 dB or more at the top level | `make test` |
@@ -118,77 +118,70 @@ have not been repeated with the backpropagation unit.
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 94.95% of lines, 92.88% of branches | `make coverage` |
-| Cover points of the test plan, top-level runs | all hit | 120 of 120 enforced bins (small build); the bins of the large build and of sweeps to their result are left out in CI, with their reasons | `make coverage` |
-| Cover bins that only the large build reaches | all hit | 10 of 10, before the backpropagation unit | `make tb-cover-large` |
+| Line and branch coverage of the RTL, unit tests | 90% | 94.98% of lines, 92.96% of branches | `make coverage` |
+| Cover points of the test plan, top-level runs | all hit | 120 of 120 enforced bins (small build); the bins of the large build and of sweeps to their result are left out in CI, with their reasons, and with the sweeps to their result 125 of 125 | `make coverage`, `make tb-cover-sweep` |
+| Cover bins that only the large build reaches | all hit | TB_COVER_LARGE | `make tb-cover-large` |
 | Formal proofs | all proved | 13 of 13 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 24 killed, 8 proved equivalent, 2 waived, of 34 | `make mutants` |
-| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 31.8 minutes on 8 cores beside a large-build compile and other jobs, and about 205 CPU minutes, so about 103 minutes on 2, estimated (listed) | `make ci` |
+| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 42.2 minutes on 8 cores at a load of 15 to 30 from the release runs beside it, and about 124 CPU minutes, so about 62 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
 boundaries, the estimator, the backpropagation unit, the channel glue and the top-level glue are
-synthesized and timed at 333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). Every
-row met setup at the slow corner, hold at the fast corner and the synthesis estimate in its last
-run. The backpropagation unit (2.1 million cells, with 60 ps to spare by the estimate), the channel
-glue and the top-level glue ran on this tree. The other rows ran on the tree before the
-backpropagation unit was added, whose shared package lacked the unit's types and settings, and
-have not run again. The registers that drive RAM macro pins in the estimator and the MIMO miss
-hold by up to 2.2 ps before layout, and their rows are timed after the hold repair that layout
-runs (known issues). `make synth` and `make pnr` reuse a unit's passed result whose inputs are
-unchanged and run units side by side.
+synthesized and timed at 333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). All 26
+rows ran on the design RTL of this tree and met setup at the slow corner, hold at the fast corner
+and the synthesis estimate. Sixteen rows have estimates within the 90 ps spread between estimate
+and layout, the closest 1 ps (phase search rest) and 2 ps (forward FFT). The registers that drive
+RAM macro pins in the estimator and the MIMO miss hold by up to 2.2 ps before layout, and their
+rows are timed after the hold repair that layout runs (known issues). `make synth` and `make pnr`
+reuse a unit's passed result whose inputs are unchanged and run units side by side.
 
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, and the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). Each of the 25 rows passed in its last run, with every net routed, no routing
-or rule fault, positive setup and hold slack at both corners, and the routed netlist proved equal
-to its RTL. The backpropagation unit at eight samples a clock (149,939 routed cells) and the
-channel glue were laid out with the unit, the register block and the top glue with the new
-registers, and the other 21 rows on the tree before the unit was added. A fix to the script that
-forms the glue rows' ports changes the inputs of every glue row, so `make pnr` on this tree would
-lay out the estimator and MIMO glue rows again. The worst setup slack is 183.0 ps (ADC interface
-at 16 samples) and the worst hold slack 6.3 ps (capture controller).
+`tools/README.rst`). All 25 rows PNR_STATUS on the design RTL of this tree, with every net routed,
+no routing or rule fault, positive setup and hold slack at both corners, and the routed netlist
+proved equal to its RTL. The worst setup slack is 186.8 ps (ADC interface at 16 samples) and the
+worst hold slack 6.3 ps (capture controller).
 
 `make gls` simulates the synthesized netlists from unknown state. Its reset check drives random
 inputs and marks through twelve reset pulses and compares the valid and first marks of the
-datapath units with their inputs delayed by the unit latency. It passes on 25 of its 27 rows
-(some at reduced widths) and fails on the two phase-search rows, whose netlists show an unknown
-slip count twice after the first release (a listed known issue). The backpropagation unit's two
-rows ran with the unit, the other rows on the tree before it. `make gls-planted` runs the same
-check on copies with a planted missing reset in the FEC framer, the overlap-save framer and
-discard and the Farrow interpolator, deliberate test bugs that it catches and that the earlier
-check with inputs held at zero passed. On the two framer copies it also runs the framer's own
-reset test, which pulses reset twelve times in traffic with random inputs and fails both, where
-its earlier version with idle inputs passed them. The register, FEC, RAM, dispersion, ADC,
-timing-detector, frequency-estimator, Farrow and estimator testbenches pass with their units as
-netlists on the tree before the unit, the register testbench again with the new registers, and
-the backpropagation testbench on its netlists at 128 and 8 samples a clock (2.1 million and
-131,321 cells). On the tree before
-the unit the small-build top-level test `latency` also passed with 11.3 million netlist cells in
-place of every channel unit but the FFTs, the MIMO and the phase search, with the register block
-and the estimator (`make gls-top`, 141 s, 14.6 GB), and `make gls-routed` passed its reset checks
-with inputs held at zero and its testbenches on the routed register block, coefficient generator
-and FEC framer. The routed backpropagation unit at eight samples passes the reset check with
-inputs held at zero.
+datapath units with their inputs delayed by the unit latency. It passes on all 27 of its rows
+(some at reduced widths) on the design RTL of this tree, the phase search's two rows included.
+`make gls-planted` runs the same check on copies with a planted missing reset in the FEC framer,
+the overlap-save framer and discard and the Farrow interpolator, deliberate test bugs that it
+catches and that the earlier check with inputs held at zero passed. On the two framer copies it
+also runs the framer's own reset test, which pulses reset twelve times in traffic with random
+inputs and fails both, where its earlier version with idle inputs passed them. GLS_TB_STATUS
+GLS_TOP_STATUS `make gls-routed` last ran on the tree before the backpropagation unit, on the
+routed register block, coefficient generator and FEC framer.
 
 ## Release status
 
-The `VERSION` register reads 0x00010000, release 1.0. This tree adds single-step digital
-backpropagation to every channel of both builds, with its registers, statistic and second
-interrupt pair, and the fixes of the code review of release 1.0: the estimator's grant bound
+The `VERSION` register reads 0x00010001, the number of release 1.1. Release 1.1 adds single-step
+digital backpropagation to every channel of both builds, with its registers, statistic and second
+interrupt pair, and the fixes of the code reviews since release 1.0: the estimator's grant bound
 proved and simulated at four channels, `pready` formed from a flop of its own, netlist reset
 checks that drive random inputs through reset, timing-drift scenarios checked against stated
-limits and a 16QAM scenario with a controlled X/Y phase at the start of DD.
+limits, a 16QAM scenario with a controlled X/Y phase at the start of DD, kept copies of the
+backpropagation taps and `XI` for every 16 samples, a phase search whose running sums, quadrant
+and slip count take valid words only, so that a short reset leaves nothing of earlier words in
+them, and the FEC framer's reset test with random inputs through reset.
 
-The tree is not marked release 1.1, because the closing runs have not all run on it. `make synth`
-and `make pnr` ran only the rows that the backpropagation unit and the new registers change, and
-the unit's types in the shared package change the inputs of every other row. `make gls` ran the
-unit's and the register block's rows and testbenches, and the other rows on the tree before the
-unit, and `make gls-top` has not run with the unit. Of the runs outside CI, `make test-long-extra`,
-`make tb-test-loops`, the sweeps and `make trials` have not run at the new latency, and
-`make tb-test-large` ran once, with its failures traced to a testbench check and three of them
-run again after the fix, as the known issues state. The known issues hold no data corruption or
-hang. They list what still misses, with the checks that run only at reduced widths, in parts or
-outside CI.
+The release is not marked yet, because two of its closing runs have not run on this tree. The
+closing runs took the design RTL of commit 1668a41, the version register included, and later
+commits changed documents, the pilot models and a result-state check of the synthesis and layout
+scripts only. `make synth`, `make pnr`, `make gls-units`, `make gls-planted`,
+`make tb-test-large` (all 15 tests), `make tb-cover-large`, `make test-long-extra`,
+`make tb-test-loops`, `make tb-test-sweep`, `make test-large` and `make trials` ran on it and
+passed, and so did CI. RUNS_PENDING `make tb-test-sweep-large` (`sweep_large`, about 97 minutes on a free core)
+and `make test-long-sim2` (20 scenarios of about 5 GB each in the event-driven simulator) have
+not run on it, for want of session time beside the other runs. `sweep_all_large`, about six hours,
+cannot finish within one session on this machine and is listed. The known issues hold no data
+corruption or hang.
+
+The specification and the floating-point and reference models of the next feature, pilot-aided
+carrier recovery for shaped 16QAM, are in `doc/units/pilot.rst`, `dv/model/pilot.py` and
+`dv/unit/pilot/`. The unit is not built, and the interface and unit documents describe the block
+without it.
 
 ## Known issues
 
