@@ -41,22 +41,21 @@ none                                   The reset-gain scenario (``make tb-test-l
                                        in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
                                        and the specification states no lock times for the large build.
-none                                   A CI run on two cores takes over the 60-minute aim, and on eight cores it reached 31.8
-                                       minutes against the 30-minute aim. Checks run side by side under a job limit from cores
-                                       and memory, with cached builds and 13 of the 20 scenarios (the other seven run under
-                                       ``make test-long-extra``). The last full run in a fresh clone took 31.8 minutes on an
-                                       8-core machine beside a large-build compile and other jobs, and its checks took about
-                                       205 CPU minutes, so about 103 minutes on two cores, estimated from CPU minutes, which is
-                                       not well inside the two hours that CI allows. In that run the mutant step, with the clean
-                                       run of every test and the equivalence proofs and their controls (51 CPU minutes of
-                                       proofs), took about 110 of them. On a loaded machine the M11 proof took 32 minutes of
-                                       wall time, so a proof and its controls have a wall-clock limit of an hour of their own.
-                                       The mutant step has since taken the clean results of its unit tests from the unit checks
-                                       of the same run instead of repeating them. With one killed mutant of each of its eight
-                                       tests, the runner of ``make mutants`` (``run_mutants.py --only``) took 18.1 CPU minutes
-                                       with its own clean runs, 12.0 of them clean, and 5.3 with the results of the unit checks.
-                                       A full run has not been repeated since. No two-core run has finished. The build folder
-                                       peaked at 3.10 GB.
+none                                   A CI run on two cores is estimated at about 62 minutes, over the 60-minute aim, and the
+                                       last run on eight cores took over the 30-minute aim. Checks run side by side under a job
+                                       limit from cores and memory, with cached builds and 13 of the 20 scenarios (the other
+                                       seven run under ``make test-long-extra``). The mutant step now takes the clean results of
+                                       its unit tests from the unit checks of the same run, and with the equivalence proofs and
+                                       their controls it took 52 CPU minutes, where it took about 110 with its own clean runs.
+                                       The last full run in a fresh clone with an empty home folder, on 21 December 2026 on this
+                                       8-core, 23 GB host, took 42.2 minutes beside the release runs of synthesis, layout and
+                                       netlist simulation at a load of 15 to 30, and its checks took 119 CPU minutes. In that run
+                                       the kernel's memory limit ended ``lint-verilator-large`` (its only failure), which passed
+                                       alone afterwards in 314 CPU seconds, so a whole run takes about 124 CPU minutes, about 62
+                                       minutes on two cores, estimated from CPU minutes. No two-core run and no run on an idle
+                                       host has been made since the change. On a loaded machine the M11 proof once took 32
+                                       minutes of wall time, so a proof and its controls have a wall-clock limit of an hour of
+                                       their own. The build folder peaked at 2.63 GB.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of
@@ -156,15 +155,20 @@ none                                   The first delay commutators of the 1024-p
                                        flops, not RAM behind the wrapper. Each delays two words of 256 lanes, and the register-
                                        file macro is 64 rows deep, so a macro version would take 256 macros of which two rows are
                                        used. Every other array over 4,096 bits maps onto macros.
-none                                   On two threads of a loaded host the equivalence checks of ``bps_s16`` and ``fft_fwd16``
-                                       took 2,883 s and 2,479 s of their 3,600 s budget. A busier host can push them past it,
-                                       which ends as no answer and fails the row.
-none                                   The backpropagation unit was added after the last full runs of ``make synth``,
-                                       ``make pnr`` and ``make gls``. Its own rows (``dbp``, ``dbp_s8``), the channel and top
-                                       rows and glue layouts, and its reset checks and netlist testbench ran with it. The other
-                                       rows ran on the tree before it. The unit's types and settings in the shared package change
-                                       the inputs of every other row, which were not run again, and ``make gls-top`` has not run
-                                       with the unit in the channel.
+none                                   On two threads of a loaded host the equivalence checks of ``fft_fwd16`` and ``bps_s16``
+                                       took up to 2,479 s and 2,883 s of their 3,600 s budget in earlier runs, and ``fft_fwd16``
+                                       took 2,290 s in the release run. A busier host can push them past it, which ends as no
+                                       answer and fails the row. In the release run the kernel's memory limit ended the first
+                                       layout of ``bps_s16`` and the first equivalence check of ``fft_inv16``, and both passed
+                                       when run again with fewer jobs beside them.
+none                                   Release 1.1 is not marked. Its closing runs took the design RTL of commit 1668a41, and
+                                       ``make synth``, ``make pnr``, ``make gls-units``, ``make tb-test-large``, ``make
+                                       tb-cover-large``, ``make test-long-extra``, ``make tb-test-loops``, ``make
+                                       tb-test-sweep``, ``make test-large`` and ``make trials`` passed on it. ``make
+                                       tb-test-sweep-large`` (``sweep_large``, about 97 minutes on a free core) and ``make
+                                       test-long-sim2`` have not run on it, for want of session time beside the other runs, and
+                                       their last runs are of the tree before the backpropagation unit. ``sweep_all_large`` takes
+                                       about six hours, longer than a session on this machine, and has never run.
 none                                   Backpropagation on a long link gains little in the model: 0.11 dB on ``dbp_long`` (seven
                                        100 km spans, 11,900 ps/nm, small build) and 0.00 dB on ``dbp_long_large`` (36 spans of
                                        80 km, 48,960 ps/nm), each at its best launch power. These scenarios report the gain and
@@ -177,17 +181,6 @@ none                                   ``dbp_xi_step`` cannot by itself catch a 
                                        search follows within its quadrant. A larger ``XI`` made the model itself slip. The
                                        top-level probe, which checks ``qbar`` on every word, catches that fault (planted fault
                                        P26).
-none                                   ``make tb-test-large`` ran once with the backpropagation unit: 11 of its 15 tests passed,
-                                       among them ``latency_large`` (137 clocks), ``dbp_nl_large`` (gain 3.23 dB against the
-                                       model's 3.24 dB) and ``dbp_long_large`` (penalty 0.00 dB). ``random_large``,
-                                       ``global_reset_large``, ``random_xinit_large`` and ``random_large_long`` failed only on the
-                                       testbench's check that a block carries one set of backpropagation settings, which compared
-                                       words across a block whose first word was not accepted. With the check fixed the first
-                                       three pass. ``random_large_long`` and ``tb-cover-large`` have not run again.
-none                                   The runs outside CI have not all run at the new latency (121 and 137 clocks):
-                                       ``make test-long-extra``, ``make tb-test-loops``, ``make tb-test-sweep``,
-                                       ``make tb-test-sweep-large``, ``make test-long-sim2`` and ``make test-large`` ran on the
-                                       tree before the backpropagation unit.
 none                                   The synthesis estimate of ``dbp`` leaves 35 ps, and that of ``dbp_s8`` 22 ps, on the
                                        paths from the tap registers into the tap products, within the 90 ps spread between
                                        estimate and layout. Each tap register drove the products of every sample, with 60 ps
