@@ -100,9 +100,10 @@ none                                   The discard still carries about 104,000 h
                                        from skew across its own clock tree, and its 25% utilization was set for the older hold
                                        load.
 none                                   No netlist of the whole top exists. ``make gls-top`` runs the small-build test ``latency``
-                                       with 11.3 million cells of unit netlists (every channel unit but the FFTs, the MIMO and
-                                       the phase search, with the register block and the estimator) at a peak of 14.6 GB of the
-                                       23 GB host. The channel's and the top's own cells stay RTL there, the FFT unit testbench
+                                       with 11.3 million cells of unit netlists (every channel unit but the FFTs, the MIMO, the
+                                       phase search and the backpropagation unit, with the register block and the estimator) at
+                                       a peak of 16.8 GB of the 23 GB host. The channel's and the top's own cells stay RTL there,
+                                       the FFT unit testbench
                                        (20 transforms) and the MIMO and phase-search testbenches are not run on netlists, and
                                        netlists run without delays.
 none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, FFT and MIMO are
@@ -162,13 +163,14 @@ none                                   On two threads of a loaded host the equiv
                                        layout of ``bps_s16`` and the first equivalence check of ``fft_inv16``, and both passed
                                        when run again with fewer jobs beside them.
 none                                   Release 1.1 is not marked. Its closing runs took the design RTL of commit 1668a41, and
-                                       ``make synth``, ``make pnr``, ``make gls-units``, ``make tb-test-large``, ``make
-                                       tb-cover-large``, ``make test-long-extra``, ``make tb-test-loops``, ``make
-                                       tb-test-sweep``, ``make test-large`` and ``make trials`` passed on it. ``make
-                                       tb-test-sweep-large`` (``sweep_large``, about 97 minutes on a free core) and ``make
-                                       test-long-sim2`` have not run on it, for want of session time beside the other runs, and
-                                       their last runs are of the tree before the backpropagation unit. ``sweep_all_large`` takes
-                                       about six hours, longer than a session on this machine, and has never run.
+                                       ``make synth``, ``make pnr``, ``make gls`` (with ``make gls-top``), ``make gls-planted``,
+                                       ``make tb-test-large``, ``make tb-cover-large``, ``make test-long-extra``,
+                                       ``make tb-test-loops``, ``make tb-test-sweep``, ``make test-large`` and ``make trials``
+                                       passed on it. ``make tb-test-sweep-large`` (``sweep_large``, about 97 minutes on a free
+                                       core) and ``make test-long-sim2`` have not run on it, for want of session time beside the
+                                       other runs, and their last runs are of the tree before the backpropagation unit.
+                                       ``sweep_all_large`` takes about six hours, longer than a session on this machine, and has
+                                       never run.
 none                                   Backpropagation on a long link gains little in the model: 0.11 dB on ``dbp_long`` (seven
                                        100 km spans, 11,900 ps/nm, small build) and 0.00 dB on ``dbp_long_large`` (36 spans of
                                        80 km, 48,960 ps/nm), each at its best launch power. These scenarios report the gain and

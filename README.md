@@ -120,7 +120,7 @@ tree. A figure of a target outside CI is of its run on the design RTL of this tr
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
 | Line and branch coverage of the RTL, unit tests | 90% | 94.98% of lines, 92.96% of branches | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 120 of 120 enforced bins (small build); the bins of the large build and of sweeps to their result are left out in CI, with their reasons, and with the sweeps to their result 125 of 125 | `make coverage`, `make tb-cover-sweep` |
-| Cover bins that only the large build reaches | all hit | TB_COVER_LARGE | `make tb-cover-large` |
+| Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 13 of 13 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 24 killed, 8 proved equivalent, 2 waived, of 34 | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 42.2 minutes on 8 cores at a load of 15 to 30 from the release runs beside it, and about 124 CPU minutes, so about 62 minutes on 2, estimated (listed) | `make ci` |
@@ -137,7 +137,7 @@ reuse a unit's passed result whose inputs are unchanged and run units side by si
 
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, and the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). All 25 rows PNR_STATUS on the design RTL of this tree, with every net routed,
+`tools/README.rst`). All 25 rows passed on the design RTL of this tree, with every net routed,
 no routing or rule fault, positive setup and hold slack at both corners, and the routed netlist
 proved equal to its RTL. The worst setup slack is 186.8 ps (ADC interface at 16 samples) and the
 worst hold slack 6.3 ps (capture controller).
@@ -150,9 +150,14 @@ datapath units with their inputs delayed by the unit latency. It passes on all 2
 the overlap-save framer and discard and the Farrow interpolator, deliberate test bugs that it
 catches and that the earlier check with inputs held at zero passed. On the two framer copies it
 also runs the framer's own reset test, which pulses reset twelve times in traffic with random
-inputs and fails both, where its earlier version with idle inputs passed them. GLS_TB_STATUS
-GLS_TOP_STATUS `make gls-routed` last ran on the tree before the backpropagation unit, on the
-routed register block, coefficient generator and FEC framer.
+inputs and fails both, where its earlier version with idle inputs passed them. It caught all six
+plants on this tree. The register, FEC, dispersion, RAM, ADC, timing-detector,
+frequency-estimator, Farrow, backpropagation and estimator testbenches pass with their units as
+netlists (`make gls-tb`, the estimator's whole sequence in 9,190 s), and the small-build
+top-level test `latency` passed with 11.3 million netlist cells in place of every channel unit
+but the FFTs, the MIMO, the phase search and the backpropagation unit, with the register block
+and the estimator (`make gls-top`, 88 s, 16.8 GB). `make gls-routed` last ran on the tree before
+the backpropagation unit, on the routed register block, coefficient generator and FEC framer.
 
 ## Release status
 
@@ -169,10 +174,11 @@ them, and the FEC framer's reset test with random inputs through reset.
 The release is not marked yet, because two of its closing runs have not run on this tree. The
 closing runs took the design RTL of commit 1668a41, the version register included, and later
 commits changed documents, the pilot models and a result-state check of the synthesis and layout
-scripts only. `make synth`, `make pnr`, `make gls-units`, `make gls-planted`,
+scripts only. `make synth`, `make pnr`, `make gls` (with `make gls-top`), `make gls-planted`,
 `make tb-test-large` (all 15 tests), `make tb-cover-large`, `make test-long-extra`,
 `make tb-test-loops`, `make tb-test-sweep`, `make test-large` and `make trials` ran on it and
-passed, and so did CI. RUNS_PENDING `make tb-test-sweep-large` (`sweep_large`, about 97 minutes on a free core)
+passed, and so did CI but for a check that the host's memory limit ended and that passed alone
+afterwards (known issues). `make tb-test-sweep-large` (`sweep_large`, about 97 minutes on a free core)
 and `make test-long-sim2` (20 scenarios of about 5 GB each in the event-driven simulator) have
 not run on it, for want of session time beside the other runs. `sweep_all_large`, about six hours,
 cannot finish within one session on this machine and is listed. The known issues hold no data
