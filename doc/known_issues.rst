@@ -159,9 +159,10 @@ none                                   The first delay commutators of the 1024-p
 none                                   On two threads of a loaded host the equivalence checks of ``fft_fwd16`` and ``bps_s16``
                                        took up to 2,479 s and 2,883 s of their 3,600 s budget in earlier runs, and ``fft_fwd16``
                                        took 2,290 s in the release run. A busier host can push them past it, which ends as no
-                                       answer and fails the row. In the release run the kernel's memory limit ended the first
-                                       layout of ``bps_s16`` and the first equivalence check of ``fft_inv16``, and both passed
-                                       when run again with fewer jobs beside them.
+                                       answer and fails the row. In the release run the first equivalence check of ``fft_inv16``
+                                       ran out of the budget that way (3,602 s, no answer) and the kernel's memory limit ended
+                                       the first layout of ``bps_s16``. Both passed when run again on three threads with fewer
+                                       jobs beside them (307 s and 457 s of equivalence check).
 none                                   Release 1.1 is not marked. Its closing runs took the design RTL of commit 1668a41, and
                                        ``make synth``, ``make pnr``, ``make gls`` (with ``make gls-top``), ``make gls-planted``,
                                        ``make tb-test-large``, ``make tb-cover-large``, ``make test-long-extra``,
