@@ -166,12 +166,12 @@ none                                   On two threads of a loaded host the equiv
 none                                   Release 1.1 is not marked. Its closing runs took the design RTL of commit 1668a41, and
                                        ``make synth``, ``make pnr``, ``make gls`` (with ``make gls-top``), ``make gls-planted``,
                                        ``make tb-test-large``, ``make tb-cover-large``, ``make test-long-extra``,
-                                       ``make tb-test-loops``, ``make tb-test-sweep``, ``make test-large`` and ``make trials``
-                                       passed on it. ``make tb-test-sweep-large`` (``sweep_large``, about 97 minutes on a free
-                                       core) and ``make test-long-sim2`` have not run on it, for want of session time beside the
-                                       other runs, and their last runs are of the tree before the backpropagation unit.
-                                       ``sweep_all_large`` takes about six hours, longer than a session on this machine, and has
-                                       never run.
+                                       ``make tb-test-loops``, ``make tb-test-sweep``, ``make test-large``,
+                                       ``make test-long-sim2`` and ``make trials`` passed on it. ``make tb-test-sweep-large``
+                                       (``sweep_large``, about 97 minutes on a free core) has not run on it, for want of session
+                                       time beside the other runs, and its last run is of the tree before the backpropagation
+                                       unit. ``sweep_all_large`` takes about six hours, longer than a session on this machine,
+                                       and has never run.
 none                                   Backpropagation on a long link gains little in the model: 0.11 dB on ``dbp_long`` (seven
                                        100 km spans, 11,900 ps/nm, small build) and 0.00 dB on ``dbp_long_large`` (36 spans of
                                        80 km, 48,960 ps/nm), each at its best launch power. These scenarios report the gain and

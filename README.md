@@ -171,17 +171,17 @@ backpropagation taps and `XI` for every 16 samples, a phase search whose running
 and slip count take valid words only, so that a short reset leaves nothing of earlier words in
 them, and the FEC framer's reset test with random inputs through reset.
 
-The release is not marked yet, because two of its closing runs have not run on this tree. The
+The release is not marked yet, because one of its closing runs has not run on this tree. The
 closing runs took the design RTL of commit 1668a41, the version register included, and later
 commits changed documents, the pilot models and a result-state check of the synthesis and layout
 scripts only. `make synth`, `make pnr`, `make gls` (with `make gls-top`), `make gls-planted`,
 `make tb-test-large` (all 15 tests), `make tb-cover-large`, `make test-long-extra`,
-`make tb-test-loops`, `make tb-test-sweep`, `make test-large` and `make trials` ran on it and
-passed, and so did CI but for a check that the host's memory limit ended and that passed alone
-afterwards (known issues). `make tb-test-sweep-large` (`sweep_large`, about 97 minutes on a free core)
-and `make test-long-sim2` (20 scenarios of about 5 GB each in the event-driven simulator) have
-not run on it, for want of session time beside the other runs. `sweep_all_large`, about six hours,
-cannot finish within one session on this machine and is listed. The known issues hold no data
+`make tb-test-loops`, `make tb-test-sweep`, `make test-large`, `make test-long-sim2` and
+`make trials` ran on it and passed, and so did CI but for a check that the host's memory limit ended and that passed alone
+afterwards (known issues). `make tb-test-sweep-large` (`sweep_large`, about 97 minutes on a free
+core) has not run on it, for want of session time beside the other runs, and its last run is of
+the tree before the backpropagation unit. `sweep_all_large`, about six hours, cannot finish within
+one session on this machine and is listed. The known issues hold no data
 corruption or hang.
 
 The specification and the floating-point and reference models of the next feature, pilot-aided
