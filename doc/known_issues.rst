@@ -41,21 +41,20 @@ none                                   The reset-gain scenario (``make tb-test-l
                                        in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
                                        and the specification states no lock times for the large build.
-none                                   A CI run on two cores is estimated at about 62 minutes, over the 60-minute aim, and the
-                                       last run on eight cores took over the 30-minute aim. Checks run side by side under a job
-                                       limit from cores and memory, with cached builds and 13 of the 20 scenarios (the other
-                                       seven run under ``make test-long-extra``). The mutant step now takes the clean results of
-                                       its unit tests from the unit checks of the same run, and with the equivalence proofs and
-                                       their controls it took 52 CPU minutes, where it took about 110 with its own clean runs.
-                                       The last full run in a fresh clone with an empty home folder, on 21 December 2026 on this
-                                       8-core, 23 GB host, took 42.2 minutes beside the release runs of synthesis, layout and
-                                       netlist simulation at a load of 15 to 30, and its checks took 119 CPU minutes. In that run
-                                       the kernel's memory limit ended ``lint-verilator-large`` (its only failure), which passed
-                                       alone afterwards in 314 CPU seconds, so a whole run takes about 124 CPU minutes, about 62
-                                       minutes on two cores, estimated from CPU minutes. No two-core run and no run on an idle
-                                       host has been made since the change. On a loaded machine the M11 proof once took 32
-                                       minutes of wall time, so a proof and its controls have a wall-clock limit of an hour of
-                                       their own. The build folder peaked at 2.63 GB.
+none                                   A CI run on two cores is estimated at about 67 minutes, over the 60-minute aim and inside
+                                       the two hours that CI allows. Checks run side by side under a job limit from cores and
+                                       memory, with cached builds and 13 of the 20 scenarios (the other seven run under
+                                       ``make test-long-extra``). The mutant step takes the clean results of its unit tests from
+                                       the unit checks of the same run, where it used to run them again, and with the equivalence
+                                       proofs and their controls it took 59 CPU minutes, against about 110 with its own clean
+                                       runs. The last full run in a fresh clone with an empty home folder, on 21 December 2026 on
+                                       this 8-core, 23 GB host with nothing else running, took 19.8 minutes and 135 CPU minutes,
+                                       so about 67 minutes on two cores, estimated from CPU minutes. No two-core run has been
+                                       made. An earlier run of the same checks beside the release runs, at a load of 15 to 30,
+                                       took 42.2 minutes, and the kernel's memory limit ended its ``lint-verilator-large``, which
+                                       passed alone afterwards. On a loaded machine the M11 proof once took 32 minutes of wall
+                                       time, so a proof and its controls have a wall-clock limit of an hour of their own. The
+                                       build folder peaked at 3.28 GB.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of

@@ -123,7 +123,7 @@ tree. A figure of a target outside CI is of its run on the design RTL of this tr
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 13 of 13 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 24 killed, 8 proved equivalent, 2 waived, of 34 | `make mutants` |
-| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 42.2 minutes on 8 cores at a load of 15 to 30 from the release runs beside it, and about 124 CPU minutes, so about 62 minutes on 2, estimated (listed) | `make ci` |
+| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 19.8 minutes on 8 cores of an otherwise idle host, and 135 CPU minutes, so about 67 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
 boundaries, the estimator, the backpropagation unit, the channel glue and the top-level glue are
@@ -176,12 +176,11 @@ closing runs took the design RTL of commit 1668a41, the version register include
 commits changed documents, the pilot models and a result-state check of the synthesis and layout
 scripts only. `make synth`, `make pnr`, `make gls` (with `make gls-top`), `make gls-planted`,
 `make tb-test-large` (all 15 tests), `make tb-cover-large`, `make test-long-extra`,
-`make tb-test-loops`, `make tb-test-sweep`, `make test-large`, `make test-long-sim2` and
-`make trials` ran on it and passed, and so did CI but for a check that the host's memory limit ended and that passed alone
-afterwards (known issues). `make tb-test-sweep-large` (`sweep_large`, about 97 minutes on a free
-core) has not run on it, for want of session time beside the other runs, and its last run is of
-the tree before the backpropagation unit. `sweep_all_large`, about six hours, cannot finish within
-one session on this machine and is listed. The known issues hold no data
+`make tb-test-loops`, `make tb-test-sweep`, `make test-large`, `make test-long-sim2` and `make trials`
+ran on it and passed, and so did CI on this tree. `make tb-test-sweep-large` (`sweep_large`, about
+97 minutes on a free core) has not run on it, for want of session time beside the other runs, and
+its last run is of the tree before the backpropagation unit. `sweep_all_large`, about six hours,
+cannot finish within one session on this machine and is listed. The known issues hold no data
 corruption or hang.
 
 The specification and the floating-point and reference models of the next feature, pilot-aided
