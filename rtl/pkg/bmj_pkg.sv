@@ -92,6 +92,8 @@ package bmj_pkg;
     EQ_DD  = 2'd2
   } eq_mode_e;
 
+  localparam int GRAD_POS_W = 4;
+
   // Block sideband, one per clock word, delayed beside the data by every unit
   typedef struct packed {
     logic                        valid;       // word holds accepted samples
@@ -100,6 +102,7 @@ package bmj_pkg;
     logic [LOG2N_MAX-1:0]        ifft_shift;  // inverse stage shifts
     mod_e                        modulation;
     logic signed [MU_W-1:0]      mu;          // Farrow delay for this block
+    logic [GRAD_POS_W-1:0]       grad_pos;    // place in the MIMO update period
   } side_t;
 
   localparam side_t SIDE_IDLE = '{
@@ -108,7 +111,8 @@ package bmj_pkg;
     fft_shift:  '0,
     ifft_shift: '0,
     modulation: MOD_QPSK,
-    mu:         '0
+    mu:         '0,
+    grad_pos:   '0
   };
 
   // --------------------------------------------------------------------------
@@ -123,6 +127,47 @@ package bmj_pkg;
   } dbp_cfg_t;
 
   localparam dbp_tap_t DBP_TAP_ONE = dbp_tap_t'(1 << DBP_TAP_FRAC);
+
+  // --------------------------------------------------------------------------
+  // Pilot settings and pilot description of a word
+  // --------------------------------------------------------------------------
+  localparam int PILOT_SEQ_LEN = 64;                 // QPSK symbols of a pilot sequence
+  localparam int PILOT_SEQ_W   = 2 * PILOT_SEQ_LEN;  // symbol i in bits 2i+1 (imag) and 2i (real)
+  localparam int PILOT_IDX_W   = 6;
+
+  typedef enum logic [1:0] {
+    PILOT_OFF    = 2'd0,
+    PILOT_SEARCH = 2'd1,
+    PILOT_VERIFY = 2'd2,
+    PILOT_LOCKED = 2'd3
+  } pilot_state_e;
+
+  typedef struct packed {
+    logic                   en;
+    logic [1:0]             spacing;      // log2(P) - 4
+    logic [2:0]             dwell;        // D - 1, pilot frames per dwell
+    logic [2:0]             half_window;  // M
+    logic [3:0]             threshold;    // pilot errors a frame may have and pass
+    logic [PILOT_SEQ_W-1:0] seq_x;
+    logic [PILOT_SEQ_W-1:0] seq_y;
+  } pilot_cfg_t;
+
+  typedef struct packed {
+    pilot_state_e           state;
+    logic                   change;       // phase source differs from the word before
+    logic                   sequence_id;  // 0 X sequence, 1 Y sequence
+    logic [PILOT_IDX_W-1:0] position;
+    logic [PILOT_IDX_W-1:0] shift;
+    logic [1:0]             spacing;
+    logic [PILOT_IDX_W-1:0] index;        // sequence index of the word's first pilot
+    logic [2:0]             errors;       // pilot errors of a LOCKED word
+    logic                   loss;         // first word after a lock loss
+  } pilot_info_t;
+
+  localparam logic [PILOT_SEQ_W-1:0] PILOT_SEQ_X_RESET =
+      128'hCB5AA493_5DF5A324_7AE60C8B_8E889CE8;
+  localparam logic [PILOT_SEQ_W-1:0] PILOT_SEQ_Y_RESET =
+      128'hEAF558AC_26044573_71FDDEB8_846E45A8;
 
   // --------------------------------------------------------------------------
   // Channel configuration (committed set, applied at a block boundary)
@@ -160,15 +205,19 @@ package bmj_pkg;
     logic [3:0]                      mimo_mu_dd;
     logic [15:0]                     mimo_cma_updates;    // updates before leaving CMA
     logic [15:0]                     mimo_rde_updates;    // updates before leaving RDE
+    logic [15:0]                     mimo_cma_radius;     // CMA radius of 16QAM words, Q.12
     // Frequency and phase
     logic                            foe_en;
     logic [3:0]                      foe_avg_log2;
+    logic                            foe_ring_select;     // inner ring and corners of 16QAM
     logic [3:0]                      bps_half_window;     // W, window is 2W+1 symbols
     logic [7:0]                      bps_slip_threshold;  // top 8 bits of a phase_t
     // Output
     logic [15:0]                     fec_scale;           // Q8.8
     // Backpropagation
     dbp_cfg_t                        dbp;
+    // Pilot-aided carrier recovery
+    pilot_cfg_t                      pilot;
   } ch_cfg_t;
 
   // --------------------------------------------------------------------------
@@ -188,6 +237,9 @@ package bmj_pkg;
     logic                  est_done;       // dispersion sweep result written
     logic                  est_start_error; // sweep start ignored, one was pending
     logic                  dbp_sat;        // backpropagation intensity saturated in a block
+    logic [3:0]            pilot_errors;   // pilot errors of locked words at the ports
+    logic                  pilot_lock;     // a polarization entered LOCKED
+    logic [1:0]            pilot_losses;   // lock losses at the ports
   } ch_evt_t;
 
   // --------------------------------------------------------------------------
@@ -209,6 +261,7 @@ package bmj_pkg;
     logic [31:0]               est_cycles;     // sweep clocks from grant to result
     logic [15:0]               est_fft_ovf;    // saturated forward blocks of the last sweep
     logic [15:0]               est_ifft_ovf;   // saturated inverse blocks of the last sweep
+    logic [31:0]               pilot;          // PILOT_STATUS of the word at the ports
   } ch_stat_t;
 
   // --------------------------------------------------------------------------
@@ -220,6 +273,7 @@ package bmj_pkg;
   localparam int LAT_FARROW  = 8;
   localparam int LAT_MIMO    = 6;
   localparam int LAT_FOE     = 12;
+  localparam int LAT_PILOT   = 24;
   localparam int LAT_BPS     = 32;
   localparam int LAT_FEC     = 3;
 
@@ -246,7 +300,7 @@ package bmj_pkg;
   } grad_ret_t;
 
   // Clocks from a MIMO output word to its gradient return at the MIMO
-  localparam int LAT_GRAD_RET = LAT_FOE + LAT_BPS;
+  localparam int LAT_GRAD_RET = LAT_FOE + LAT_PILOT + LAT_BPS;
 
   // --------------------------------------------------------------------------
   // Configuration reset values
@@ -288,12 +342,19 @@ package bmj_pkg;
     cfg.mimo_mu_dd         = 4'd10;
     cfg.mimo_cma_updates   = 16'd256;
     cfg.mimo_rde_updates   = 16'd256;
+    cfg.mimo_cma_radius    = 16'd5407;
     cfg.foe_en             = 1'b1;
     cfg.foe_avg_log2       = 4'd6;
     cfg.bps_half_window    = 4'd7;
     cfg.bps_slip_threshold = 8'h1c;
     cfg.fec_scale          = 16'd96;
     cfg.dbp.taps[0]        = DBP_TAP_ONE;
+    cfg.pilot.spacing      = 2'd1;
+    cfg.pilot.dwell        = 3'd1;
+    cfg.pilot.half_window  = 3'd1;
+    cfg.pilot.threshold    = 4'd8;
+    cfg.pilot.seq_x        = PILOT_SEQ_X_RESET;
+    cfg.pilot.seq_y        = PILOT_SEQ_Y_RESET;
     return cfg;
   endfunction
 

@@ -20,6 +20,7 @@ package bmj_build_pkg;
          + LAT_FARROW
          + LAT_MIMO
          + LAT_FOE
+         + LAT_PILOT
          + LAT_BPS
          + LAT_FEC;
   endfunction
