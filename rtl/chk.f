@@ -16,3 +16,4 @@ rtl/chk/bmj_os_framer_chk.sv
 rtl/chk/bmj_ted_chk.sv
 rtl/chk/bmj_ram_chk.sv
 rtl/chk/bmj_ram_sp_chk.sv
+rtl/chk/bmj_pilot_scan_chk.sv
