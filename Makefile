@@ -129,6 +129,12 @@ unit-est-grant:
 	@BMJ_CHECK_DIRS=$(BUILD)/unit/est-grant BMJ_CHECK_RECORD=$(RECORDS)/unit-est-grant.json \
 	  $(CHECK) unit-est-grant bash dv/unit/est/run.sh $(BUILD)/unit/est-grant grant || true
 
+# Pilot scan against the reference model
+.PHONY: unit-pilot-scan
+unit-pilot-scan:
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/pilot-scan BMJ_CHECK_RECORD=$(RECORDS)/unit-pilot-scan.json \
+	  $(CHECK) unit-pilot-scan bash dv/unit/pilot/scan/run.sh $(BUILD)/unit/pilot-scan || true
+
 # Tone response inside the band edge, from the banks that the unit run dumped
 cd-band: unit-cd
 	@$(CHECK) cd-band python3 dv/unit/cd/band_check.py $(BUILD)/unit/cd || true
