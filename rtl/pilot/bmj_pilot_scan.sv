@@ -28,7 +28,8 @@ module bmj_pilot_scan
     output logic [PILOT_IDX_W-1:0] out_position
 );
 
-  localparam int CAND_LANES = SYMS / 16;
+  localparam int SPACING_MIN = 16;
+  localparam int CAND_LANES = SYMS / SPACING_MIN;
   localparam int SEQS = 2;
   localparam int SHIFTS = PILOT_SEQ_LEN;
   localparam int CORR_INDEX_W = $clog2(PILOT_CORRELATORS);
