@@ -187,6 +187,7 @@ module bmj_pilot
 
     bmj_pilot_phase u_phase (
         .clk          (clk),
+        .rst_n        (rst_n),
         .in_theta_s11 (track_phase_theta_s11),
         .in_delta_s12 (track_phase_delta_s12),
         .in_spacing   (ctrl_track_spacing),

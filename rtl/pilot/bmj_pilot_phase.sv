@@ -8,6 +8,7 @@ module bmj_pilot_phase
   import bmj_pilot_pkg::*;
 (
     input  logic                            clk,
+    input  logic                            rst_n,
     input  theta_t        [WORD_THETAS-1:0] in_theta_s11,
     input  logic signed   [    PHASE_W-1:0] in_delta_s12 [WORD_DELTAS],
     input  logic          [            1:0] in_spacing,
@@ -24,17 +25,24 @@ module bmj_pilot_phase
   // --------------------------------------------------------------------------
   // Bracketing pilots of each symbol
   // --------------------------------------------------------------------------
-  // Symbol i lies between entries l and l + 1, at i - o + P = l * P + offset
-  logic [     LANE_W-1:0] lane  [SYMS];
-  logic [PILOT_IDX_W-1:0] offset[SYMS];
+  // Symbol i lies between entries l and l + 1, at i - o + P = l * P + offset.
+  // The candidate is steady while it is tracked, so the places are registered
+  // to keep the candidate's registers off the interpolation products.
+  logic [     LANE_W-1:0] lane_q  [SYMS];
+  logic [PILOT_IDX_W-1:0] offset_q[SYMS];
 
-  always_comb begin
-    for (int i = 0; i < SYMS; i++) begin
-      logic [OFFSET_W:0] from_base;
-      from_base = (OFFSET_W + 1)'(i) - (OFFSET_W + 1)'(in_position)
-          + (OFFSET_W + 1)'(16 << in_spacing);
-      lane[i] = LANE_W'(from_base >> (4 + in_spacing));
-      offset[i] = PILOT_IDX_W'(from_base & (OFFSET_W + 1)'((16 << in_spacing) - 1));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_q   <= '{default: '0};
+      offset_q <= '{default: '0};
+    end else begin
+      for (int i = 0; i < SYMS; i++) begin
+        logic [OFFSET_W:0] from_base;
+        from_base = (OFFSET_W + 1)'(i) - (OFFSET_W + 1)'(in_position)
+            + (OFFSET_W + 1)'(16 << in_spacing);
+        lane_q[i]   <= LANE_W'(from_base >> (4 + in_spacing));
+        offset_q[i] <= PILOT_IDX_W'(from_base & (OFFSET_W + 1)'((16 << in_spacing) - 1));
+      end
     end
   end
 
@@ -64,10 +72,10 @@ module bmj_pilot_phase
   always_ff @(posedge clk) begin
     for (int i = 0; i < SYMS; i++) begin
       logic signed [INTERP_W-1:0] rounded;
-      product_s13[i] <= $signed({1'b0, offset[i]}) * in_delta_s12[lane[i]];
+      product_s13[i] <= $signed({1'b0, offset_q[i]}) * in_delta_s12[lane_q[i]];
       rounded = product_s13[i] + INTERP_W'(8 << in_spacing);
       step_s14[i] <= PHASE_W'(rounded >>> (4 + in_spacing));
-      angle_s15[i] <= table_angle_t'((base_s14[lane[i]] + step_s14[i])
+      angle_s15[i] <= table_angle_t'((base_s14[lane_q[i]] + step_s14[i])
           >> (PHASE_W - TABLE_ANGLE_W));
     end
     angle_s16 <= angle_s15;
