@@ -10,21 +10,23 @@ module bmj_bps
     parameter int SYMBOLS     = SYMS,
     parameter int TEST_PHASES = 32
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The unit reads only its own fields of the configuration
-    input  ch_cfg_t                    cfg,
+    input  ch_cfg_t                                   cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  cpx_t      [   SYMBOLS-1:0] in_x,
-    input  cpx_t      [   SYMBOLS-1:0] in_y,
-    input  side_t                      in_side,
-    input  theta_t    [   SYMBOLS-1:0] in_phase,
-    output cpx_t      [   SYMBOLS-1:0] out_x,
-    output cpx_t      [   SYMBOLS-1:0] out_y,
-    output side_t                      out_side,
-    output grad_ret_t                  out_grad,
-    output logic      [SLIP_CNT_W-1:0] out_slips
+    input  cpx_t        [   SYMBOLS-1:0]              in_x,
+    input  cpx_t        [   SYMBOLS-1:0]              in_y,
+    input  side_t                                     in_side,
+    input  theta_t      [           1:0][SYMBOLS-1:0] in_phase,
+    input  pilot_info_t [           1:0]              in_pilot_info,
+    output cpx_t        [   SYMBOLS-1:0]              out_x,
+    output cpx_t        [   SYMBOLS-1:0]              out_y,
+    output side_t                                     out_side,
+    output pilot_info_t [           1:0]              out_pilot_info,
+    output grad_ret_t                                 out_grad,
+    output logic        [SLIP_CNT_W-1:0]              out_slips
 );
 
   localparam int INDEX_W = $clog2(TEST_PHASES);
@@ -36,6 +38,7 @@ module bmj_bps
   localparam int STEP_SHIFT = PHASE_W - 2 - INDEX_W;  // pi/64 is 2**9 phase units
   localparam int TURN_SHIFT = PHASE_W - 2;  // quarter turn
   localparam int GRAD_STEP = SYMBOLS / GRAD_SYMS;
+  localparam int GRAD_OFFSET_W = $clog2(GRAD_STEP);
 
   // Stage of each result, counted from the input port
   localparam int ST_DIST = 8;
@@ -49,19 +52,43 @@ module bmj_bps
   localparam logic signed [SAMPLE_W-1:0] QAM_OUTER = SAMPLE_W'(3886);
   localparam logic signed [SAMPLE_W-1:0] QAM_BORDER = SAMPLE_W'(2591);
 
+  // Gradient symbol g of a word is g * GRAD_STEP plus the word's place in
+  // the update period, modulo GRAD_STEP
+  function automatic int grad_symbol(int g, logic [GRAD_OFFSET_W-1:0] offset);
+    return g * GRAD_STEP + int'(offset);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Control beside the data
   // --------------------------------------------------------------------------
-  logic [LAT_BPS:1] valid_q;
-  mod_e [LAT_BPS:1] modulation_q;
+  logic [  LAT_BPS:1]                    valid_q;
+  mod_e [  LAT_BPS:1]                    modulation_q;
+  logic [ST_ROTATE:1][GRAD_OFFSET_W-1:0] grad_offset_q;
+  logic [ ST_INDEX:1][              1:0] locked_q;
+  logic [ ST_INDEX:1][              1:0] change_q;
+  logic [        1:0]                    in_locked;
+  logic [        1:0]                    in_change;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      in_locked[p] = in_pilot_info[p].state == PILOT_LOCKED;
+      in_change[p] = in_pilot_info[p].change;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q      <= '0;
-      modulation_q <= {LAT_BPS{MOD_QPSK}};
+      valid_q       <= '0;
+      modulation_q  <= {LAT_BPS{MOD_QPSK}};
+      grad_offset_q <= '0;
+      locked_q      <= '0;
+      change_q      <= '0;
     end else begin
-      valid_q      <= {valid_q[LAT_BPS-1:1], in_side.valid};
-      modulation_q <= {modulation_q[LAT_BPS-1:1], in_side.modulation};
+      valid_q       <= {valid_q[LAT_BPS-1:1], in_side.valid};
+      modulation_q  <= {modulation_q[LAT_BPS-1:1], in_side.modulation};
+      grad_offset_q <= {grad_offset_q[ST_ROTATE-1:1], in_side.grad_pos[GRAD_OFFSET_W-1:0]};
+      locked_q      <= {locked_q[ST_INDEX-1:1], in_locked};
+      change_q      <= {change_q[ST_INDEX-1:1], in_change};
     end
   end
 
@@ -75,18 +102,40 @@ module bmj_bps
       .out_data(out_side)
   );
 
+  bmj_delay_ctl #(
+      .WIDTH ($bits(pilot_info_t) * 2),
+      .STAGES(LAT_BPS)
+  ) u_pilot_info_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_pilot_info),
+      .out_data(out_pilot_info)
+  );
+
+  // Slips of a word count only if it is unlocked and neither it nor the next
+  // word changes the phase source, whose word is one stage behind
+  logic [1:0] count_s19;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      count_s19[p] = !locked_q[ST_INDEX][p] && !change_q[ST_INDEX][p] && !change_q[ST_INDEX-1][p];
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Input registers
   // --------------------------------------------------------------------------
-  cpx_t   [  SYMBOLS-1:0] x_s1;
-  cpx_t   [  SYMBOLS-1:0] y_s1;
-  theta_t [GRAD_SYMS-1:0] grad_phase_s1;
+  cpx_t   [SYMBOLS-1:0]                x_s1;
+  cpx_t   [SYMBOLS-1:0]                y_s1;
+  theta_t [        1:0][GRAD_SYMS-1:0] grad_phase_s1;
 
   always_ff @(posedge clk) begin
     x_s1 <= in_x;
     y_s1 <= in_y;
-    for (int g = 0; g < GRAD_SYMS; g++) begin
-      grad_phase_s1[g] <= in_phase[g*GRAD_STEP];
+    for (int p = 0; p < 2; p++) begin
+      for (int g = 0; g < GRAD_SYMS; g++) begin
+        grad_phase_s1[p][g] <= in_phase[p][grad_symbol(g, in_side.grad_pos[GRAD_OFFSET_W-1:0])];
+      end
     end
   end
 
@@ -147,6 +196,8 @@ module bmj_bps
         .cfg_slip_threshold(cfg.bps_slip_threshold),
         .in_index          (index_s19),
         .in_valid          (valid_q[ST_INDEX]),
+        .in_locked         (locked_q[ST_INDEX][p]),
+        .in_count          (count_s19[p]),
         .out_search        (search_s24[p]),
         .out_quadrant      (quadrant_s24[p]),
         .out_slips         (slips_s24[p])
@@ -156,9 +207,9 @@ module bmj_bps
   // --------------------------------------------------------------------------
   // Symbols and phases delayed to the estimates
   // --------------------------------------------------------------------------
-  cpx_t   [  SYMBOLS-1:0] x_s24;
-  cpx_t   [  SYMBOLS-1:0] y_s24;
-  theta_t [GRAD_SYMS-1:0] grad_phase_s24;
+  cpx_t   [SYMBOLS-1:0]                x_s24;
+  cpx_t   [SYMBOLS-1:0]                y_s24;
+  theta_t [        1:0][GRAD_SYMS-1:0] grad_phase_s24;
 
   bmj_delay #(
       .WIDTH ($bits(cpx_t) * SYMBOLS * 2),
@@ -170,7 +221,7 @@ module bmj_bps
   );
 
   bmj_delay #(
-      .WIDTH ($bits(theta_t) * GRAD_SYMS),
+      .WIDTH ($bits(theta_t) * GRAD_SYMS * 2),
       .STAGES(ST_UNWRAP - 1)
   ) u_phase_delay (
       .clk     (clk),
@@ -227,9 +278,9 @@ module bmj_bps
     end
     for (int p = 0; p < 2; p++) begin
       for (int g = 0; g < GRAD_SYMS; g++) begin
-        theta_s25[p][g] <= grad_phase_s24[g]
-                         + (PHASE_W'(quadrant_s24[p][g*GRAD_STEP]) << TURN_SHIFT)
-                         + (PHASE_W'(search_s24[p][g*GRAD_STEP]) << STEP_SHIFT);
+        theta_s25[p][g] <= grad_phase_s24[p][g] +
+            (PHASE_W'(quadrant_s24[p][grad_symbol(g, grad_offset_q[ST_UNWRAP])]) << TURN_SHIFT) +
+            (PHASE_W'(search_s24[p][grad_symbol(g, grad_offset_q[ST_UNWRAP])]) << STEP_SHIFT);
       end
     end
     // Slips of words from before a short reset are still in the unwrap
@@ -278,8 +329,12 @@ module bmj_bps
   always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       for (int g = 0; g < GRAD_SYMS; g++) begin
-        decision_s29[p][g].re <= decide(rotated_s28[p][g*GRAD_STEP].re, modulation_q[ST_ROTATE]);
-        decision_s29[p][g].im <= decide(rotated_s28[p][g*GRAD_STEP].im, modulation_q[ST_ROTATE]);
+        decision_s29[p][g].re <= decide(
+            rotated_s28[p][grad_symbol(g, grad_offset_q[ST_ROTATE])].re, modulation_q[ST_ROTATE]
+        );
+        decision_s29[p][g].im <= decide(
+            rotated_s28[p][grad_symbol(g, grad_offset_q[ST_ROTATE])].im, modulation_q[ST_ROTATE]
+        );
       end
     end
   end

@@ -14,6 +14,8 @@ module bmj_bps_unwrap
     input  logic        [              7:0] cfg_slip_threshold,
     input  logic        [      INDEX_W-1:0] in_index          [SYMBOLS],
     input  logic                            in_valid,
+    input  logic                            in_locked,
+    input  logic                            in_count,
     output logic signed [      INDEX_W-1:0] out_search        [SYMBOLS],
     output logic        [              1:0] out_quadrant      [SYMBOLS],
     output logic        [$clog2(SYMBOLS):0] out_slips
@@ -48,6 +50,8 @@ module bmj_bps_unwrap
   logic signed [INDEX_W-1:0] search_s1[SYMBOLS];
   logic signed [ JUMP_W-1:0] jump_s1  [SYMBOLS];
   logic        [        4:1] valid_q;
+  logic        [        4:1] locked_q;
+  logic                      count_q;
 
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
@@ -65,9 +69,13 @@ module bmj_bps_unwrap
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      valid_q  <= '0;
+      locked_q <= '0;
+      count_q  <= '0;
     end else begin
-      valid_q <= {valid_q[3:1], in_valid};
+      valid_q  <= {valid_q[3:1], in_valid};
+      locked_q <= {locked_q[3:1], in_locked};
+      count_q  <= in_count;
     end
   end
 
@@ -86,7 +94,9 @@ module bmj_bps_unwrap
   // --------------------------------------------------------------------------
   // A jump beyond a quarter of the search range is taken as a quarter turn
   // the other way. What is left after that decision is the phase change, and
-  // a change larger than the threshold is counted as a slip.
+  // a change larger than the threshold is counted as a slip. A locked word
+  // takes no quarter turn, and its slips and those next to a change of the
+  // phase source are not counted.
   logic        [        1:0] turn_s2   [SYMBOLS];
   logic        [SYMBOLS-1:0] slip_s2;
   logic signed [ JUMP_W-1:0] rest      [SYMBOLS];
@@ -95,7 +105,10 @@ module bmj_bps_unwrap
 
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
-      if (jump_s1[i] < -JUMP_W'(HALF)) begin
+      if (locked_q[1]) begin
+        turn[i] = 2'd0;
+        rest[i] = jump_s1[i];
+      end else if (jump_s1[i] < -JUMP_W'(HALF)) begin
         turn[i] = 2'd1;
         rest[i] = jump_s1[i] + JUMP_W'(QUARTER);
       end else if (jump_s1[i] > JUMP_W'(HALF)) begin
@@ -112,7 +125,7 @@ module bmj_bps_unwrap
   always_ff @(posedge clk) begin
     for (int i = 0; i < SYMBOLS; i++) begin
       turn_s2[i] <= turn[i];
-      slip_s2[i] <= valid_q[1] && (rest_phase[i] > cfg_slip_threshold);
+      slip_s2[i] <= valid_q[1] && count_q && (rest_phase[i] > cfg_slip_threshold);
     end
   end
 
@@ -176,9 +189,12 @@ module bmj_bps_unwrap
 
   // Only valid words turn the base. After a reset of under four clocks the
   // prefix still holds turns of words from before it, which would offset the
-  // quadrant from then on.
+  // quadrant from then on. A locked word, valid or not, clears the base, so
+  // the first word after a lock is unwrapped from quadrant zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      quadrant_base_q <= '0;
+    end else if (locked_q[4]) begin
       quadrant_base_q <= '0;
     end else if (valid_q[4]) begin
       quadrant_base_q <= quadrant_base_q + prefix_s4[SYMBOLS-1];
@@ -191,7 +207,7 @@ module bmj_bps_unwrap
       search_s3[i]    <= search_s2[i];
       search_s4[i]    <= search_s3[i];
       out_search[i]   <= search_s4[i];
-      out_quadrant[i] <= quadrant_base_q + prefix_s4[i];
+      out_quadrant[i] <= locked_q[4] ? 2'd0 : quadrant_base_q + prefix_s4[i];
     end
     out_slips <= slips_s4;
   end

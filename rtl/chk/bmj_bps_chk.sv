@@ -5,31 +5,66 @@
 
 module bmj_bps_chk
   import bmj_pkg::*;
-(
-    input logic                   clk,
-    input logic                   rst_n,
-    input side_t                  in_side,
-    input side_t                  out_side,
-    input logic                   grad_valid,
-    input logic  [SLIP_CNT_W-1:0] out_slips
+#(
+    parameter int SYMBOLS  = SYMS,
+    parameter int ST_SLIPS = 24
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input side_t                           in_side,
+    input side_t                           out_side,
+    input pilot_info_t [              1:0] in_pilot_info,
+    input pilot_info_t [              1:0] out_pilot_info,
+    input logic                            grad_valid,
+    input logic        [   SLIP_CNT_W-1:0] out_slips,
+    input logic        [$clog2(SYMBOLS):0] pol_slips     [2],
+    input logic        [              1:0] pol_quadrant  [2][SYMBOLS]
 );
 
   // --------------------------------------------------------------------------
-  // Reference delay line, cleared by reset
+  // Reference delay lines, cleared by reset
   // --------------------------------------------------------------------------
+  // Entry k holds the word that entered k + 1 clocks ago
   localparam int DEPTH = LAT_BPS + LAT_FEC;
 
-  side_t side_q[DEPTH];
+  side_t             side_q[DEPTH];
+  pilot_info_t [1:0] info_q[DEPTH];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < DEPTH; k++) begin
         side_q[k] <= SIDE_IDLE;
+        info_q[k] <= '0;
       end
     end else begin
       side_q[0] <= in_side;
+      info_q[0] <= in_pilot_info;
       for (int k = 1; k < DEPTH; k++) begin
         side_q[k] <= side_q[k-1];
+        info_q[k] <= info_q[k-1];
+      end
+    end
+  end
+
+  // A word's slips count only if it is unlocked and neither it nor the next
+  // word has the change flag
+  function automatic logic countable(pilot_info_t word, pilot_info_t next_word);
+    return (word.state != PILOT_LOCKED) && !word.change && !next_word.change;
+  endfunction
+
+  logic [1:0] count_out;
+  logic [1:0] count_slips;
+  logic [1:0] locked_slips;
+  logic [1:0] quadrant_zero;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      count_out[p]     = countable(info_q[DEPTH-1][p], info_q[DEPTH-2][p]);
+      count_slips[p]   = countable(info_q[ST_SLIPS-1][p], info_q[ST_SLIPS-2][p]);
+      locked_slips[p]  = info_q[ST_SLIPS-1][p].state == PILOT_LOCKED;
+      quadrant_zero[p] = 1'b1;
+      for (int i = 0; i < SYMBOLS; i++) begin
+        quadrant_zero[p] = quadrant_zero[p] && (pol_quadrant[p][i] == 2'd0);
       end
     end
   end
@@ -39,6 +74,9 @@ module bmj_bps_chk
   // --------------------------------------------------------------------------
   a_side_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_side == side_q[LAT_BPS-1]);
+
+  a_pilot_info_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) out_pilot_info == info_q[LAT_BPS-1]);
 
   // Gradient returns carry the timing of the output word
   a_grad_valid :
@@ -53,13 +91,34 @@ module bmj_bps_chk
   a_slips_bound :
   assert property (@(posedge clk) disable iff (!rst_n) out_slips <= SLIP_CNT_W'(2 * SYMS));
 
+  // No slip in a locked word or next to a change of the phase source
+  a_slips_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n) (count_out == 2'b00) |-> (out_slips == '0));
+
+  for (genvar p = 0; p < 2; p++) begin : g_pol
+    a_pol_slips_pilot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      side_q[ST_SLIPS-1].valid && !count_slips[p] |-> (pol_slips[p] == '0));
+
+    // A locked word takes quadrant zero in every symbol
+    a_locked_quadrant :
+    assert property (@(posedge clk) disable iff (!rst_n) locked_slips[p] |-> quadrant_zero[p]);
+  end
+
 endmodule
 
-bind bmj_bps bmj_bps_chk u_bps_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_side   (in_side),
-    .out_side  (out_side),
-    .grad_valid(out_grad.valid),
-    .out_slips (out_slips)
+bind bmj_bps bmj_bps_chk #(
+    .SYMBOLS (SYMBOLS),
+    .ST_SLIPS(ST_UNWRAP)
+) u_bps_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_side       (in_side),
+    .out_side      (out_side),
+    .in_pilot_info (in_pilot_info),
+    .out_pilot_info(out_pilot_info),
+    .grad_valid    (out_grad.valid),
+    .out_slips     (out_slips),
+    .pol_slips     (slips_s24),
+    .pol_quadrant  (quadrant_s24)
 );
