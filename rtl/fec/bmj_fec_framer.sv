@@ -6,22 +6,28 @@
 module bmj_fec_framer
   import bmj_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The unit reads only its own fields of the configuration
-    input  ch_cfg_t                 cfg,
+    input  ch_cfg_t                     cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  cpx_t    [     SYMS-1:0] in_x,
-    input  cpx_t    [     SYMS-1:0] in_y,
+    input  cpx_t        [     SYMS-1:0] in_x,
+    input  cpx_t        [     SYMS-1:0] in_y,
     // verilator lint_off UNUSEDSIGNAL
     // Only the valid mark of the sideband leaves as frame valid
-    input  side_t                   in_side,
+    input  side_t                       in_side,
     // verilator lint_on UNUSEDSIGNAL
-    output soft_t   [     SYMS-1:0] out_x,
-    output soft_t   [     SYMS-1:0] out_y,
-    output logic                    out_frame_valid,
-    output logic    [SAT_CNT_W-1:0] out_sats
+    input  pilot_info_t [          1:0] in_pilot_info,
+    output soft_t       [     SYMS-1:0] out_x,
+    output soft_t       [     SYMS-1:0] out_y,
+    output logic                        out_frame_valid,
+    output logic        [SAT_CNT_W-1:0] out_sats,
+    output logic        [     SYMS-1:0] out_pilot_x,
+    output logic        [     SYMS-1:0] out_pilot_y,
+    output logic        [     SYMS-1:0] out_pilot_start_x,
+    output logic        [     SYMS-1:0] out_pilot_start_y,
+    output pilot_info_t [          1:0] out_pilot_info
 );
 
   localparam int COMPONENTS = 4 * SYMS;
@@ -131,6 +137,86 @@ module bmj_fec_framer
       out_sats <= '0;
     end else begin
       out_sats <= sats_total;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pilot masks and sequence starts
+  // --------------------------------------------------------------------------
+  localparam int SPACING_SHIFT = 4;  // P is 16 << spacing
+
+  pilot_info_t [     1:0] pilot_info_s1;
+  pilot_info_t [     1:0] pilot_info_s2;
+  logic        [     1:0] locked_s1;
+  logic        [SYMS-1:0] pilot_s2      [2];
+  logic        [SYMS-1:0] start_s2      [2];
+  logic        [SYMS-1:0] pilot_s1      [2];
+  logic        [SYMS-1:0] start_s1      [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_info_s1 <= '0;
+      locked_s1     <= '0;
+    end else begin
+      pilot_info_s1 <= in_pilot_info;
+      locked_s1 <= {
+        in_side.valid && (in_pilot_info[1].state == PILOT_LOCKED),
+        in_side.valid && (in_pilot_info[0].state == PILOT_LOCKED)
+      };
+    end
+  end
+
+  // Symbol i is a pilot when i mod P is the position
+  function automatic logic is_pilot(logic [1:0] spacing, logic [PILOT_IDX_W-1:0] position,
+                                    logic [PILOT_IDX_W-1:0] symbol);
+    logic [PILOT_IDX_W-1:0] spacing_mask;
+    spacing_mask = PILOT_IDX_W'((PILOT_IDX_W + 2)'(1) << (SPACING_SHIFT + int'(spacing))) - 1'b1;
+    return (symbol & spacing_mask) == position;
+  endfunction
+
+  // Pilot (i - position) / P of the word carries sequence symbol index plus
+  // that count, modulo 64
+  function automatic logic is_start(logic [1:0] spacing, logic [PILOT_IDX_W-1:0] position,
+                                    logic [PILOT_IDX_W-1:0] index, logic [PILOT_IDX_W-1:0] symbol);
+    logic [PILOT_IDX_W-1:0] pilot;
+    pilot = (symbol - position) >> (SPACING_SHIFT + int'(spacing));
+    return PILOT_IDX_W'(index + pilot) == '0;
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < SYMS; i++) begin
+        pilot_s1[p][i] = locked_s1[p] &&
+            is_pilot(pilot_info_s1[p].spacing, pilot_info_s1[p].position, PILOT_IDX_W'(i));
+        start_s1[p][i] = pilot_s1[p][i] && is_start(
+          pilot_info_s1[p].spacing,
+          pilot_info_s1[p].position,
+          pilot_info_s1[p].index,
+          PILOT_IDX_W'(i)
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_info_s2     <= '0;
+      pilot_s2          <= '{default: '0};
+      start_s2          <= '{default: '0};
+      out_pilot_info    <= '0;
+      out_pilot_x       <= '0;
+      out_pilot_y       <= '0;
+      out_pilot_start_x <= '0;
+      out_pilot_start_y <= '0;
+    end else begin
+      pilot_info_s2     <= pilot_info_s1;
+      pilot_s2          <= pilot_s1;
+      start_s2          <= start_s1;
+      out_pilot_info    <= pilot_info_s2;
+      out_pilot_x       <= pilot_s2[0];
+      out_pilot_y       <= pilot_s2[1];
+      out_pilot_start_x <= start_s2[0];
+      out_pilot_start_y <= start_s2[1];
     end
   end
 
