@@ -11,7 +11,13 @@ Three units follow the MIMO equalizer in every channel. The frequency-offset uni
 estimates the carrier frequency with a fourth-power estimator and removes a phase ramp from every
 symbol. The phase search (``bmj_bps``) removes the remaining carrier phase of each polarization by
 blind phase search and returns decisions and phases to the MIMO. The FEC output framer
-(``bmj_fec_framer``) scales the symbols to 8-bit soft values.
+(``bmj_fec_framer``) scales the symbols to 8-bit soft values and marks the pilot symbols.
+
+In the channel the pilot unit (Pilot-aided carrier recovery unit) sits between the
+frequency-offset unit and the phase search. It passes each word on with a pilot description of
+each polarization (``pilot_info_t``), which the phase search reads and delays beside the word to
+the FEC output framer. While a polarization is locked to its pilots, its phase search runs as a
+fine stage with the quadrant unwrap off and counts no cycle slip.
 
 Every unit takes 64 symbols per polarization per clock (``cpx_t``, index 0 earliest, at the scale
 ``SYM_UNIT`` of 4096 for a unit-power constellation) and never stalls. The sideband ``side_t`` is
@@ -28,8 +34,8 @@ Unit                Constant       Clocks
 
 Phases are unsigned turns scaled by 2^16 (``theta_t``) unless stated. A phase ``theta`` is always
 the phase removed, so a recovered symbol is ``z = y * exp(-j * theta)``. Control state (valid
-pipelines, accumulators, phase and quadrant registers) is reset by ``rst_n``. Data registers are
-not reset.
+pipelines, accumulators, phase and quadrant registers, pilot descriptions and masks) is reset by
+``rst_n``. Data registers are not reset.
 
 The data of a word marked invalid (``out_side.valid`` low, or ``out_frame_valid`` low at the FEC
 framer) is undefined. The words that leave a unit in the first 12, 32 and 3 clocks after a reset
@@ -132,27 +138,36 @@ Ports
 
 The ports of ``bmj_bps`` are listed below.
 
-==============  =====  ==================================  ===========================================
-Port            Dir    Type                                Meaning
-==============  =====  ==================================  ===========================================
-``clk``         in     ``logic``                           Clock
-``rst_n``       in     ``logic``                           Channel reset, active low
-``cfg``         in     ``ch_cfg_t``                        Reads ``bps_half_window`` and
-                                                           ``bps_slip_threshold``
-``in_x``        in     ``cpx_t [63:0]``                    X symbols from the frequency-offset unit
-``in_y``        in     ``cpx_t [63:0]``                    Y symbols
-``in_side``     in     ``side_t``                          Sideband, ``modulation`` selects the
-                                                           constellation of the word
-``in_phase``    in     ``theta_t [63:0]``                  ``out_phase`` of the frequency-offset unit
-``out_x``       out    ``cpx_t [63:0]``                    Recovered X symbols
-``out_y``       out    ``cpx_t [63:0]``                    Recovered Y symbols
-``out_side``    out    ``side_t``                          ``in_side`` delayed by 32 clocks
-``out_grad``    out    ``grad_ret_t``                      Decisions and total phases of the
-                                                           gradient symbols of the output word
-``out_slips``   out    ``logic [7:0]``                     Cycle slips of both polarizations in the
-                                                           word that left ``out_x`` ``LAT_FEC``
-                                                           clocks earlier
-==============  =====  ==================================  ===========================================
+==================  =====  ==================================  ===========================================
+Port                Dir    Type                                Meaning
+==================  =====  ==================================  ===========================================
+``clk``             in     ``logic``                           Clock
+``rst_n``           in     ``logic``                           Channel reset, active low
+``cfg``             in     ``ch_cfg_t``                        Reads ``bps_half_window`` and
+                                                               ``bps_slip_threshold``
+``in_x``            in     ``cpx_t [63:0]``                    X symbols from the pilot unit
+``in_y``            in     ``cpx_t [63:0]``                    Y symbols
+``in_side``         in     ``side_t``                          Sideband, ``modulation`` selects the
+                                                               constellation of the word and
+                                                               ``grad_pos`` the gradient symbols
+``in_phase``        in     ``theta_t [1:0][63:0]``             Phase removed so far from symbol ``i``,
+                                                               index 0 for X and 1 for Y
+``in_pilot_info``   in     ``pilot_info_t [1:0]``              Pilot description of the word, index 0
+                                                               for X and 1 for Y
+``out_x``           out    ``cpx_t [63:0]``                    Recovered X symbols
+``out_y``           out    ``cpx_t [63:0]``                    Recovered Y symbols
+``out_side``        out    ``side_t``                          ``in_side`` delayed by 32 clocks
+``out_pilot_info``  out    ``pilot_info_t [1:0]``              ``in_pilot_info`` delayed by 32 clocks
+``out_grad``        out    ``grad_ret_t``                      Decisions and total phases of the
+                                                               gradient symbols of the output word
+``out_slips``       out    ``logic [7:0]``                     Cycle slips of both polarizations in the
+                                                               word that left ``out_x`` ``LAT_FEC``
+                                                               clocks earlier
+==================  =====  ==================================  ===========================================
+
+``in_phase[p]`` is the frequency-offset phase plus the pilot phase of polarization ``p``, and the
+search of each polarization reads its own. With pilot mode off both halves are the
+frequency-offset phase.
 
 Test phases and distance
 ------------------------
@@ -215,35 +230,70 @@ symbol after the gap is the last valid estimate before it. A gap leaves the quad
 After reset the held estimate and the quadrant are zero. The quarter turns and slips of the words
 in flight at a reset are dropped, whatever the length of the reset.
 
+Locked words
+------------
+
+The search of each polarization reads two fields of its own pilot description in every word, the
+lock flag (``state`` LOCKED) and the change flag, which is set when the word's phase source in
+the pilot unit differs from that of the word before.
+
+A locked word takes no quarter turn, and the quadrant ``q_i`` of every one of its symbols is
+zero, so the pilot phase fixes the absolute phase and the search acts as a fine stage on the few
+degrees that the pilot phase leaves. The test phases, the window and the estimate are those of
+section Window and estimate. This holds for a locked word whether it is valid or not, and the
+quadrant carried into the word after it is zero.
+
+``b_prev`` follows the estimates through locked words as through any other word. The first
+unlocked word after a lock is therefore unwrapped from the last estimate of the lock and from
+quadrant zero. Because the pilot unit turns the words after a lock loss by the last phase of the
+lock, blind operation resumes from the phase at which the lock ended.
+
+The slips of a word are counted only when the word is not locked and neither it nor the next
+word has its change flag set. No slip is counted in a locked word, or in a word whose window can
+reach symbols of the next word turned by another phase source. The next word is the next clock
+word, valid or not (section Known limitations).
+
 Output and gradient returns
 ---------------------------
 
 The symbol is rotated by the search phase and the quadrant,
-``out = round(y * exp(-j * (b_i * pi/64 + q_i * pi/2)))``, with round half up and saturation. For
-the gradient symbols ``g * GRAD_STRIDE`` (``g`` = 0 to 3) of each polarization, ``out_grad``
-carries the decision of the output symbol (per component the nearest level with its sign, at the
-symbol scale) and the total phase ``theta = in_phase + b * 2^9 + q * 2^14``, modulo 2^16. So
-``out = in * exp(-j * (theta - in_phase))``, and in the MIMO frame the error
-``d * exp(+j * theta) - y`` is small. ``out_grad.valid`` is ``out_side.valid``, and every field
-has the timing of the output word.
+``out = round(y * exp(-j * (b_i * pi/64 + q_i * pi/2)))``, with round half up and saturation.
+
+The gradient symbols of a word are the symbols ``16 g + side.grad_pos`` (``g`` = 0 to 3), where
+``side.grad_pos`` is the word's place in the MIMO update period, so over a period of 16 words
+they visit every symbol of the word once. At a reduced ``SYMBOLS`` they are
+``g * T + (grad_pos mod T)`` with ``T = SYMBOLS / 4``. For each of them and each polarization
+``p``, ``out_grad`` carries the decision of the output symbol (per component the nearest level
+with its sign, at the symbol scale) and the total phase
+``theta = in_phase[p] + b * 2^9 + q * 2^14``, modulo 2^16, which is the sum of the
+frequency-offset, pilot and search phases. So ``out = in * exp(-j * (theta - in_phase[p]))``,
+and in the MIMO frame the error ``d * exp(+j * theta) - y`` is small. ``out_grad.valid`` is
+``out_side.valid``, and every field has the timing of the output word. With the pilot unit in
+the channel the returns reach the MIMO ``LAT_GRAD_RET`` = 68 clocks after the symbols left it.
 
 FEC output framer
 =================
 
 The ports of ``bmj_fec_framer`` are listed below.
 
-====================  =====  =========================  =========================================
-Port                  Dir    Type                       Meaning
-====================  =====  =========================  =========================================
-``clk``               in     ``logic``                  Clock
-``rst_n``             in     ``logic``                  Channel reset, active low
-``cfg``               in     ``ch_cfg_t``               Reads ``fec_scale``
-``in_x``, ``in_y``    in     ``cpx_t [63:0]``           Recovered symbols
-``in_side``           in     ``side_t``                 Sideband, only ``valid`` is used
-``out_x``, ``out_y``  out    ``soft_t [63:0]``          Soft symbols, I in the upper byte
-``out_frame_valid``   out    ``logic``                  ``in_side.valid`` delayed by 3 clocks
-``out_sats``          out    ``logic [8:0]``            Saturated components in the output word
-====================  =====  =========================  =========================================
+==========================  =====  =========================  =========================================
+Port                        Dir    Type                       Meaning
+==========================  =====  =========================  =========================================
+``clk``                     in     ``logic``                  Clock
+``rst_n``                   in     ``logic``                  Channel reset, active low
+``cfg``                     in     ``ch_cfg_t``               Reads ``fec_scale``
+``in_x``, ``in_y``          in     ``cpx_t [63:0]``           Recovered symbols
+``in_side``                 in     ``side_t``                 Sideband, only ``valid`` is used
+``in_pilot_info``           in     ``pilot_info_t [1:0]``     Pilot description from the phase search
+``out_x``, ``out_y``        out    ``soft_t [63:0]``          Soft symbols, I in the upper byte
+``out_frame_valid``         out    ``logic``                  ``in_side.valid`` delayed by 3 clocks
+``out_sats``                out    ``logic [8:0]``            Saturated components in the output word
+``out_pilot_x``             out    ``logic [63:0]``           Pilot mask, X polarization
+``out_pilot_y``             out    ``logic [63:0]``           Pilot mask, Y polarization
+``out_pilot_start_x``       out    ``logic [63:0]``           Sequence-start mark, X polarization
+``out_pilot_start_y``       out    ``logic [63:0]``           Sequence-start mark, Y polarization
+``out_pilot_info``          out    ``pilot_info_t [1:0]``     ``in_pilot_info`` delayed by 3 clocks
+==========================  =====  =========================  =========================================
 
 Each component is ``soft = saturate8(floor(sym * fec_scale / 2^12 + 1/2))``, with ``fec_scale``
 unsigned and the result limited to -128 to 127. This is a gain of ``fec_scale / 2^8`` applied to
@@ -253,6 +303,24 @@ an invalid word. All outputs are registered.
 The default ``fec_scale`` is 96 (``0x60``). It puts the outer 16QAM level (3886) at 91 and the QPSK
 level (2896) at 68. A component saturates above 5419 at the symbol scale, which is 4.2 standard
 deviations of the noise beyond the outer level at Es/N0 = 18 dB.
+
+The pilot masks and sequence-start marks are registered with the soft symbols of their word. They
+are formed from the fields of each polarization's description with ``P = 16 * 2^spacing``, for
+symbol ``i`` of the word:
+
+* mask bit ``i`` is one when ``in_side.valid`` is high, ``state`` is LOCKED and
+  ``i mod P = position``,
+* start bit ``i`` is one when mask bit ``i`` is one and
+  ``(index + (i - position) / P) mod 64 = 0``, which marks the pilot that carries symbol 0 of
+  the tracked sequence.
+
+Both are zero in every word whose valid mark is low or whose polarization is not locked, so the
+FEC can skip the pilots and find the start of the pilot frame from the output alone. The framer
+also registers ``in_pilot_info`` with the word as ``out_pilot_info``, from which the channel takes
+the pilot status, the pilot statistics and the pilot events at the edge that samples the word at
+the soft-symbol ports. ``out_frame_valid``, ``out_sats``, the masks, the marks and
+``out_pilot_info`` are reset by ``rst_n``, so all of them stay zero until the first word after a
+reset reaches the outputs, 3 clocks after the reset ends. The soft symbols are not reset.
 
 Vectoring CORDIC
 ================
@@ -357,7 +425,17 @@ CORDIC                 The settings of the three users, and the frequency-offset
 
 The bound checkers of the three units assert the sideband latency, the gradient-return timing,
 that slips and saturations are counted only in valid words and their bounds, and that a low
-``foe_en`` holds ``out_step``. They run in the unit tests.
+``foe_en`` holds ``out_step``. For pilot mode the phase search's checker asserts the delay of the
+pilot description, that every symbol of a locked word has quadrant zero, and that no slip is
+counted in a locked word or in a word that has, or is followed by, a change flag. The framer's
+checker asserts the delay of the pilot description, that the masks and marks are zero unless the
+word is valid and its polarization locked, that they equal the pilot grid of the description
+otherwise, and that at most one start mark is set, on a pilot. They run in the unit tests.
+
+The unit tests of the table above were written for the units without pilot descriptions,
+separate phases of the two polarizations and gradient positions, and do not drive them. The rules
+of section Locked words, the moving gradient symbols and the framer's pilot outputs are therefore
+not yet checked against a model in the unit tests.
 
 Apart from the short-reset test of the phase search (``tb_carrier_bps_reset.sv``, two seeds),
 the unit tests hold reset for 10 clocks, fewer than the latencies of the frequency-offset unit
@@ -389,6 +467,11 @@ symmetric constellation. The recovered phase ends a quarter turn from the data a
 counted. Slips are counted only when the estimate itself jumps by nearly ``pi/4``. With QPSK and
 a long window the estimate moves through a large step gradually, so such a step can also pass
 without a count.
+
+The slip rule of section Locked words looks at the change flag of the next clock word only, but
+the window and ``b_prev`` reach across a gap of invalid words to the next valid word. When the
+phase source changes next to such a gap, the valid word on either side of it can have its slips
+counted although its window or its first jump reaches symbols turned by the other phase source.
 
 The fourth-power estimate of 16QAM carries strong pattern noise. With the pairs used here a
 period of 2^12 words is needed for an error of about 0.2 degrees per symbol at Es/N0 = 20 dB.
