@@ -15,9 +15,9 @@ CENTER = 7
 GRAD_SYMS = 4
 GRAD_STRIDE = 16
 LAT_MIMO = 6
-LAT_GRAD_RET = 44
+LAT_GRAD_RET = 68           # LAT_FOE + LAT_PILOT + LAT_BPS
 UPD_WORDS = 16
-D_UPD = 60
+D_UPD = 84
 GUARD_UPDATES = 32
 TAP_INIT = 11585            # Q4.12
 TAP_FRAC = 12
@@ -31,7 +31,6 @@ TAP_VISIBLE = D_UPD - 5     # tap register change seen this many clocks after th
 CMA, RDE, DD = 0, 1, 2
 QPSK, QAM16 = 0, 1
 
-R2_CMA = {QPSK: 1.0, QAM16: 1.32}
 RINGS = np.array([0.2, 1.0, 1.8])
 EDGES = ((np.sqrt(0.2) + 1) / 2) ** 2, ((1 + np.sqrt(1.8)) / 2) ** 2
 
@@ -45,9 +44,11 @@ PATH_OUT = (0, 0, 1, 1)
 PATH_IN = (0, 1, 0, 1)
 
 
-def grad_symbols(update_symbols=GRAD_SYMS):
-    """Outputs of a word that feed the gradient at a gradient width."""
-    return np.arange(update_symbols) * (SYMS // update_symbols)
+def grad_symbols(position, update_symbols=GRAD_SYMS):
+    """Outputs of the word at a place of its update period that feed the
+    gradient, u * T + (position mod T) with T = SYMS / update_symbols."""
+    stride = SYMS // update_symbols
+    return np.arange(update_symbols) * stride + (int(position) % stride)
 
 
 def grad_entries(update_symbols=GRAD_SYMS):
@@ -94,12 +95,15 @@ def control(ctrl):
     ctrl holds per input clock: valid, modulation, reinit, freeze, force_en,
     force_mode, mu_cma, mu_rde, mu_dd, cma_updates, rde_updates. Output word
     of input clock c leaves at c + LAT_MIMO. Returns per output clock the
-    expected out_mode and out_updates, the periods, and the reinit times.
+    expected out_mode, out_updates and out_side.grad_pos, the periods, and
+    the reinit times. grad_pos is the word's place in its period, and for a
+    word that is not valid the place that the next valid word takes.
     """
     n = len(ctrl["valid"])
     total = n + LAT_MIMO
     mode_at = np.zeros(total, dtype=int)
     updates_at = np.zeros(total, dtype=int)
+    grad_pos_at = np.zeros(total, dtype=int)
     periods = []
     restarts = [int(c) + LAT_MIMO for c in np.nonzero(ctrl["reinit"])[0]]
     restart_set = set(restarts)
@@ -112,6 +116,7 @@ def control(ctrl):
         if t in restart_set:
             word, mode, mode_updates, words = 0, CMA, 0, []
         mode_at[t] = mode
+        grad_pos_at[t] = word
         c_in = t - LAT_MIMO
         cfg_c = min(t, n - 1)
         if c_in < 0 or not ctrl["valid"][c_in]:
@@ -156,13 +161,21 @@ def control(ctrl):
             e += 1
         landed[t] = count
     updates_at[:] = landed
-    return dict(mode_at=mode_at, updates_at=updates_at, periods=periods, restarts=restarts)
+    return dict(mode_at=mode_at, updates_at=updates_at, grad_pos_at=grad_pos_at, periods=periods,
+                restarts=restarts)
 
 
 # ----------------------------------------------------------------------------
 # Floating-point equalizer
 # ----------------------------------------------------------------------------
-def float_errors(y, mode, modulation, dec, theta):
+def cma_radius_of(ctrl, c_in):
+    """CMA radius register of the word of input clock c_in, read in the clock
+    in which its return is sampled at in_grad."""
+    radius = ctrl["cma_radius"]
+    return int(radius[min(c_in + LAT_MIMO + LAT_GRAD_RET, len(radius) - 1)])
+
+
+def float_errors(y, mode, modulation, dec, theta, cma_radius=R2_CMA_Q12[QAM16]):
     """Errors of the gradient symbols of one polarization, symbol units."""
     if mode == DD:
         return dec * np.exp(2j * np.pi * theta / 65536.0) - y
@@ -170,7 +183,7 @@ def float_errors(y, mode, modulation, dec, theta):
     if modulation == QPSK:
         radius = np.full_like(power, 1.0)
     elif mode == CMA:
-        radius = np.full_like(power, R2_CMA[QAM16])
+        radius = np.full_like(power, cma_radius / SYM_UNIT)
     else:
         radius = np.where(power < EDGES[0], RINGS[0], np.where(power < EDGES[1], RINGS[1], RINGS[2]))
     return y * (radius - power)
@@ -187,7 +200,6 @@ def run_float(words, ctrl, records, plan, guard=True, update_symbols=GRAD_SYMS):
     pending = [(0, latest.copy())]
     period_by_last = {p["t_last"]: p for p in plan["periods"]}
     restart_set = set(plan["restarts"])
-    grad_index = grad_symbols(update_symbols)
     entries = grad_entries(update_symbols)
     store = {}
     for t in range(LAT_MIMO, total):
@@ -202,6 +214,7 @@ def run_float(words, ctrl, records, plan, guard=True, update_symbols=GRAD_SYMS):
         y = np.stack([win[0] @ taps[0] + win[1] @ taps[1], win[0] @ taps[2] + win[1] @ taps[3]])
         out[t] = y
         if ctrl["valid"][c_in]:
+            grad_index = grad_symbols(plan["grad_pos_at"][t], update_symbols)
             store[c_in] = (y[:, grad_index], win[:, grad_index, :])
         period = period_by_last.get(t)
         if period is None:
@@ -212,7 +225,7 @@ def run_float(words, ctrl, records, plan, guard=True, update_symbols=GRAD_SYMS):
             dec, theta = records[w]
             for o in range(2):
                 e = float_errors(y_g[o], period["mode"], ctrl["modulation"][w], dec[o][entries],
-                                 theta[o][entries])
+                                 theta[o][entries], cma_radius_of(ctrl, w))
                 for path in range(4):
                     if PATH_OUT[path] == o:
                         total_grad[path] += e @ np.conj(win_g[PATH_IN[path]])
@@ -254,8 +267,10 @@ def fixed_rotation(theta):
     return cos, sin
 
 
-def fixed_errors(y_re, y_im, mode, modulation, dec_re, dec_im, theta, return_valid):
-    """Integer errors of the gradient symbols; all arguments int64 arrays."""
+def fixed_errors(y_re, y_im, mode, modulation, dec_re, dec_im, theta, return_valid,
+                 cma_radius=R2_CMA_Q12[QAM16]):
+    """Integer errors of the gradient symbols; all arguments int64 arrays.
+    cma_radius is the CMA radius register of 16QAM words, Q.12."""
     if mode == DD:
         if not return_valid:
             return np.zeros_like(y_re), np.zeros_like(y_im)
@@ -267,7 +282,7 @@ def fixed_errors(y_re, y_im, mode, modulation, dec_re, dec_im, theta, return_val
     if modulation == QPSK:
         radius = np.full_like(magnitude, R2_CMA_Q12[QPSK])
     elif mode == CMA:
-        radius = np.full_like(magnitude, R2_CMA_Q12[QAM16])
+        radius = np.full_like(magnitude, int(cma_radius))
     else:
         radius = np.where(magnitude < EDGES_Q12[0], RINGS_Q12[0],
                           np.where(magnitude < EDGES_Q12[1], RINGS_Q12[1], RINGS_Q12[2]))

@@ -18,24 +18,28 @@ import mimo_model as m
 # ----------------------------------------------------------------------------
 # Each scenario lists its signal and a control timeline of (clock, field, value)
 DEFAULT_CFG = dict(freeze=0, force_en=0, force_mode=0, mu_cma=6, mu_rde=7, mu_dd=6,
-                   cma_updates=100, rde_updates=100)
+                   cma_updates=100, rde_updates=100, cma_radius=m.R2_CMA_Q12[m.QAM16])
 
 SCENARIOS = {
     # 16QAM through CMA, RDE and DD with the SNR comparison
     "qam16_sequence": dict(
         seed=11, modulation=m.QAM16, esn0_db=18.0, phase=0.6, cycles=16000, gap_rate=0.002,
         events=[], snr_words=3000),
-    # QPSK from CMA straight to DD
+    # QPSK from CMA straight to DD, with a CMA radius register that QPSK
+    # words must not use
     "qpsk_sequence": dict(
         seed=12, modulation=m.QPSK, esn0_db=12.0, phase=-1.1, cycles=9000, gap_rate=0.002,
-        events=[], snr_words=2500),
+        events=[(0, "cma_radius", 3537)], snr_words=2500),
     # Forced DD from the start checks the sign of theta, then freeze,
-    # forced RDE and CMA, release, reinit, and a second reinit
+    # forced RDE and CMA, release, reinit, and a second reinit. The CMA
+    # radius changes twice in mid-period during the forced CMA, to the shaped
+    # value of 3.2 bits at P = 16 and back.
     "controls": dict(
         seed=13, modulation=m.QAM16, esn0_db=18.0, phase=2.2, cycles=13000, gap_rate=0.01,
         events=[(0, "force_en", 1), (0, "force_mode", m.DD),
                 (3500, "freeze", 1), (5000, "freeze", 0),
                 (5000, "force_mode", m.RDE), (5800, "force_mode", m.CMA),
+                (5907, "cma_radius", 4171), (6405, "cma_radius", m.R2_CMA_Q12[m.QAM16]),
                 (6600, "force_en", 0), (6600, "cma_updates", 20), (6600, "rde_updates", 20),
                 (6600, "mu_dd", 7),
                 (8000, "reinit", 1), (8001, "reinit", 0),
@@ -139,7 +143,7 @@ def make_signal(rng, n_symbols, scenario):
 # Stimulus
 # ----------------------------------------------------------------------------
 CTRL_FIELDS = ("reinit", "freeze", "force_en", "force_mode", "mu_cma", "mu_rde", "mu_dd",
-               "cma_updates", "rde_updates")
+               "cma_updates", "rde_updates", "cma_radius")
 
 
 def build(name):
@@ -176,11 +180,14 @@ def build(name):
                     if p["apply"] and p["t_last"] > scenario["reinit_on_write"])
         ctrl["reinit"][write - 3] = 1
 
+    # The carrier return holds the symbols 16 g + grad_pos of each word
+    plan = m.control(ctrl)
     theta = int(round(scenario["phase"] / (2 * np.pi) * 65536)) % 65536
     records = {}
     dec_int = np.zeros((cycles, 2, m.GRAD_SYMS), dtype=complex)
     for c in np.nonzero(valid)[0]:
-        picks = symbol_of[c] + np.arange(m.GRAD_SYMS) * m.GRAD_STRIDE
+        position = plan["grad_pos_at"][c + m.LAT_MIMO]
+        picks = symbol_of[c] + np.arange(m.GRAD_SYMS) * m.GRAD_STRIDE + position
         d = np.round(symbols[:, picks].real * m.SYM_UNIT) + 1j * np.round(symbols[:, picks].imag * m.SYM_UNIT)
         dec_int[c] = d
         records[c] = (d, np.full((2, m.GRAD_SYMS), theta))
@@ -210,8 +217,9 @@ def write_stimulus(data, path):
             theta = np.full(m.GRAD_SYMS, data["theta"] if ctrl["valid"][c] else 0)
             record = hex_words(dec[0]) + hex_words(dec[1])
             record += theta[::-1].astype(">u2").tobytes().hex() * 2
-            f.write("%016x %s %s %s\n" % (int(word), hex_words(data["words"][c, 0]),
-                                           hex_words(data["words"][c, 1]), record))
+            f.write("%016x %s %s %s %04x\n" % (int(word), hex_words(data["words"][c, 0]),
+                                                hex_words(data["words"][c, 1]), record,
+                                                field["cma_radius"]))
 
 
 # ----------------------------------------------------------------------------
@@ -229,14 +237,16 @@ def parse_word(text, lanes):
 def read_outputs(path):
     rows = []
     for line in open(path):
-        cycle, valid, mode, updates, hx, hy = line.split()
-        rows.append((int(cycle), int(valid), int(mode), int(updates), hx, hy))
+        cycle, valid, mode, updates, grad_pos, hx, hy = line.split()
+        rows.append((int(cycle), int(valid), int(mode), int(updates), int(grad_pos), hx, hy))
     n = len(rows)
     out = dict(valid=np.zeros(n, int), mode=np.zeros(n, int), updates=np.zeros(n, int),
+               grad_pos=np.zeros(n, int),
                re=np.zeros((n, 2, m.SYMS), np.int64), im=np.zeros((n, 2, m.SYMS), np.int64))
-    for i, (cycle, valid, mode, updates, hx, hy) in enumerate(rows):
+    for i, (cycle, valid, mode, updates, grad_pos, hx, hy) in enumerate(rows):
         assert cycle == i, "output log out of order"
         out["valid"][i], out["mode"][i], out["updates"][i] = valid, mode, updates
+        out["grad_pos"][i] = grad_pos
         out["re"][i, 0], out["im"][i, 0] = parse_word(hx, m.SYMS)
         out["re"][i, 1], out["im"][i, 1] = parse_word(hy, m.SYMS)
     return out
@@ -333,6 +343,11 @@ def check(name, data, out, changes, check):
     upd_bad = np.nonzero(out["updates"] != plan["updates_at"][:cycles])[0]
     check.expect(len(upd_bad) == 0, "out_updates differs from the model at %d clocks, first %s"
                  % (len(upd_bad), upd_bad[:5].tolist()))
+    # Gradient position of every output word, valid or not, from the first
+    # clock after reset
+    pos_bad = np.nonzero(out["grad_pos"] != plan["grad_pos_at"][:cycles])[0]
+    check.expect(len(pos_bad) == 0, "out_side.grad_pos differs from the model at %d clocks, first %s"
+                 % (len(pos_bad), pos_bad[:5].tolist()))
     sequence = []
     for t in range(1, cycles):
         if out["mode"][t] != out["mode"][t - 1]:
@@ -360,8 +375,8 @@ def check(name, data, out, changes, check):
         spike_re[0, m.CENTER] = spike_re[3, m.CENTER] = m.TAP_INIT << 13
         expected[r - 5] = ("reinit", spike_re, np.zeros((4, m.TAPS), np.int64))
     width = scenario.get("update_symbols", m.GRAD_SYMS)
-    grad_index = m.grad_symbols(width)
     entries = m.grad_entries(width)
+    radii = set()
     for period in plan["periods"]:
         if not period["apply"] or period["cancelled"]:
             continue
@@ -372,13 +387,17 @@ def check(name, data, out, changes, check):
         grad_im = np.zeros((4, m.TAPS), np.int64)
         for w in period["words"]:
             t = w + m.LAT_MIMO
+            grad_index = m.grad_symbols(plan["grad_pos_at"][t], width)
             win_re, win_im = int_windows(data, w)
             dec = data["dec_int"][w][:, entries]
+            radius = m.cma_radius_of(ctrl, w)
+            if period["mode"] == m.CMA:
+                radii.add((int(ctrl["modulation"][w]), radius))
             for o in range(2):
                 e_re, e_im = m.fixed_errors(out["re"][t, o, grad_index], out["im"][t, o, grad_index],
                                             period["mode"], ctrl["modulation"][w],
                                             dec[o].real.astype(np.int64), dec[o].imag.astype(np.int64),
-                                            np.full(width, data["theta"]), True)
+                                            np.full(width, data["theta"]), True, radius)
                 for path in range(4):
                     if m.PATH_OUT[path] != o:
                         continue
@@ -408,6 +427,21 @@ def check(name, data, out, changes, check):
     n_guard = sum(1 for k, _, _ in expected.values() if k == "guard")
     check.note("tap writes checked: %d, guard writes %d, reinit loads %d"
                % (len(expected), n_guard, len(plan["restarts"])))
+    check.note("CMA words by (modulation, radius register): %s" % sorted(radii))
+
+    # First update after each reinit lands D_UPD clocks after its last word
+    for r in plan["restarts"]:
+        after = [p for p in plan["periods"] if p["t_last"] >= r and p["apply"]]
+        if not after or after[0]["t_last"] + m.TAP_VISIBLE >= cycles:
+            continue
+        first = after[0]
+        loads = {q - 5 for q in plan["restarts"]}
+        landed = min((c for c in logged if c > r - 5 and c not in loads), default=None)
+        check.expect(landed == first["t_last"] + m.TAP_VISIBLE,
+                     "first tap write after the reinit at clock %d at %s, expected %d"
+                     % (r, landed, first["t_last"] + m.TAP_VISIBLE))
+        check.note("reinit at output clock %d: first period ends %d, taps change at %s, word %d uses them"
+                   % (r, first["t_last"], landed, first["t_last"] + m.D_UPD))
 
     # Floating-point model
     float_out = m.run_float(data["words"], ctrl, data["records"], plan, update_symbols=width)
@@ -469,11 +503,65 @@ def guard_check(data, out, float_out, plan, check, results):
 
 
 # ----------------------------------------------------------------------------
+# Model self-check
+# ----------------------------------------------------------------------------
+def selfcheck(name):
+    """Checks the model on its own, with no design output: the places of the
+    gradient symbols over each period and the floating-point convergence."""
+    checker = Checker(name)
+    data = build(name)
+    ctrl = data["ctrl"]
+    scenario = data["scenario"]
+    plan = m.control(ctrl)
+    cycles = len(ctrl["valid"])
+    width = scenario.get("update_symbols", m.GRAD_SYMS)
+    for period in plan["periods"]:
+        places = [int(plan["grad_pos_at"][w + m.LAT_MIMO]) for w in period["words"]]
+        checker.expect(places == list(range(len(places))),
+                       "period ending %d takes places %s" % (period["t_last"], places))
+        if len(places) == m.UPD_WORDS:
+            used = np.concatenate([m.grad_symbols(j, width) for j in places])
+            stride = m.SYMS // width
+            checker.expect(sorted(used % stride) == sorted(list(range(stride)) * (len(used) // stride))
+                           if stride <= m.UPD_WORDS else len(set(used)) == len(used),
+                           "period ending %d uses symbols %s" % (period["t_last"], sorted(used)))
+    for c in range(cycles - 1):
+        t = c + m.LAT_MIMO
+        if not ctrl["valid"][c] and t + 1 < len(plan["grad_pos_at"]) and t not in plan["restarts"]:
+            following = t + 1
+            while following < cycles and not ctrl["valid"][following - m.LAT_MIMO]:
+                following += 1
+            if following < cycles and not any(t < r <= following for r in plan["restarts"]):
+                checker.expect(plan["grad_pos_at"][t] == plan["grad_pos_at"][following],
+                               "word at %d that is not valid takes place %d, next valid word %d"
+                               % (t, plan["grad_pos_at"][t], plan["grad_pos_at"][following]))
+    for period in plan["periods"]:
+        checker.expect(period["effective"] == period["t_last"] + 84, "update delay is not 84")
+    float_out = m.run_float(data["words"], ctrl, data["records"], plan, update_symbols=width)
+    if scenario["snr_words"]:
+        end = scenario.get("snr_end", cycles)
+        window = clean_cycles(data, end - scenario["snr_words"], end)
+        snr = snr_db(data, float_out.real, float_out.imag, window)
+        checker.note("float model SNR over %d words %.2f dB" % (len(window), snr))
+        checker.expect(snr > scenario["esn0_db"] - 3.0, "float model SNR %.2f dB is not converged" % snr)
+    else:
+        window = clean_cycles(data, cycles - 1000, cycles)
+        checker.expect(separated(separation(data, float_out, window)),
+                       "float model outputs do not carry both polarizations")
+    for note in checker.notes:
+        print("%s: %s" % (name, note))
+    for failure in checker.failures[:10]:
+        print("%s: FAIL %s" % (name, failure))
+    print("%s: model %s" % (name, "PASS" if not checker.failures else "FAIL"))
+    return not checker.failures
+
+
+# ----------------------------------------------------------------------------
 # Entry
 # ----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["gen", "check", "list"])
+    parser.add_argument("action", choices=["gen", "check", "list", "selfcheck"])
     parser.add_argument("--scenario")
     parser.add_argument("--dir", default=".")
     parser.add_argument("--set", choices=sorted(SETS))
@@ -487,6 +575,9 @@ def main():
         print(" ".join(name for name, scenario in SCENARIOS.items()
                        if scenario.get("update_symbols", m.GRAD_SYMS) == m.GRAD_SYMS))
         return 0
+    if args.action == "selfcheck":
+        names = [args.scenario] if args.scenario else list(SCENARIOS)
+        return 0 if all([selfcheck(name) for name in names]) else 1
     folder = pathlib.Path(args.dir)
     data = build(args.scenario)
     if args.action == "gen":

@@ -13,7 +13,7 @@ module tb_mimo
   localparam int CTRL_W = 64;
   localparam int WORD_W = LANES * $bits(cpx_t);
   localparam int RECORD_W = $bits(grad_ret_t) - 1;
-  localparam int RET_SLOTS = 64;
+  localparam int RET_SLOTS = 128;
   localparam int RESET_CLOCKS = 5;
 
   // --------------------------------------------------------------------------
@@ -87,9 +87,11 @@ module tb_mimo
   logic          [  WORD_W-1:0] word_x;
   logic          [  WORD_W-1:0] word_y;
   logic          [RECORD_W-1:0] record;
+  logic          [        15:0] cma_radius;
   logic          [RECORD_W-1:0] record_queue[        $];
   logic          [  RECORD_W:0] return_slot [RET_SLOTS];
   side_t                        side_history[ LAT_MIMO];
+  side_t                        side_seen;
   tap_acc_bank_t                taps_seen;
 
   initial begin
@@ -121,16 +123,18 @@ module tb_mimo
         stim_fd
     )) begin
       int fields;
-      fields = $fscanf(stim_fd, "%h %h %h %h\n", ctrl, word_x, word_y, record);
-      if (fields != 4) break;
+      fields = $fscanf(stim_fd, "%h %h %h %h %h\n", ctrl, word_x, word_y, record, cma_radius);
+      if (fields != 5) break;
 
-      // Observe cycle outputs
-      if (out_side != side_history[LAT_MIMO-1]) begin
+      // Observe cycle outputs, grad_pos against the model in the check
+      side_seen = out_side;
+      side_seen.grad_pos = '0;
+      if (side_seen != side_history[LAT_MIMO-1]) begin
         $error("cycle %0d: out_side %h, expected %h", cycle, out_side, side_history[LAT_MIMO-1]);
         errors++;
       end
-      $fwrite(out_fd, "%0d %0d %0d %0d %h %h\n", cycle, out_side.valid, out_mode, out_updates,
-              out_x, out_y);
+      $fwrite(out_fd, "%0d %0d %0d %0d %0d %h %h\n", cycle, out_side.valid, out_mode, out_updates,
+              out_side.grad_pos, out_x, out_y);
       if (u_dut.u_taps.taps_q != taps_seen) begin
         taps_seen = u_dut.u_taps.taps_q;
         $fwrite(tap_fd, "%0d %h\n", cycle, taps_seen);
@@ -160,6 +164,7 @@ module tb_mimo
       cfg.mimo_mu_dd = ctrl.mu_dd;
       cfg.mimo_cma_updates = ctrl.cma_updates;
       cfg.mimo_rde_updates = ctrl.rde_updates;
+      cfg.mimo_cma_radius = cma_radius;
       cfg.modulation = ctrl.modulation;
       in_reinit = ctrl.reinit;
       in_x = word_x;
