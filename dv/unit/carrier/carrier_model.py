@@ -55,10 +55,62 @@ def foe_word_correlation(x, y):
     return total
 
 
-def foe_model(x, y, valid, avg_log2, foe_en):
+# Ring select classes of 16QAM symbols, in units where a unit-power point is 4096
+FOE_RING_INNER_BELOW = 2145
+FOE_RING_CORNER_FROM = 5615
+
+
+def round_shift(value, shift):
+    """floor((value + 2**(shift-1)) / 2**shift) on int64 arrays."""
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat16(value):
+    return np.clip(value, -32768, 32767)
+
+
+def foe_quartic_fixed(re, im, ring, inner_below=FOE_RING_INNER_BELOW,
+                      corner_from=FOE_RING_CORNER_FROM, inner_shift=8):
+    """Fixed-point fourth powers of a word of one polarization, int64 arrays.
+
+    ring applies the ring-select classes: the inner ring shifts its last
+    squaring by 2^8, the corners by 2^13 and the middle ring gives zero. The
+    edges and the inner shift can be moved to show what a test would miss."""
+    re = re.astype(np.int64)
+    im = im.astype(np.int64)
+    re2 = sat16(round_shift(re * re - im * im, 12))
+    im2 = sat16(round_shift(2 * re * im, 12))
+    shift = np.full(re.shape, 13)
+    keep = np.ones(re.shape, dtype=bool)
+    if ring:
+        power = (re * re + im * im) >> 12
+        shift = np.where(power < inner_below, inner_shift, 13)
+        keep = (power < inner_below) | (power >= corner_from)
+    re4 = np.where(keep, sat16((re2 * re2 - im2 * im2 + (1 << (shift - 1))) >> shift), 0)
+    im4 = np.where(keep, sat16((2 * re2 * im2 + (1 << (shift - 1))) >> shift), 0)
+    return re4, im4
+
+
+def foe_word_correlation_fixed(x, y, ring, **variant):
+    """Exact sum over both polarizations of c = z4[2k+1] * conj(z4[2k]) / 2^12."""
+    total_re = 0
+    total_im = 0
+    for pol in (x, y):
+        re4, im4 = foe_quartic_fixed(np.rint(pol.real), np.rint(pol.imag), ring, **variant)
+        a_re, a_im = re4[1::FOE_PAIR_STRIDE], im4[1::FOE_PAIR_STRIDE]
+        b_re, b_im = re4[0::FOE_PAIR_STRIDE], im4[0::FOE_PAIR_STRIDE]
+        total_re += int(np.sum(round_shift(a_re * b_re + a_im * b_im, 12)))
+        total_im += int(np.sum(round_shift(a_im * b_re - a_re * b_im, 12)))
+    return complex(total_re, total_im)
+
+
+def foe_model(x, y, valid, avg_log2, foe_en, ring_select=None, modulation=None, variant=None):
     """Step per symbol and symbol phases of every clock.
 
     x, y: complex [clocks, 64]; valid, avg_log2, foe_en: per clock.
+    With ring_select and modulation given per clock, the correlation is
+    formed in fixed point, with the ring-select classes on the 16QAM words
+    whose ring_select is high in the clock that they are at the input.
     Returns (step[clock], phase[clock, 64], estimates list of (clock, step)).
     """
     clocks = x.shape[0]
@@ -69,7 +121,11 @@ def foe_model(x, y, valid, avg_log2, foe_en):
     for c in range(clocks):
         if not valid[c]:
             continue
-        acc += foe_word_correlation(x[c], y[c])
+        if ring_select is None:
+            acc += foe_word_correlation(x[c], y[c])
+        else:
+            acc += foe_word_correlation_fixed(x[c], y[c], bool(ring_select[c]) and modulation[c] == 1,
+                                              **(variant or {}))
         count += 1
         if count >= (1 << int(avg_log2[c])):
             estimate = np.angle(acc) / 4.0
@@ -121,13 +177,21 @@ def bps_distances(symbols, modulation):
     return dist
 
 
-def bps_search(symbols, modulation, valid, half_window, slip_threshold):
+def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=None, change=None):
     """One polarization over a stream of words.
 
     symbols: complex [clocks, 64]; modulation, valid, half_window,
-    slip_threshold per clock. Returns a dict with search index b (phase
-    b*pi/64), quadrant, slips per clock and the total search phase.
+    slip_threshold per clock, and the pilot lock and change flags of the
+    polarization per clock. A locked word has quadrant zero, takes no
+    quarter turn and counts no slip, and its estimates still become b_prev.
+    A word's slips count only when neither it nor the next word has its
+    change flag set. Returns a dict with search index b (phase b*pi/64),
+    quadrant, slips per clock and the total search phase.
     """
+    if locked is None:
+        locked = np.zeros(symbols.shape[0], dtype=np.int64)
+    if change is None:
+        change = np.zeros(symbols.shape[0], dtype=np.int64)
     clocks = symbols.shape[0]
     flat = symbols.reshape(-1)
     sym_mod = np.repeat(modulation, SYMS)
@@ -151,7 +215,11 @@ def bps_search(symbols, modulation, valid, half_window, slip_threshold):
     slips = np.zeros(clocks, dtype=np.int64)
     for n in range(total):
         c = n // SYMS
-        if sym_valid[n]:
+        if locked[c]:
+            quadrant = 0
+            if sym_valid[n]:
+                held = search[n]
+        elif sym_valid[n]:
             jump = search[n] - held
             if jump < -16:
                 turn, rest = 1, jump + 32
@@ -160,7 +228,8 @@ def bps_search(symbols, modulation, valid, half_window, slip_threshold):
             else:
                 turn, rest = 0, jump
             quadrant = (quadrant + turn) % 4
-            if 2 * abs(rest) > int(slip_threshold[c]):
+            near_change = change[c] or (c + 1 < clocks and change[c + 1])
+            if 2 * abs(rest) > int(slip_threshold[c]) and not near_change:
                 slips[c] += 1
             held = search[n]
         out_search[n] = held
@@ -195,3 +264,19 @@ def fec_soft(values, scale):
     exact = np.floor(values.astype(np.float64) * float(scale) / 4096.0 + 0.5)
     saturated = (exact > 127) | (exact < -128)
     return np.clip(exact, -128, 127).astype(np.int64), saturated
+
+
+def fec_pilot_marks(info, valid):
+    """Pilot mask and sequence-start mark of one polarization's word, as
+    64-bit integers with bit i for symbol i, from its pilot description."""
+    mask = 0
+    start = 0
+    if not valid or info["state"] != 3:
+        return mask, start
+    spacing = 16 << info["spacing"]
+    for i in range(SYMS):
+        if i % spacing == info["position"]:
+            mask |= 1 << i
+            if (info["index"] + (i - info["position"]) // spacing) % 64 == 0:
+                start |= 1 << i
+    return mask, start

@@ -12,7 +12,11 @@ import numpy as np
 SYMS = 64
 GRAD_SYMS = 4
 GRAD_STRIDE = 16
-SIDE_W = 35
+SIDE_W = 39
+PILOT_INFO_W = 28
+
+# Pilot states
+PILOT_OFF, PILOT_SEARCH, PILOT_VERIFY, PILOT_LOCKED = range(4)
 SYM_UNIT = 4096
 
 
@@ -30,14 +34,38 @@ def to_int16(values):
     return np.clip(values, -32768, 32767)
 
 
-def cfg_word(foe_en=1, foe_avg_log2=4, half_window=7, slip_threshold=0x1C, fec_scale=0x60):
-    return ((foe_en & 1) << 32) | ((foe_avg_log2 & 15) << 28) | ((half_window & 15) << 24) \
-        | ((slip_threshold & 255) << 16) | (fec_scale & 0xFFFF)
+def cfg_word(foe_en=1, foe_avg_log2=4, half_window=7, slip_threshold=0x1C, fec_scale=0x60,
+             ring_select=0):
+    return ((ring_select & 1) << 33) | ((foe_en & 1) << 32) | ((foe_avg_log2 & 15) << 28) \
+        | ((half_window & 15) << 24) | ((slip_threshold & 255) << 16) | (fec_scale & 0xFFFF)
 
 
-def side_word(valid, modulation=0, first=0, mu=0, fft_shift=0, ifft_shift=0):
-    return ((valid & 1) << 34) | ((first & 1) << 33) | ((fft_shift & 0x3FF) << 23) \
-        | ((ifft_shift & 0x3FF) << 13) | ((modulation & 1) << 12) | (mu & 0xFFF)
+def side_word(valid, modulation=0, first=0, mu=0, fft_shift=0, ifft_shift=0, grad_pos=0):
+    return ((valid & 1) << 38) | ((first & 1) << 37) | ((fft_shift & 0x3FF) << 27) \
+        | ((ifft_shift & 0x3FF) << 17) | ((modulation & 1) << 16) | ((mu & 0xFFF) << 4) \
+        | (grad_pos & 0xF)
+
+
+def side_valid(word):
+    return (int(word) >> (SIDE_W - 1)) & 1
+
+
+def side_grad_pos(word):
+    return int(word) & 0xF
+
+
+def pilot_info(state=0, change=0, sequence_id=0, position=0, shift=0, spacing=0, index=0,
+               errors=0, loss=0):
+    """pilot_info_t, state in the top bits."""
+    return ((state & 3) << 26) | ((change & 1) << 25) | ((sequence_id & 1) << 24) \
+        | ((position & 63) << 18) | ((shift & 63) << 12) | ((spacing & 3) << 10) \
+        | ((index & 63) << 4) | ((errors & 7) << 1) | (loss & 1)
+
+
+def info_fields(value):
+    return dict(state=(value >> 26) & 3, change=(value >> 25) & 1, sequence_id=(value >> 24) & 1,
+                position=(value >> 18) & 63, shift=(value >> 12) & 63, spacing=(value >> 10) & 3,
+                index=(value >> 4) & 63, errors=(value >> 1) & 7, loss=value & 1)
 
 
 def cpx_hex(re, im):
@@ -50,14 +78,21 @@ def phase_hex(phase):
     return "".join(f"{int(phase[i]) & 0xFFFF:04x}" for i in reversed(range(len(phase))))
 
 
-def write_vectors(path, cfg, side, x_re, x_im, y_re, y_im, phase=None):
-    """One line per clock. cfg and side are integer arrays, the rest [clocks, 64]."""
+def write_vectors(path, cfg, side, x_re, x_im, y_re, y_im, phase=None, info=None):
+    """One line per clock. cfg and side are integer arrays, the rest [clocks, 64].
+    phase is one array for both polarizations or a pair (X, Y), info a pair
+    of per-clock pilot descriptions (X, Y)."""
     clocks = len(side)
+    zero = np.zeros(SYMS, dtype=np.int64)
+    if phase is None or not isinstance(phase, tuple):
+        phase = (phase, phase)
     with open(path, "w") as handle:
         for c in range(clocks):
-            ph = phase[c] if phase is not None else np.zeros(SYMS, dtype=np.int64)
-            handle.write(f"{int(cfg[c]):09x} {int(side[c]):09x} {cpx_hex(x_re[c], x_im[c])} "
-                         f"{cpx_hex(y_re[c], y_im[c])} {phase_hex(ph)}\n")
+            ph = [p[c] if p is not None else zero for p in phase]
+            inf = (int(info[0][c]), int(info[1][c])) if info is not None else (0, 0)
+            handle.write(f"{int(cfg[c]):09x} {int(side[c]):010x} {cpx_hex(x_re[c], x_im[c])} "
+                         f"{cpx_hex(y_re[c], y_im[c])} {phase_hex(ph[1])}{phase_hex(ph[0])} "
+                         f"{(inf[1] << PILOT_INFO_W) | inf[0]:014x}\n")
 
 
 def parse_hex(text):

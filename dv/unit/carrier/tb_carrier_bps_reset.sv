@@ -26,13 +26,15 @@ module tb_carrier_bps_reset;
   cpx_t      [   SYMBOLS-1:0] in_x;
   cpx_t      [   SYMBOLS-1:0] in_y;
   side_t                      in_side;
-  theta_t    [   SYMBOLS-1:0] in_phase;
+  theta_t    [1:0][SYMBOLS-1:0] in_phase;
+  pilot_info_t [1:0]            in_pilot_info;
 
   cpx_t      [   SYMBOLS-1:0] out_x           [2];
   cpx_t      [   SYMBOLS-1:0] out_y           [2];
   side_t                      out_side        [2];
   grad_ret_t                  out_grad        [2];
   logic      [SLIP_CNT_W-1:0] out_slips       [2];
+  pilot_info_t [1:0]          out_pilot_info  [2];
 
   int                         errors;
   int                         resets;
@@ -54,47 +56,60 @@ module tb_carrier_bps_reset;
       .SYMBOLS    (SYMBOLS),
       .TEST_PHASES(TEST_PHASES)
   ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .in_x     (in_x),
-      .in_y     (in_y),
-      .in_side  (in_side),
-      .in_phase (in_phase),
-      .out_x    (out_x[0]),
-      .out_y    (out_y[0]),
-      .out_side (out_side[0]),
-      .out_grad (out_grad[0]),
-      .out_slips(out_slips[0])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .in_x          (in_x),
+      .in_y          (in_y),
+      .in_side       (in_side),
+      .in_phase      (in_phase),
+      .in_pilot_info (in_pilot_info),
+      .out_x         (out_x[0]),
+      .out_y         (out_y[0]),
+      .out_side      (out_side[0]),
+      .out_grad      (out_grad[0]),
+      .out_slips     (out_slips[0]),
+      .out_pilot_info(out_pilot_info[0])
   );
 
   bmj_bps #(
       .SYMBOLS    (SYMBOLS),
       .TEST_PHASES(TEST_PHASES)
   ) u_reference (
-      .clk      (clk),
-      .rst_n    (rst_reference_n),
-      .cfg      (cfg),
-      .in_x     (in_x),
-      .in_y     (in_y),
-      .in_side  (in_side),
-      .in_phase (in_phase),
-      .out_x    (out_x[1]),
-      .out_y    (out_y[1]),
-      .out_side (out_side[1]),
-      .out_grad (out_grad[1]),
-      .out_slips(out_slips[1])
+      .clk           (clk),
+      .rst_n         (rst_reference_n),
+      .cfg           (cfg),
+      .in_x          (in_x),
+      .in_y          (in_y),
+      .in_side       (in_side),
+      .in_phase      (in_phase),
+      .in_pilot_info (in_pilot_info),
+      .out_x         (out_x[1]),
+      .out_y         (out_y[1]),
+      .out_side      (out_side[1]),
+      .out_grad      (out_grad[1]),
+      .out_slips     (out_slips[1]),
+      .out_pilot_info(out_pilot_info[1])
   );
 
   // Random symbols give random estimates, so quarter turns and slips are
   // frequent in every word
   task automatic drive_word();
+    logic [31:0] info_bits;
     for (int i = 0; i < SYMBOLS; i++) begin
       in_x[i].re  = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
       in_x[i].im  = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
       in_y[i].re  = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
       in_y[i].im  = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
-      in_phase[i] = theta_t'($urandom);
+      in_phase[0][i] = theta_t'($urandom);
+      in_phase[1][i] = theta_t'($urandom);
+    end
+    // Pilot descriptions with locked words and change flags, so the lock
+    // and change rules run across the resets as well
+    for (int p = 0; p < 2; p++) begin
+      info_bits               = $urandom;
+      in_pilot_info[p]        = pilot_info_t'(info_bits[$bits(pilot_info_t)-1:0]);
+      in_pilot_info[p].change = ($urandom_range(0, 7) == 0);
     end
     in_side            = SIDE_IDLE;
     in_side.valid      = ($urandom_range(0, 9) != 0);
@@ -111,11 +126,11 @@ module tb_carrier_bps_reset;
     if (checking && rst_n && rst_reference_n) begin
       since_release++;
       if (since_release <= CHECK_CLOCKS) begin
-        if (out_side[0] !== out_side[1]) begin
+        if ({out_side[0], out_pilot_info[0]} !== {out_side[1], out_pilot_info[1]}) begin
           errors++;
           if (errors <= 10) begin
-            $display("ERROR: sideband differs %0d clocks after a %0d-clock reset", since_release,
-                     reset_clocks);
+            $display("ERROR: sideband or pilot description differs %0d clocks after a %0d-clock reset",
+                     since_release, reset_clocks);
           end
         end
         if (out_side[1].valid === 1'b1) begin

@@ -21,10 +21,11 @@ module tb_carrier_fec_reset;
   localparam int SIDE_WORDS = ($bits(side_t) + 31) / 32;
 
   typedef struct {
-    logic            valid;
-    logic [15:0]     scale;
-    cpx_t [SYMS-1:0] x;
-    cpx_t [SYMS-1:0] y;
+    logic              valid;
+    logic [15:0]       scale;
+    cpx_t [SYMS-1:0]   x;
+    cpx_t [SYMS-1:0]   y;
+    pilot_info_t [1:0] info;
   } word_t;
 
   logic                    clk;
@@ -37,18 +38,28 @@ module tb_carrier_fec_reset;
   soft_t   [     SYMS-1:0] out_y;
   logic                    out_frame_valid;
   logic    [SAT_CNT_W-1:0] out_sats;
+  pilot_info_t [1:0]       in_pilot_info;
+  logic    [1:0][SYMS-1:0] out_pilot;
+  logic    [1:0][SYMS-1:0] out_pilot_start;
+  pilot_info_t [1:0]       out_pilot_info;
 
   bmj_fec_framer u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .in_x           (in_x),
-      .in_y           (in_y),
-      .in_side        (in_side),
-      .out_x          (out_x),
-      .out_y          (out_y),
-      .out_frame_valid(out_frame_valid),
-      .out_sats       (out_sats)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .in_x             (in_x),
+      .in_y             (in_y),
+      .in_side          (in_side),
+      .in_pilot_info    (in_pilot_info),
+      .out_x            (out_x),
+      .out_y            (out_y),
+      .out_frame_valid  (out_frame_valid),
+      .out_sats         (out_sats),
+      .out_pilot_x      (out_pilot[0]),
+      .out_pilot_y      (out_pilot[1]),
+      .out_pilot_start_x(out_pilot_start[0]),
+      .out_pilot_start_y(out_pilot_start[1]),
+      .out_pilot_info   (out_pilot_info)
   );
 
   initial begin
@@ -118,6 +129,7 @@ module tb_carrier_fec_reset;
     logic        [ 32*CFG_WORDS-1:0] cfg_bits;
     logic        [32*SIDE_WORDS-1:0] side_bits;
     int unsigned                     scale_bits;
+    logic        [               31:0] info_bits;
 
     for (int i = 0; i < CFG_WORDS; i++) cfg_bits[32*i+:32] = next_word();
     for (int i = 0; i < SIDE_WORDS; i++) side_bits[32*i+:32] = next_word();
@@ -126,6 +138,14 @@ module tb_carrier_fec_reset;
     cfg.fec_scale = scale_bits[15:0] >> scale_bits[19:16];
     in_side       = side_t'(side_bits[$bits(side_t)-1:0]);
     in_side.valid = valid_word || (scale_bits[21:20] != 2'b00);
+    // Half of the descriptions are LOCKED, with a spacing and position in range
+    for (int p = 0; p < 2; p++) begin
+      info_bits               = next_word();
+      in_pilot_info[p]        = pilot_info_t'(info_bits[$bits(pilot_info_t)-1:0]);
+      in_pilot_info[p].state  = info_bits[31] ? PILOT_LOCKED : pilot_state_e'(info_bits[30:29]);
+      in_pilot_info[p].spacing = (info_bits[28:27] == 2'd3) ? 2'd0 : info_bits[28:27];
+      in_pilot_info[p].position = in_pilot_info[p].position & ((16 << in_pilot_info[p].spacing) - 1);
+    end
     for (int i = 0; i < SYMS; i++) begin
       in_x[i].re = random_component();
       in_x[i].im = random_component();
@@ -152,6 +172,7 @@ module tb_carrier_fec_reset;
       history[0].scale = cfg.fec_scale;
       history[0].x     = in_x;
       history[0].y     = in_y;
+      history[0].info  = in_pilot_info;
     end
   end
 
@@ -166,6 +187,22 @@ module tb_carrier_fec_reset;
     return int'(rounded);
   endfunction
 
+  // Mask and start bits of one polarization's word
+  function automatic void pilot_model(pilot_info_t info, logic valid, output logic [SYMS-1:0] mask,
+                                      output logic [SYMS-1:0] start);
+    int spacing = 16 << info.spacing;
+    mask  = '0;
+    start = '0;
+    if (valid && info.state == PILOT_LOCKED) begin
+      for (int i = 0; i < SYMS; i++) begin
+        if (i % spacing == int'(info.position)) begin
+          mask[i]  = 1'b1;
+          start[i] = ((int'(info.index) + (i - int'(info.position)) / spacing) % 64) == 0;
+        end
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Checks at every falling edge
   // --------------------------------------------------------------------------
@@ -178,6 +215,7 @@ module tb_carrier_fec_reset;
   int words_in_flight;
   int saturated_seen;
   int rounded_seen;
+  int marks_seen;
 
   task automatic report_error(string text);
     string where;
@@ -200,6 +238,8 @@ module tb_carrier_fec_reset;
     int                          mismatches;
     int                          first_bad;
     string                       text;
+    logic        [     SYMS-1:0] mask_expected;
+    logic        [     SYMS-1:0] start_expected;
 
     expected_valid = rst_n && (released_clocks >= LAT_FEC) && history[LAT_FEC-1].valid;
     expected_sats  = '0;
@@ -223,6 +263,22 @@ module tb_carrier_fec_reset;
     end
     if (out_sats !== expected_sats) begin
       text = $sformatf("out_sats = %0d (%b), expected %0d", out_sats, out_sats, expected_sats);
+      report_error(text);
+    end
+
+    // Pilot marks are zero in every word that is not valid, reset included
+    for (int p = 0; p < 2; p++) begin
+      pilot_model(history[LAT_FEC-1].info[p], expected_valid, mask_expected, start_expected);
+      if ({out_pilot[p], out_pilot_start[p]} !== {mask_expected, start_expected}) begin
+        text = $sformatf("pilot marks %0d = %h %h, expected %h %h", p, out_pilot[p],
+                         out_pilot_start[p], mask_expected, start_expected);
+        report_error(text);
+      end
+      if (mask_expected != '0) marks_seen++;
+    end
+    if (rst_n && (released_clocks >= LAT_FEC) && (out_pilot_info !== history[LAT_FEC-1].info)) begin
+      text = $sformatf("out_pilot_info = %h, expected %h", out_pilot_info,
+                       history[LAT_FEC-1].info);
       report_error(text);
     end
 
@@ -270,6 +326,7 @@ module tb_carrier_fec_reset;
     words_in_flight = 0;
     saturated_seen  = 0;
     rounded_seen    = 0;
+    marks_seen      = 0;
     released_clocks = 0;
     access_clock    = -1;
     make_plan();
@@ -298,6 +355,9 @@ module tb_carrier_fec_reset;
     if (accesses_seen != PULSES) begin
       text = $sformatf("%0d of %0d first words after release compared", accesses_seen, PULSES);
       report_error(text);
+    end
+    if (marks_seen == 0) begin
+      report_error("no pilot mark compared");
     end
     if (saturated_seen == 0 || rounded_seen == 0) begin
       text = $sformatf("%0d saturated and %0d rounded components compared", saturated_seen,

@@ -3,9 +3,11 @@
 // Vector file reading shared by the carrier testbenches
 // ============================================================================
 
-// One input line per clock: configuration word, sideband, X, Y, phase.
-// The configuration word is foe_en [32], foe_avg_log2 [31:28],
-// bps_half_window [27:24], bps_slip_threshold [23:16], fec_scale [15:0].
+// One input line per clock: configuration word, sideband, X, Y, phase of
+// both polarizations (Y first) and the pilot description of both (Y first).
+// The configuration word is foe_ring_select [33], foe_en [32],
+// foe_avg_log2 [31:28], bps_half_window [27:24], bps_slip_threshold [23:16],
+// fec_scale [15:0].
 // Outputs are written before each clock's inputs are applied, so output
 // line m holds the state after clock edge m - 1 and a unit of latency L
 // returns input line k on output line k + L.
@@ -13,11 +15,12 @@
 int                        in_fd;
 int                        out_fd;
 int                        line_count;
-logic [32:0]               cfg_word;
-side_t                     side_word;
-cpx_t   [SYMS-1:0]         x_word;
-cpx_t   [SYMS-1:0]         y_word;
-theta_t [SYMS-1:0]         phase_word;
+logic        [33:0]          cfg_word;
+side_t                       side_word;
+cpx_t        [SYMS-1:0]      x_word;
+cpx_t        [SYMS-1:0]      y_word;
+theta_t      [1:0][SYMS-1:0] phase_word;
+pilot_info_t [1:0]           info_word;
 string                     in_name;
 string                     out_name;
 
@@ -36,8 +39,9 @@ task automatic open_files();
   line_count = 0;
 endtask
 
-function automatic void apply_cfg(logic [32:0] word);
+function automatic void apply_cfg(logic [33:0] word);
   cfg                    = '0;
+  cfg.foe_ring_select    = word[33];
   cfg.foe_en             = word[32];
   cfg.foe_avg_log2       = word[31:28];
   cfg.bps_half_window    = word[27:24];
@@ -51,15 +55,17 @@ task automatic reset_dut();
   in_y    = '0;
   in_side = SIDE_IDLE;
   phase_word = '0;
-  apply_cfg(33'h0);
+  info_word = '0;
+  apply_cfg(34'h0);
   repeat (10) @(negedge clk);
   rst_n = 1'b1;
 endtask
 
 function automatic bit read_line();
   int fields;
-  fields = $fscanf(in_fd, "%h %h %h %h %h\n", cfg_word, side_word, x_word, y_word, phase_word);
-  if (fields == 5) begin
+  fields = $fscanf(in_fd, "%h %h %h %h %h %h\n", cfg_word, side_word, x_word, y_word, phase_word,
+                   info_word);
+  if (fields == 6) begin
     line_count++;
     return 1'b1;
   end

@@ -45,9 +45,30 @@ def quarter(values, quadrant):
     return values * np.exp(-1j * np.pi / 2 * quadrant)
 
 
+def pilot_infos(rng, total, spec):
+    """Pilot descriptions of one polarization per clock: LOCKED in the given
+    spans, another state elsewhere, change flags on the given words, and
+    random other fields, which only travel with the word."""
+    locked = np.zeros(total, dtype=np.int64)
+    change = np.zeros(total, dtype=np.int64)
+    for start, stop in spec.get("locked", ()):
+        locked[start:stop] = 1
+    for c in spec.get("change", ()):
+        change[c] = 1
+    words = []
+    for c in range(total):
+        state = vectors.PILOT_LOCKED if locked[c] else int(rng.integers(0, 3))
+        words.append(vectors.pilot_info(
+            state=state, change=int(change[c]), sequence_id=int(rng.integers(0, 2)),
+            position=int(rng.integers(0, 64)), shift=int(rng.integers(0, 64)),
+            spacing=int(rng.integers(0, 3)), index=int(rng.integers(0, 64)),
+            errors=int(rng.integers(0, 8)), loss=int(rng.integers(0, 2))))
+    return locked, change, words
+
+
 def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_window, slip_threshold,
              linewidth_hz=0.0, drift_deg=0.0, step_at=None, step_deg=0.0, gaps=(), gap_level=0.0,
-             expect_slips=None, start_deg=0.0, turns_after_step=None):
+             expect_slips=None, start_deg=0.0, turns_after_step=None, steps=(), pilot=None):
     rng = np.random.default_rng(seed)
     count = clocks * model.SYMS
     n = np.arange(count)
@@ -57,12 +78,17 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
     residual_x = residual
     if step_at is not None:
         residual_x = residual + np.where(n >= step_at, np.radians(step_deg), 0.0)
+    for symbol, degrees in steps:
+        residual_x = residual_x + np.where(n >= symbol, np.radians(degrees), 0.0)
     foe_units = (rng.integers(0, 65536) + n * 2731) % 65536
-    foe_phase = foe_units * 2 * np.pi / TURN
-    carrier = (foe_phase + residual_x, foe_phase + residual)
+    # In pilot mode each polarization's in_phase also holds its own pilot phase
+    pilot_units = (0, 0) if pilot is None else pilot["phase"]
+    phase_units = [(foe_units + pilot_units[p]) % 65536 for p in range(2)]
+    in_phase = [units * 2 * np.pi / TURN for units in phase_units]
+    carrier = (in_phase[0] + residual_x, in_phase[1] + residual)
     y_mimo_x, y_mimo_y, data_x, data_y = signals.stream(rng, clocks, modulation, es_n0_db, carrier)
-    in_x = y_mimo_x * np.exp(-1j * foe_phase.reshape(clocks, -1))
-    in_y = y_mimo_y * np.exp(-1j * foe_phase.reshape(clocks, -1))
+    in_x = y_mimo_x * np.exp(-1j * in_phase[0].reshape(clocks, -1))
+    in_y = y_mimo_y * np.exp(-1j * in_phase[1].reshape(clocks, -1))
     for c in gaps:
         in_x[c] = gap_level * model.SYM_UNIT * np.exp(1j * rng.uniform(-np.pi, np.pi, model.SYMS))
         in_y[c] = gap_level * model.SYM_UNIT * np.exp(1j * rng.uniform(-np.pi, np.pi, model.SYMS))
@@ -74,15 +100,52 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
     valid[clocks:] = 0
     for c in gaps:
         valid[c] = 0
+    # Gradient positions and pilot descriptions from a generator of their own
+    extra = np.random.default_rng(seed + 1000)
+    grad_pos = extra.integers(0, 16, total)
+    flags = {}
+    info = []
+    for p, key in enumerate(("x", "y")):
+        spec = {} if pilot is None else pilot.get(key, {})
+        locked, change, words = pilot_infos(extra, total, spec)
+        if pilot is None:
+            words = [0] * total
+        flags[p] = (locked, change)
+        info.append(words)
+
     cfg = [vectors.cfg_word(half_window=half_window, slip_threshold=slip_threshold) for _ in range(total)]
-    side = [vectors.side_word(int(valid[c]), modulation, first=c & 1, mu=(c * 53) & 0xFFF) for c in range(total)]
+    side = [vectors.side_word(int(valid[c]), modulation, first=c & 1, mu=(c * 53) & 0xFFF,
+                              grad_pos=int(grad_pos[c])) for c in range(total)]
     pad = np.zeros((PAD, model.SYMS), dtype=np.int64)
     x_re, x_im, y_re, y_im = (np.vstack([a, pad]) for a in (x_re, x_im, y_re, y_im))
-    phase_in = np.vstack([foe_units.reshape(clocks, -1), pad])
+    phase_in = tuple(np.vstack([units.reshape(clocks, -1), pad]) for units in phase_units)
+
+    # Model
+    sym_in = [x_re + 1j * x_im, y_re + 1j * y_im]
+    mods = np.full(total, modulation)
+    windows = np.full(total, half_window)
+    thresholds = np.full(total, slip_threshold)
+    ref = [model.bps_search(sym_in[p], mods, valid, windows, thresholds, *flags[p]) for p in range(2)]
+    if pilot is not None:
+        # The stimulus must tell the lock and change rules from their faults
+        blind = [model.bps_search(sym_in[p], mods, valid, windows, thresholds) for p in range(2)]
+        turned = sum(int(np.sum(np.abs(model.wrap(blind[p]["phase"] - ref[p]["phase"])) > np.pi / 4))
+                     for p in range(2))
+        check(turned > 0, f"{name}: no symbol takes another quadrant with the lock ignored")
+        locked_only = [model.bps_search(sym_in[p], mods, valid, windows, thresholds, flags[p][0])
+                       for p in range(2)]
+        check(sum(int(r["slips"].sum()) for r in locked_only) > sum(int(r["slips"].sum()) for r in ref),
+              f"{name}: the change flags remove no slip from the model count")
+    if os.environ.get("CARRIER_MODEL_ONLY"):
+        counted = int(ref[0]["slips"].sum() + ref[1]["slips"].sum())
+        check(expect_slips is None or counted == expect_slips,
+              f"{name}: model counts {counted} slips, the scenario needs {expect_slips}")
+        print(f"{name}: model only, slips {[int(r['slips'].sum()) for r in ref]}")
+        return
 
     in_path = vectors.work_path(build, f"bps_{name}.in")
     out_path = vectors.work_path(build, f"bps_{name}.out")
-    vectors.write_vectors(in_path, cfg, side, x_re, x_im, y_re, y_im, phase_in)
+    vectors.write_vectors(in_path, cfg, side, x_re, x_im, y_re, y_im, phase_in, info)
     rows = vectors.run_tb(binary, in_path, out_path, seed)
     check(len(rows) == total, f"{name}: {len(rows)} output lines for {total} inputs")
 
@@ -92,6 +155,7 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
     dec = [np.zeros((total, model.GRAD_SYMS), dtype=complex) for _ in range(2)]
     theta = [np.zeros((total, model.GRAD_SYMS)) for _ in range(2)]
     slips = np.zeros(total, dtype=np.int64)
+    out_info = np.zeros((total, 2), dtype=np.int64)
     for m, row in enumerate(rows):
         fields = [vectors.parse_hex(f) for f in row]
         check(all(f is not None for f in fields), f"{name}: unknown bits on output line {m}")
@@ -108,19 +172,18 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
         dec[0][m] = re + 1j * im
         grad_valid[m] = (grad >> 384) & 1
         slips[m] = fields[4]
+        out_info[m] = (fields[5] & ((1 << vectors.PILOT_INFO_W) - 1), fields[5] >> vectors.PILOT_INFO_W)
 
     # Latency, sideband and gradient timing
     for c in range(total - LAT):
         check(out_side[c + LAT] == side[c], f"{name}: sideband of input {c} not at output {c + LAT}")
     for m in range(total):
-        check(grad_valid[m] == (int(out_side[m]) >> 34 & 1), f"{name}: gradient valid off at line {m}")
+        check(grad_valid[m] == vectors.side_valid(out_side[m]), f"{name}: gradient valid off at line {m}")
+    for c in range(total - LAT):
+        for p in range(2):
+            check(out_info[c + LAT][p] == info[p][c],
+                  f"{name}: pilot description {p} of input {c} not at output {c + LAT}")
 
-    # Model
-    sym_in = [x_re + 1j * x_im, y_re + 1j * y_im]
-    mods = np.full(total, modulation)
-    windows = np.full(total, half_window)
-    thresholds = np.full(total, slip_threshold)
-    ref = [model.bps_search(sym_in[p], mods, valid, windows, thresholds) for p in range(2)]
     model_slips = int(ref[0]["slips"].sum() + ref[1]["slips"].sum())
     rtl_slips = int(slips.sum())
 
@@ -146,26 +209,27 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
         mismatched_quadrant += int(np.sum(np.abs(diff[usable]) > np.pi / 4))
         worst = max(worst, np.max(np.abs(diff[usable])))
 
-        # Gradient returns: decisions, theta alignment and sign
+        # Gradient returns at 16 g + grad_pos: decisions, theta alignment and sign
+        words = np.arange(clocks)
         for g in range(model.GRAD_SYMS):
-            k = g * model.GRAD_STRIDE
+            k = g * model.GRAD_STRIDE + grad_pos[:clocks]
             rows_valid = valid[:clocks] == 1
-            sym_out = out[p][LAT:LAT + clocks, k]
+            sym_out = out[p][LAT + words, k]
             expect_dec = rtl_decide(sym_out.real, modulation) + 1j * rtl_decide(sym_out.imag, modulation)
             got_dec = dec[p][LAT:LAT + clocks, g]
             check(np.array_equal(got_dec[rows_valid], expect_dec[rows_valid]),
                   f"{name}: decision of gradient symbol {g} does not match the output symbol")
             th = theta[p][LAT:LAT + clocks, g] * 2 * np.pi / TURN
-            rotated = src[:, k] * np.exp(-1j * (th - foe_phase.reshape(clocks, -1)[:, k]))
+            rotated = src[words, k] * np.exp(-1j * (th - in_phase[p].reshape(clocks, -1)[words, k]))
             err = np.max(np.abs(np.concatenate([(rotated - sym_out).real, (rotated - sym_out).imag])[
                 np.concatenate([rows_valid, rows_valid])]))
             check(err <= ROTATE_LSB, f"{name}: theta of gradient symbol {g} does not give out symbol ({err:.1f} LSB)")
-            expect_theta = foe_phase.reshape(clocks, -1)[:, k] + ref[p]["phase"][:clocks, k]
-            tdiff = model.wrap(th - expect_theta)[rows_valid & usable[:, k]]
+            expect_theta = in_phase[p].reshape(clocks, -1)[words, k] + ref[p]["phase"][words, k]
+            tdiff = model.wrap(th - expect_theta)[rows_valid & usable[words, k]]
             check(np.mean(np.abs(tdiff) <= PHASE_MATCH_STEPS * STEP + 1e-3) >= PHASE_MATCH_SHARE - 0.01,
                   f"{name}: theta of gradient symbol {g} differs from the model")
             # MIMO-frame error e = d * exp(+j theta) - y must be small with this sign
-            mimo_y = (y_mimo_x if p == 0 else y_mimo_y)[:, k]
+            mimo_y = (y_mimo_x if p == 0 else y_mimo_y)[words, k]
             good = rows_valid & (np.abs(mimo_y) > MIN_AMPLITUDE)
             if np.any(good) and not gaps:
                 e_plus = np.median(np.abs(got_dec * np.exp(1j * th) - mimo_y)[good])
@@ -239,6 +303,17 @@ def main():
              slip_threshold=20, step_at=40 * 64 + 9, step_deg=90.0, expect_slips=0, turns_after_step=-1),
         dict(name="invalid_gap", seed=26, modulation=0, es_n0_db=14, clocks=100, half_window=7,
              slip_threshold=0x1C, gaps=(30, 60, 61), gap_level=0.02, expect_slips=0),
+        # Pilot mode: both polarizations locked for a span, with their own
+        # phases in in_phase, while the carrier drifts across a quarter-turn
+        # edge. X steps by 50 degrees in the word before a change flag, in a
+        # word with one, and in a word with none, which alone is a slip. An
+        # invalid word sits in the locks.
+        dict(name="pilot_lock", seed=29, modulation=1, es_n0_db=24, clocks=120, half_window=7,
+             slip_threshold=20, drift_deg=0.0078, start_deg=20.0,
+             steps=((75 * 64 + 30, 50.0), (80 * 64 + 30, 50.0), (100 * 64 + 30, 50.0)),
+             gaps=(45,), gap_level=0.02, expect_slips=1,
+             pilot=dict(phase=(12345, 40000), x=dict(locked=((30, 70),), change=(30, 70, 76, 80)),
+                        y=dict(locked=((40, 60),), change=(40, 60)))),
     ]
     # The requirement's forced quarter-turn step counted as one slip. A blind
     # four-fold search cannot see such a step, so this case fails and is run

@@ -28,9 +28,12 @@ def split_soft(value):
     return re, im
 
 
-def run_case(binary, build, name, seed, scales, x_re, x_im, y_re, y_im, valid):
+def run_case(binary, build, name, seed, scales, x_re, x_im, y_re, y_im, valid, info=None):
     clocks = len(valid)
     total = clocks + PAD
+    if info is None:
+        info = ([0] * clocks, [0] * clocks)
+    info = tuple(list(words) + [0] * PAD for words in info)
     valid = np.concatenate([valid, np.zeros(PAD, dtype=np.int64)])
     scales = np.concatenate([scales, np.full(PAD, scales[-1])])
     pad = np.zeros((PAD, model.SYMS), dtype=np.int64)
@@ -40,7 +43,7 @@ def run_case(binary, build, name, seed, scales, x_re, x_im, y_re, y_im, valid):
 
     in_path = vectors.work_path(build, f"fec_{name}.in")
     out_path = vectors.work_path(build, f"fec_{name}.out")
-    vectors.write_vectors(in_path, cfg, side, x_re, x_im, y_re, y_im)
+    vectors.write_vectors(in_path, cfg, side, x_re, x_im, y_re, y_im, info=info)
     rows = vectors.run_tb(binary, in_path, out_path, seed)
     check(len(rows) == total, f"{name}: {len(rows)} output lines for {total} inputs")
 
@@ -53,7 +56,22 @@ def run_case(binary, build, name, seed, scales, x_re, x_im, y_re, y_im, valid):
         check(fields[0] == expect_valid, f"{name}: frame valid {fields[0]} at line {m}, expected {expect_valid}")
         if c < 0:
             check(fields[3] == 0, f"{name}: saturations counted before the latency")
+            check(fields[4:8] == [0, 0, 0, 0], f"{name}: pilot marks at line {m}, before the latency")
             continue
+
+        # Pilot masks and start marks from the description, which leaves with the word
+        for p in range(2):
+            description = vectors.info_fields(int(info[p][c]))
+            want_mask, want_start = model.fec_pilot_marks(description, int(valid[c]))
+            check(fields[4 + p] == want_mask,
+                  f"{name}: pilot mask {'XY'[p]} of input {c} is {fields[4 + p]:016x}, expected "
+                  f"{want_mask:016x} for {description}, valid {int(valid[c])}")
+            check(fields[6 + p] == want_start,
+                  f"{name}: start mark {'XY'[p]} of input {c} is {fields[6 + p]:016x}, expected "
+                  f"{want_start:016x} for {description}, valid {int(valid[c])}")
+        want_info = (int(info[1][c]) << vectors.PILOT_INFO_W) | int(info[0][c])
+        check(fields[8] == want_info, f"{name}: out_pilot_info of input {c} is {fields[8]:014x}, "
+              f"expected {want_info:014x}")
         count = 0
         for p, (re_in, im_in) in enumerate(((x_re[c], x_im[c]), (y_re[c], y_im[c]))):
             got_re, got_im = split_soft(fields[1 + p])
@@ -119,6 +137,44 @@ def main():
     clocks = 20
     ties = rng.integers(-255, 256, (clocks, 64)) * 2 + 1
     attempt("round_ties", 33, np.full(clocks, 2048), ties, -ties, ties + 2, ties - 2, np.ones(clocks, dtype=np.int64))
+
+    # Pilot marks: every spacing and position locked and valid on both
+    # polarizations in opposite orders, half of them with a sequence start
+    # in the word, then states other than LOCKED and words that are not valid
+    combos = [(spacing, position) for spacing in range(3) for position in range(16 << spacing)]
+    marks = np.random.default_rng(34)
+    info = ([], [])
+    valid = []
+    starts = 0
+    for i in range(len(combos)):
+        for p, (spacing, position) in enumerate((combos[i], combos[-1 - i])):
+            pilots = 64 >> (4 + spacing)
+            index = (-int(marks.integers(0, pilots))) % 64 if i % 2 == 0 else int(marks.integers(0, 64))
+            info[p].append(vectors.pilot_info(
+                state=vectors.PILOT_LOCKED, change=int(marks.integers(0, 2)),
+                sequence_id=int(marks.integers(0, 2)), position=position,
+                shift=int(marks.integers(0, 64)), spacing=spacing, index=index,
+                errors=int(marks.integers(0, 8)), loss=int(marks.integers(0, 2))))
+            starts += bool(model.fec_pilot_marks(vectors.info_fields(info[p][-1]), 1)[1])
+        valid.append(1)
+    for i in range(60):
+        word_valid = int(marks.integers(0, 2))
+        for p in range(2):
+            spacing = int(marks.integers(0, 3))
+            state = vectors.PILOT_LOCKED if not word_valid else int(marks.integers(0, 3))
+            info[p].append(vectors.pilot_info(
+                state=state, change=int(marks.integers(0, 2)), sequence_id=int(marks.integers(0, 2)),
+                position=int(marks.integers(0, 16 << spacing)), shift=int(marks.integers(0, 64)),
+                spacing=spacing, index=0, errors=int(marks.integers(0, 8)),
+                loss=int(marks.integers(0, 2))))
+        valid.append(word_valid)
+    clocks = len(valid)
+    if starts < len(combos):
+        failures += 1
+        print(f"FAIL pilot stimulus holds {starts} sequence starts, fewer than its {len(combos)} words")
+    x_re, x_im, y_re, y_im = (rng.integers(-6000, 6000, (clocks, 64)) for _ in range(4))
+    attempt("pilot_marks", 35, np.full(clocks, DEFAULT_SCALE), x_re, x_im, y_re, y_im,
+            np.array(valid, dtype=np.int64), info)
 
     print("fec: all cases passed" if failures == 0 else f"fec: {failures} failures")
     return 1 if failures else 0

@@ -15,7 +15,7 @@ from carrier_vectors import check
 
 TURN = 65536.0
 PAD = model.FOE_LATENCY + 2
-SIDE_VALID_BIT = 34
+SIDE_VALID_BIT = vectors.SIDE_W - 1
 
 # Tolerances
 STEP_MODEL_DEG = 0.02        # RTL step against the model estimate
@@ -26,9 +26,60 @@ DEROTATED_SLOPE_DEG = 0.004   # half a status LSB (0.0027 deg) plus fit error
 DEROTATED_SPREAD_DEG = 0.4    # removed phase rounding and step resolution
 
 
+# Ring-select edges and the faults that the edge words must show
+RING_VARIANTS = {
+    "inner edge one higher": dict(inner_below=model.FOE_RING_INNER_BELOW + 1),
+    "inner edge one lower": dict(inner_below=model.FOE_RING_INNER_BELOW - 1),
+    "corner edge one higher": dict(corner_from=model.FOE_RING_CORNER_FROM + 1),
+    "corner edge one lower": dict(corner_from=model.FOE_RING_CORNER_FROM - 1),
+    "inner shift of 2^13": dict(inner_shift=13),
+    "no classes": dict(inner_below=0, corner_from=0),
+}
+
+
+def edge_point(power, angle):
+    """Integer symbol with floor(|s|^2 / 2^12) equal to power, near an angle.
+    The larger component is stepped and the smaller one solved, whose square
+    moves in steps finer than the width of a power bin."""
+    target = power * 4096 + 2048
+    radius = np.sqrt(target)
+    big, small = np.cos(angle), np.sin(angle)
+    swap = abs(small) > abs(big)
+    if swap:
+        big, small = small, big
+    base = int(np.rint(radius * big))
+    for delta in sorted(range(-40, 41), key=abs):
+        major = base + delta
+        if major * major > target:
+            continue
+        minor = int(np.rint(np.sqrt(target - major * major))) * (1 if small >= 0 else -1)
+        if (major * major + minor * minor) >> 12 == power:
+            return (minor, major) if swap else (major, minor)
+    raise RuntimeError(f"no symbol of power {power} near {angle:.3f} rad")
+
+
+def edge_words(rng, clocks):
+    """16QAM words of pairs on both sides of both ring edges. Each pair turns
+    by its own class's step, so a symbol in the wrong class moves the
+    estimate: inner 5, middle -20 and corner 10 degrees per symbol."""
+    groups = ((model.FOE_RING_INNER_BELOW - 1, 5.0), (model.FOE_RING_INNER_BELOW, -20.0),
+              (model.FOE_RING_CORNER_FROM - 1, -20.0), (model.FOE_RING_CORNER_FROM, 10.0))
+    words = np.zeros((4, clocks, model.SYMS), dtype=np.int64)
+    for c in range(clocks):
+        for pol in range(2):
+            for k in range(model.SYMS // 2):
+                power, step = groups[(k + c + pol) % len(groups)]
+                start = rng.uniform(-np.pi, np.pi)
+                for j in range(2):
+                    re, im = edge_point(power, start + j * np.radians(step))
+                    words[2 * pol, c, 2 * k + j] = re
+                    words[2 * pol + 1, c, 2 * k + j] = im
+    return words[0], words[1], words[2], words[3]
+
+
 def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks, avg_log2,
              foe_en=1, invalid=(), foe_en_off_at=None, capture=True, enable_spans=(),
-             offset_change=None):
+             offset_change=None, ring=None, qpsk_words=(), directed=None):
     rng = np.random.default_rng(seed)
     count = clocks * model.SYMS
     step_true = 2 * np.pi * offset_hz / signals.SYMBOL_RATE
@@ -41,8 +92,17 @@ def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks,
         step_after = 2 * np.pi * change_hz / signals.SYMBOL_RATE
         phase[change:] = phase[change] + step_after * np.arange(count - change)
     x, y, _, _ = signals.stream(rng, clocks, modulation, es_n0_db, phase, invalid)
+    modulations = np.full(clocks + PAD, modulation, dtype=np.int64)
+    if len(qpsk_words):
+        # QPSK words among 16QAM words, with the same carrier
+        qx, qy, _, _ = signals.stream(rng, clocks, 0, es_n0_db, phase, invalid)
+        for c in qpsk_words:
+            x[c], y[c] = qx[c], qy[c]
+            modulations[c] = 0
     x_re, x_im = signals.quantize(x)
     y_re, y_im = signals.quantize(y)
+    if directed is not None:
+        x_re, x_im, y_re, y_im = directed(rng, clocks)
 
     total = clocks + PAD
     valid = np.ones(total, dtype=np.int64)
@@ -56,8 +116,13 @@ def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks,
         enable[span_start:span_stop] = value
     toggled = foe_en_off_at is not None or len(enable_spans) > 0
     avg = np.full(total, avg_log2, dtype=np.int64)
-    cfg = [vectors.cfg_word(foe_en=int(enable[c]), foe_avg_log2=avg_log2) for c in range(total)]
-    side = [vectors.side_word(int(valid[c]), modulation, first=c % 2, mu=(c * 37) & 0xFFF)
+    ring_select = np.zeros(total, dtype=np.int64)
+    if ring is not None:
+        ring_select[:] = ring(total) if callable(ring) else ring
+    cfg = [vectors.cfg_word(foe_en=int(enable[c]), foe_avg_log2=avg_log2, ring_select=int(ring_select[c]))
+           for c in range(total)]
+    side = [vectors.side_word(int(valid[c]), int(modulations[c]), first=c % 2, mu=(c * 37) & 0xFFF,
+                              grad_pos=(c * 7) & 15)
             for c in range(total)]
     pad = np.zeros((PAD, model.SYMS), dtype=np.int64)
     x_re, x_im, y_re, y_im = (np.vstack([a, pad]) for a in (x_re, x_im, y_re, y_im))
@@ -103,8 +168,37 @@ def run_case(binary, build, name, seed, offset_hz, modulation, es_n0_db, clocks,
     # Model
     xin = x_re + 1j * x_im
     yin = y_re + 1j * y_im
-    m_step, m_phase, estimates = model.foe_model(xin, yin, valid, avg, enable)
     deg = np.degrees
+    if ring is None:
+        m_step, m_phase, estimates = model.foe_model(xin, yin, valid, avg, enable)
+    else:
+        m_step, m_phase, estimates = model.foe_model(xin, yin, valid, avg, enable, ring_select, modulations)
+        # The stimulus must tell the ring rules from their faults
+        if directed is not None:
+            for label, variant in RING_VARIANTS.items():
+                _, _, other = model.foe_model(xin, yin, valid, avg, enable, ring_select, modulations,
+                                              variant)
+                apart = max(abs(deg(a[1] - b[1])) for a, b in zip(estimates, other))
+                check(apart > 5 * STEP_MODEL_DEG,
+                      f"{name}: stimulus does not tell the rules from {label} ({apart:.4f} deg)")
+        if len(qpsk_words) or callable(ring):
+            plain = np.zeros(total, dtype=np.int64)
+            _, _, unclassed = model.foe_model(xin, yin, valid, avg, enable, plain, modulations)
+            apart = max(abs(deg(a[1] - b[1])) for a, b in zip(estimates, unclassed))
+            check(apart > 5 * STEP_MODEL_DEG,
+                  f"{name}: ring select changes the model estimates by {apart:.4f} deg only")
+        if len(qpsk_words):
+            as_16qam = np.ones(total, dtype=np.int64)
+            _, _, classed = model.foe_model(xin, yin, valid, avg, enable, ring_select, as_16qam)
+            apart = max(abs(deg(a[1] - b[1])) for a, b in zip(estimates, classed))
+            check(apart > 5 * STEP_MODEL_DEG,
+                  f"{name}: classes on the QPSK words change the model estimates by {apart:.4f} deg only")
+        if callable(ring):
+            skewed = np.roll(ring_select, 1)
+            _, _, late = model.foe_model(xin, yin, valid, avg, enable, skewed, modulations)
+            apart = max(abs(deg(a[1] - b[1])) for a, b in zip(estimates, late))
+            check(apart > 5 * STEP_MODEL_DEG,
+                  f"{name}: a setting read a clock late changes the model estimates by {apart:.4f} deg only")
     worst_model = 0.0
     for c, estimate in estimates:
         line = c + model.FOE_STATUS_DELAY
@@ -221,6 +315,19 @@ def main():
              avg_log2=2, foe_en=0,
              enable_spans=((sample_clock(10), sample_clock(10) + 1, 1),
                            (sample_clock(14) - 1, sample_clock(14), 1), (150, None, 1))),
+    ]
+    # Ring select: QPSK estimated as without it, 16QAM symbols on both sides
+    # of both ring edges, and the setting and the modulation changing word by
+    # word with QPSK words among the 16QAM words
+    live = np.random.default_rng(23)
+    cases += [
+        dict(name="ring_qpsk", seed=22, offset_hz=1.0e9, modulation=0, es_n0_db=16, clocks=560,
+             avg_log2=8, ring=1),
+        dict(name="ring_edges", seed=24, offset_hz=0.0, modulation=1, es_n0_db=20, clocks=40,
+             avg_log2=2, ring=1, capture=False, directed=edge_words),
+        dict(name="ring_live", seed=25, offset_hz=0.7e9, modulation=1, es_n0_db=20, clocks=200,
+             avg_log2=2, capture=False, ring=lambda total: live.integers(0, 2, total),
+             qpsk_words=tuple(range(5, 200, 7))),
     ]
     failures = 0
     for case in cases:
