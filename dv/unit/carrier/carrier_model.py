@@ -177,7 +177,8 @@ def bps_distances(symbols, modulation):
     return dist
 
 
-def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=None, change=None):
+def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=None, change=None,
+               carry_quadrant=False):
     """One polarization over a stream of words.
 
     symbols: complex [clocks, 64]; modulation, valid, half_window,
@@ -185,8 +186,10 @@ def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=N
     polarization per clock. A locked word has quadrant zero, takes no
     quarter turn and counts no slip, and its estimates still become b_prev.
     A word's slips count only when neither it nor the next word has its
-    change flag set. Returns a dict with search index b (phase b*pi/64),
-    quadrant, slips per clock and the total search phase.
+    change flag set. carry_quadrant keeps the quadrant of the last unlocked
+    word through a lock instead, a fault that a test must tell apart.
+    Returns a dict with search index b (phase b*pi/64), quadrant, slips per
+    clock and the total search phase.
     """
     if locked is None:
         locked = np.zeros(symbols.shape[0], dtype=np.int64)
@@ -216,10 +219,14 @@ def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=N
     for n in range(total):
         c = n // SYMS
         if locked[c]:
-            quadrant = 0
+            if not carry_quadrant:
+                quadrant = 0
             if sym_valid[n]:
                 held = search[n]
-        elif sym_valid[n]:
+            out_search[n] = held
+            out_quadrant[n] = 0
+            continue
+        if sym_valid[n]:
             jump = search[n] - held
             if jump < -16:
                 turn, rest = 1, jump + 32

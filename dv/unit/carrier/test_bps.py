@@ -132,6 +132,11 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
         turned = sum(int(np.sum(np.abs(model.wrap(blind[p]["phase"] - ref[p]["phase"])) > np.pi / 4))
                      for p in range(2))
         check(turned > 0, f"{name}: no symbol takes another quadrant with the lock ignored")
+        carried = [model.bps_search(sym_in[p], mods, valid, windows, thresholds, *flags[p],
+                                    carry_quadrant=True) for p in range(2)]
+        turned = sum(int(np.sum(np.abs(model.wrap(carried[p]["phase"] - ref[p]["phase"])) > np.pi / 4))
+                     for p in range(2))
+        check(turned > 0, f"{name}: no symbol takes another quadrant with the quadrant kept through a lock")
         locked_only = [model.bps_search(sym_in[p], mods, valid, windows, thresholds, flags[p][0])
                        for p in range(2)]
         check(sum(int(r["slips"].sum()) for r in locked_only) > sum(int(r["slips"].sum()) for r in ref),
@@ -305,13 +310,15 @@ def main():
              slip_threshold=0x1C, gaps=(30, 60, 61), gap_level=0.02, expect_slips=0),
         # Pilot mode: both polarizations locked for a span, with their own
         # phases in in_phase, while the carrier drifts across a quarter-turn
-        # edge. X steps by 50 degrees in the word before a change flag, in a
-        # word with one, and in a word with none, which alone is a slip. An
-        # invalid word sits in the locks.
+        # edge. X slips a quarter turn before its lock, so its quadrant is
+        # not zero when the lock starts, and after the lock steps by 50
+        # degrees in the word before a change flag, in a word with one, and in
+        # a word with none, which is a slip. An invalid word sits in the locks.
         dict(name="pilot_lock", seed=29, modulation=1, es_n0_db=24, clocks=120, half_window=7,
              slip_threshold=20, drift_deg=0.0078, start_deg=20.0,
-             steps=((75 * 64 + 30, 50.0), (80 * 64 + 30, 50.0), (100 * 64 + 30, 50.0)),
-             gaps=(45,), gap_level=0.02, expect_slips=1,
+             steps=((12 * 64 + 30, -50.0), (75 * 64 + 30, 50.0), (80 * 64 + 30, 50.0),
+                    (100 * 64 + 30, 50.0)),
+             gaps=(45,), gap_level=0.02, expect_slips=2,
              pilot=dict(phase=(12345, 40000), x=dict(locked=((30, 70),), change=(30, 70, 76, 80)),
                         y=dict(locked=((40, 60),), change=(40, 60)))),
     ]
@@ -331,6 +338,9 @@ def main():
         if len(cases) + len(reset_cases) != len(wanted):
             print(f"FAIL unknown case in BPS_CASES={','.join(wanted)}")
             return 1
+    # CARRIER_MODEL_ONLY runs the model's own checks of the stimulus alone
+    if os.environ.get("CARRIER_MODEL_ONLY"):
+        reset_cases = []
     failures = 0
     for case in cases:
         try:
