@@ -10,7 +10,7 @@ module bmj_regs_tb;
   import bmj_regs_tb_pkg::*;
 
   logic clk;
-  tb_dbp_tests env;
+  tb_pilot_tests env;
 
   bmj_regs_tb_if #(.NUM_CHANNELS(NC)) tb_if (.clk(clk));
 
@@ -142,6 +142,7 @@ module bmj_regs_tb;
     env.test_dbp_registers();
     env.test_irq2();
     env.test_dbp_sats();
+    env.test_pilot_registers();
     for (int p = 0; p < 2; p++) begin
       env.period = (p == 0) ? 1 : BLOCK_CLOCKS;
       env.idle(8);
@@ -173,6 +174,7 @@ module bmj_regs_tb;
     $display("register block test: %0d checks of backpropagation registers and IRQ2",
              env.dbp_checks);
     $display("register block test: %0d checks of requests that meet", env.meet_checks);
+    $display("register block test: %0d checks of pilot registers and events", env.pilot_checks);
     $display("register block test: %0d sweep starts, %0d START_ERROR clears against an error",
              env.model.sweep_starts, env.model.est_clear_meets_error);
     if (env.model.est_clear_meets_error == 0) env.check(0, "no START_ERROR clear met an error");

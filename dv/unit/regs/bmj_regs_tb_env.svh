@@ -19,7 +19,8 @@ class tb_env;
   int evt_mode[NC];  // 0 off, 1 random, 2 constant, 3 full
   int evt_percent;
   ch_evt_t evt_constant;
-  int stat_mode;  // 0 reset values, 1 random
+  int stat_mode;  // 0 reset values, 1 random, 2 reset values with stat_pilot
+  logic [31:0] stat_pilot;
   bit monitor_on;
   bit preload_request;
   int preload_channel;
@@ -114,12 +115,19 @@ class tb_env;
     evt.est_done = rng.chance(evt_percent);
     evt.est_start_error = rng.chance(evt_percent);
     evt.dbp_sat = rng.chance(evt_percent);
+    if (rng.chance(evt_percent)) evt.pilot_errors = 4'(rng.below(9));
+    evt.pilot_lock = rng.chance(evt_percent);
+    if (rng.chance(evt_percent)) evt.pilot_losses = 2'(1 + rng.below(2));
     return evt;
   endfunction
 
+  // Every flag set and every count at its largest, the pilot counts at the
+  // largest that a word can bring
   function ch_evt_t full_event();
     ch_evt_t evt;
     evt = '1;
+    evt.pilot_errors = 4'd8;
+    evt.pilot_losses = 2'd2;
     return evt;
   endfunction
 
@@ -140,6 +148,7 @@ class tb_env;
     st.est_cycles = rng.word();
     st.est_fft_ovf = rng.chance(50) ? 16'd0 : 16'(rng.word());
     st.est_ifft_ovf = rng.chance(50) ? 16'd0 : 16'(rng.word());
+    st.pilot = rng.word();
     return st;
   endfunction
 
@@ -172,6 +181,7 @@ class tb_env;
           default: vif.ch_evt[c] = '0;
         endcase
         vif.ch_stat[c] = (stat_mode == 1) ? random_stat() : reset_stat();
+        if (stat_mode == 2) vif.ch_stat[c].pilot = stat_pilot;
         if (est_emulate[c]) emulate_estimator(c, in_reset);
       end
     end

@@ -104,7 +104,17 @@ class tb_model;
         BMJ_CDE_CH_DBP_TAP23_OFFSET,
         BMJ_CDE_CH_DBP_TAP45_OFFSET,
         BMJ_CDE_CH_DBP_TAP67_OFFSET,
-        BMJ_CDE_CH_DBP_TAP8_OFFSET
+        BMJ_CDE_CH_DBP_TAP8_OFFSET,
+        BMJ_CDE_CH_PILOT_CTRL_OFFSET,
+        BMJ_CDE_CH_CMA_RADIUS_OFFSET,
+        BMJ_CDE_CH_PILOT_SEQ_X0_OFFSET,
+        BMJ_CDE_CH_PILOT_SEQ_X1_OFFSET,
+        BMJ_CDE_CH_PILOT_SEQ_X2_OFFSET,
+        BMJ_CDE_CH_PILOT_SEQ_X3_OFFSET,
+        BMJ_CDE_CH_PILOT_SEQ_Y0_OFFSET,
+        BMJ_CDE_CH_PILOT_SEQ_Y1_OFFSET,
+        BMJ_CDE_CH_PILOT_SEQ_Y2_OFFSET,
+        BMJ_CDE_CH_PILOT_SEQ_Y3_OFFSET
     };
     shadow_reset = '{
         BMJ_CDE_CH_MODE_RESET,
@@ -126,7 +136,17 @@ class tb_model;
         BMJ_CDE_CH_DBP_TAP23_RESET,
         BMJ_CDE_CH_DBP_TAP45_RESET,
         BMJ_CDE_CH_DBP_TAP67_RESET,
-        BMJ_CDE_CH_DBP_TAP8_RESET
+        BMJ_CDE_CH_DBP_TAP8_RESET,
+        BMJ_CDE_CH_PILOT_CTRL_RESET,
+        BMJ_CDE_CH_CMA_RADIUS_RESET,
+        BMJ_CDE_CH_PILOT_SEQ_X0_RESET,
+        BMJ_CDE_CH_PILOT_SEQ_X1_RESET,
+        BMJ_CDE_CH_PILOT_SEQ_X2_RESET,
+        BMJ_CDE_CH_PILOT_SEQ_X3_RESET,
+        BMJ_CDE_CH_PILOT_SEQ_Y0_RESET,
+        BMJ_CDE_CH_PILOT_SEQ_Y1_RESET,
+        BMJ_CDE_CH_PILOT_SEQ_Y2_RESET,
+        BMJ_CDE_CH_PILOT_SEQ_Y3_RESET
     };
     shadow_wmask = '{
         BMJ_CDE_CH_MODE_MODULATION_MASK,
@@ -174,7 +194,11 @@ class tb_model;
         |
         BMJ_CDE_CH_MIMO_CTRL_MU_DD_MASK,
         BMJ_CDE_CH_MIMO_UPDATES_CMA_UPDATES_MASK | BMJ_CDE_CH_MIMO_UPDATES_RDE_UPDATES_MASK,
-        BMJ_CDE_CH_FOE_CTRL_AVG_LOG2_MASK | BMJ_CDE_CH_FOE_CTRL_EN_MASK,
+        BMJ_CDE_CH_FOE_CTRL_AVG_LOG2_MASK
+        |
+        BMJ_CDE_CH_FOE_CTRL_EN_MASK
+        |
+        BMJ_CDE_CH_FOE_CTRL_RING_SELECT_MASK,
         BMJ_CDE_CH_BPS_CTRL_HALF_WINDOW_MASK | BMJ_CDE_CH_BPS_CTRL_SLIP_THRESHOLD_MASK,
         BMJ_CDE_CH_FEC_SCALE_VALUE_MASK,
         BMJ_CDE_CH_CD_BAND_EDGE_MASK,
@@ -184,7 +208,25 @@ class tb_model;
         BMJ_CDE_CH_DBP_TAP23_TAP2_MASK | BMJ_CDE_CH_DBP_TAP23_TAP3_MASK,
         BMJ_CDE_CH_DBP_TAP45_TAP4_MASK | BMJ_CDE_CH_DBP_TAP45_TAP5_MASK,
         BMJ_CDE_CH_DBP_TAP67_TAP6_MASK | BMJ_CDE_CH_DBP_TAP67_TAP7_MASK,
-        BMJ_CDE_CH_DBP_TAP8_TAP8_MASK
+        BMJ_CDE_CH_DBP_TAP8_TAP8_MASK,
+        BMJ_CDE_CH_PILOT_CTRL_EN_MASK
+        |
+        BMJ_CDE_CH_PILOT_CTRL_SPACING_MASK
+        |
+        BMJ_CDE_CH_PILOT_CTRL_DWELL_MASK
+        |
+        BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_MASK
+        |
+        BMJ_CDE_CH_PILOT_CTRL_THRESHOLD_MASK,
+        BMJ_CDE_CH_CMA_RADIUS_RADIUS_MASK,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF
     };
     counter_offset = '{
         BMJ_CDE_CH_BANK_SWAPS_OFFSET,
@@ -194,13 +236,17 @@ class tb_model;
         BMJ_CDE_CH_WORDS_INVALID_OFFSET,
         BMJ_CDE_CH_CYCLE_SLIPS_OFFSET,
         BMJ_CDE_CH_FEC_SATS_OFFSET,
-        BMJ_CDE_CH_DBP_SATS_OFFSET
+        BMJ_CDE_CH_DBP_SATS_OFFSET,
+        BMJ_CDE_CH_PILOT_ERRORS_OFFSET,
+        BMJ_CDE_CH_LOCK_LOSSES_OFFSET
     };
 
     irq_mask = '0;
     irq2_mask = '0;
     for (int c = 0; c < NC; c++) begin
       irq2_mask[irq_bit(c, BMJ_CDE_IRQ2_EVT_DBP_SAT)]    = 1'b1;
+      irq2_mask[irq_bit(c, IRQ2_EVT_PILOT_LOCK)]         = 1'b1;
+      irq2_mask[irq_bit(c, IRQ2_EVT_PILOT_LOSS)]         = 1'b1;
       irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_BANK_SWAP)]    = 1'b1;
       irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_FFT_OVF)]      = 1'b1;
       irq_mask[irq_bit(c, BMJ_CDE_IRQ_EVT_IFFT_OVF)]     = 1'b1;
@@ -268,6 +314,12 @@ class tb_model;
     add_channel(BMJ_CDE_CH_EST_FREQ_OFFSET, BMJ_CDE_CH_EST_FREQ_ACCESS, K_EST_FREQ, 0);
     add_channel(BMJ_CDE_CH_EST_CYCLES_OFFSET, BMJ_CDE_CH_EST_CYCLES_ACCESS, K_EST_CYCLES, 0);
     add_channel(BMJ_CDE_CH_EST_OVF_OFFSET, BMJ_CDE_CH_EST_OVF_ACCESS, K_EST_OVF, 0);
+    add_channel(BMJ_CDE_CH_PILOT_CTRL_OFFSET, BMJ_CDE_CH_PILOT_CTRL_ACCESS, K_SHADOW, S_PILOT_CTRL);
+    add_channel(BMJ_CDE_CH_CMA_RADIUS_OFFSET, BMJ_CDE_CH_CMA_RADIUS_ACCESS, K_SHADOW, S_CMA_RADIUS);
+    for (int r = S_PILOT_CTRL + 2; r < NUM_SHADOWS; r++) begin
+      add_channel(shadow_offset[r], BMJ_CDE_CH_PILOT_SEQ_X0_ACCESS, K_SHADOW, r);
+    end
+    add_channel(BMJ_CDE_CH_PILOT_STATUS_OFFSET, BMJ_CDE_CH_PILOT_STATUS_ACCESS, K_PILOT_STATUS, 0);
     reset();
   endfunction
 
@@ -436,7 +488,42 @@ class tb_model;
         '(field(img[S_DBP_TAP67], BMJ_CDE_CH_DBP_TAP67_TAP7_SHIFT, BMJ_CDE_CH_DBP_TAP67_TAP7_MASK));
     cfg.dbp.taps[8] =
         16'(field(img[S_DBP_TAP8], BMJ_CDE_CH_DBP_TAP8_TAP8_SHIFT, BMJ_CDE_CH_DBP_TAP8_TAP8_MASK));
+    cfg.foe_ring_select = 1'(field(img[S_FOE_CTRL], BMJ_CDE_CH_FOE_CTRL_RING_SELECT_SHIFT,
+                                   BMJ_CDE_CH_FOE_CTRL_RING_SELECT_MASK));
+    cfg.mimo_cma_radius = 16'(field(img[S_CMA_RADIUS], BMJ_CDE_CH_CMA_RADIUS_RADIUS_SHIFT,
+                                    BMJ_CDE_CH_CMA_RADIUS_RADIUS_MASK));
+    cfg.pilot.en = 1'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_EN_SHIFT,
+                            BMJ_CDE_CH_PILOT_CTRL_EN_MASK));
+    cfg.pilot.spacing = 2'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_SPACING_SHIFT,
+                                 BMJ_CDE_CH_PILOT_CTRL_SPACING_MASK));
+    cfg.pilot.dwell = 3'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_DWELL_SHIFT,
+                               BMJ_CDE_CH_PILOT_CTRL_DWELL_MASK));
+    cfg.pilot.half_window = 3'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_SHIFT,
+                                     BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_MASK));
+    cfg.pilot.threshold = 4'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_THRESHOLD_SHIFT,
+                                   BMJ_CDE_CH_PILOT_CTRL_THRESHOLD_MASK));
+    for (int r = 0; r < PILOT_SEQ_REGS; r++) begin
+      cfg.pilot.seq_x[32*r+:32] = img[S_PILOT_SEQ_X0+r];
+      cfg.pilot.seq_y[32*r+:32] = img[S_PILOT_SEQ_Y0+r];
+    end
     return cfg;
+  endfunction
+
+  // PILOT_CTRL write: a SPACING of 3 is stored as 2, and HALF_WINDOW is
+  // clamped to 128 / P - 1 for the SPACING that the write leaves
+  function logic [31:0] pilot_ctrl_clamp(logic [31:0] word);
+    logic [31:0] spacing;
+    logic [31:0] half_window;
+    logic [31:0] limit;
+    spacing = field(word, BMJ_CDE_CH_PILOT_CTRL_SPACING_SHIFT, BMJ_CDE_CH_PILOT_CTRL_SPACING_MASK);
+    if (spacing == PILOT_SPACING_CLAMPED) spacing = PILOT_SPACING_MAX;
+    limit = (32'd128 >> (4 + spacing)) - 1;
+    half_window = field(word, BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_SHIFT,
+                        BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_MASK);
+    if (half_window > limit) half_window = limit;
+    word = word & ~(BMJ_CDE_CH_PILOT_CTRL_SPACING_MASK | BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_MASK);
+    return word | (spacing << BMJ_CDE_CH_PILOT_CTRL_SPACING_SHIFT)
+        | (half_window << BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_SHIFT);
   endfunction
 
   function void fail(tb_sample s, string message);
@@ -523,6 +610,7 @@ class tb_model;
       K_EST_OVF:
       return ((32'(st.est_fft_ovf) << BMJ_CDE_CH_EST_OVF_FFT_SHIFT)
               | (32'(st.est_ifft_ovf) << BMJ_CDE_CH_EST_OVF_IFFT_SHIFT));
+      K_PILOT_STATUS: return st.pilot;
       default: return '0;
     endcase
   endfunction
@@ -629,6 +717,7 @@ class tb_model;
             K_SHADOW: begin
               shadow[c][index] = ((shadow[c][index] & ~bytes) | (s.pwdata & bytes))
                   & shadow_wmask[index];
+              if (index == S_PILOT_CTRL) shadow[c][index] = pilot_ctrl_clamp(shadow[c][index]);
             end
             default: ;
           endcase
@@ -698,6 +787,8 @@ class tb_model;
       increment[C_CYCLE_SLIPS] = longint'(evt.slips);
       increment[C_FEC_SATS] = longint'(evt.fec_sats);
       increment[C_DBP_SATS] = longint'(evt.dbp_sat);
+      increment[C_PILOT_ERRORS] = longint'(evt.pilot_errors);
+      increment[C_LOCK_LOSSES] = longint'(evt.pilot_losses);
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         if (s.in_reset[ch]) begin
           count[ch][i] = 0;
@@ -720,6 +811,8 @@ class tb_model;
         if (evt.word_invalid) irq_set[irq_bit(ch, BMJ_CDE_IRQ_EVT_WORD_INVALID)] = 1'b1;
         if (evt.est_done) irq_set[irq_bit(ch, BMJ_CDE_IRQ_EVT_SWEEP_DONE)] = 1'b1;
         if (evt.dbp_sat) irq2_set[irq_bit(ch, BMJ_CDE_IRQ2_EVT_DBP_SAT)] = 1'b1;
+        if (evt.pilot_lock) irq2_set[irq_bit(ch, IRQ2_EVT_PILOT_LOCK)] = 1'b1;
+        if (evt.pilot_losses != 0) irq2_set[irq_bit(ch, IRQ2_EVT_PILOT_LOSS)] = 1'b1;
       end
     end
     if ((irq_clear & irq_set & irq_mask) != 0) clear_meets_event++;
@@ -739,6 +832,8 @@ class tb_model;
     increment[C_CYCLE_SLIPS] = longint'(evt.slips);
     increment[C_FEC_SATS] = longint'(evt.fec_sats);
     increment[C_DBP_SATS] = longint'(evt.dbp_sat);
+    increment[C_PILOT_ERRORS] = longint'(evt.pilot_errors);
+    increment[C_LOCK_LOSSES] = longint'(evt.pilot_losses);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       count[c][i] = count[c][i] + increment[i] * longint'(clocks);
       if (count[c][i] > COUNT_MAX) count[c][i] = COUNT_MAX;

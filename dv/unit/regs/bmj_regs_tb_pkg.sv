@@ -37,8 +37,8 @@ package bmj_regs_tb_pkg;
   // Register header constants, generated from include/bmj_cde_regs.h
   `include "bmj_cde_regs.svh"
 
-  localparam int NUM_SHADOWS = 20;
-  localparam int NUM_COUNTERS = 8;
+  localparam int NUM_SHADOWS = 30;
+  localparam int NUM_COUNTERS = 10;
   localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
 
   typedef enum int {
@@ -69,7 +69,8 @@ package bmj_regs_tb_pkg;
     K_EST_COST,
     K_EST_FREQ,
     K_EST_CYCLES,
-    K_EST_OVF
+    K_EST_OVF,
+    K_PILOT_STATUS
   } kind_e;
 
   // Shadow register order
@@ -93,6 +94,11 @@ package bmj_regs_tb_pkg;
   localparam int S_DBP_TAP45 = 17;
   localparam int S_DBP_TAP67 = 18;
   localparam int S_DBP_TAP8 = 19;
+  localparam int S_PILOT_CTRL = 20;
+  localparam int S_CMA_RADIUS = 21;
+  localparam int S_PILOT_SEQ_X0 = 22;
+  localparam int S_PILOT_SEQ_Y0 = 26;
+  localparam int PILOT_SEQ_REGS = 4;
 
   // Counter order
   localparam int C_BANK_SWAPS = 0;
@@ -103,6 +109,16 @@ package bmj_regs_tb_pkg;
   localparam int C_CYCLE_SLIPS = 5;
   localparam int C_FEC_SATS = 6;
   localparam int C_DBP_SATS = 7;
+  localparam int C_PILOT_ERRORS = 8;
+  localparam int C_LOCK_LOSSES = 9;
+
+  // Events of the second interrupt pair
+  localparam int IRQ2_EVT_PILOT_LOCK = 1;
+  localparam int IRQ2_EVT_PILOT_LOSS = 2;
+
+  // Pilot settings
+  localparam int PILOT_SPACING_MAX = 2;
+  localparam int PILOT_SPACING_CLAMPED = 3;
 
   localparam int CMD_W = 6;
 
@@ -163,5 +179,6 @@ package bmj_regs_tb_pkg;
   `include "bmj_regs_tb_tests.svh"
   `include "bmj_regs_tb_tests_meet.svh"
   `include "bmj_regs_tb_tests_dbp.svh"
+  `include "bmj_regs_tb_tests_pilot.svh"
 
 endpackage

@@ -123,7 +123,7 @@ class tb_tests extends tb_env;
               && kind != K_TED_TAU && kind != K_SYNTH && kind != K_FOE_STEP
               && kind != K_MIMO_COUNT && kind != K_IRQ_STATUS && kind != K_EST_DISP
               && kind != K_EST_COST && kind != K_EST_FREQ && kind != K_EST_CYCLES
-              && kind != K_EST_OVF) begin
+              && kind != K_EST_OVF && kind != K_PILOT_STATUS) begin
             check(data == value_before, $sformatf("read-only %03h changed", addr));
           end
         end
@@ -484,7 +484,9 @@ class tb_tests extends tb_env;
     evt_constant.slips = 8'd3;
     evt_constant.fec_sats = 9'd5;
     evt_constant.dbp_sat = 1'b1;
-    k = '{1, 0, 1, 1, 1, 3, 5, 1};
+    evt_constant.pilot_errors = 4'd8;
+    evt_constant.pilot_losses = 2'd1;
+    k = '{1, 0, 1, 1, 1, 3, 5, 1, 8, 1};
     evt_mode[c] = EVT_CONSTANT;
     idle(5);
     transfer(1'b1, ch_addr(c, BMJ_CDE_CH_CMD_OFFSET), BMJ_CDE_CH_CMD_SNAPSHOT_MASK, 4'hF, data,
@@ -956,11 +958,12 @@ class tb_tests extends tb_env;
       if (rng.chance(20)) idle(rng.below(6));
       if (rng.chance(3)) evt_percent = rng.below(60);
       if (choice < 30) begin
-        addr = 12'((rng.below(NC + 1) << 8) + (rng.below(46) << 2));
+        addr = 12'((rng.below(NC + 1) << 8) + (rng.below(58) << 2));
         transfer(1'b0, addr, '0, '0, data, error, waits, done);
       end else if (choice < 50) begin
-        if (rng.chance(70)) addr = ch_addr(c, 32'(rng.below(15) << 2) + 32'h8);
-        else addr = ch_addr(c, BMJ_CDE_CH_DBP_CTRL_OFFSET + 32'(rng.below(7) << 2));
+        if (rng.chance(60)) addr = ch_addr(c, 32'(rng.below(15) << 2) + 32'h8);
+        else if (rng.chance(50)) addr = ch_addr(c, BMJ_CDE_CH_DBP_CTRL_OFFSET + 32'(rng.below(7) << 2));
+        else addr = ch_addr(c, BMJ_CDE_CH_PILOT_CTRL_OFFSET + 32'(rng.below(13) << 2));
         transfer(1'b1, addr, rng.word(), 4'(rng.word()), data, error, waits, done);
       end else if (choice < 72) begin
         logic [31:0] bits;

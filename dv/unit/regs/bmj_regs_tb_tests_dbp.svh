@@ -81,7 +81,7 @@ class tb_dbp_tests extends tb_meet_tests;
     // Upper bits of the second pair read zero and ignore writes
     write(BMJ_CDE_IRQ2_ENABLE_OFFSET, 32'hFFFF_FFFF, error);
     read(BMJ_CDE_IRQ2_ENABLE_OFFSET, data, error);
-    dbp_check(!error && data == irq2_all_mask(), $sformatf("IRQ2_ENABLE writable bits %08h", data));
+    dbp_check(!error && data == model.irq2_mask, $sformatf("IRQ2_ENABLE writable bits %08h", data));
     write(BMJ_CDE_IRQ2_ENABLE_OFFSET, 32'h0, error);
 
     for (int c = 0; c < NC; c++) begin

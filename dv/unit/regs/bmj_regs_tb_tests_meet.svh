@@ -416,7 +416,9 @@ class tb_meet_tests extends tb_tests;
     evt_constant.slips = 8'd7;
     evt_constant.fec_sats = 9'd300;
     evt_constant.dbp_sat = 1'b1;
-    increment = '{1, 1, 1, 1, 1, 7, 300, 1};
+    evt_constant.pilot_errors = 4'd5;
+    evt_constant.pilot_losses = 2'd2;
+    increment = '{1, 1, 1, 1, 1, 7, 300, 1, 5, 2};
     idle(2);
     for (int c = 0; c < NC; c++) begin
       evt_mode[c] = EVT_CONSTANT;
