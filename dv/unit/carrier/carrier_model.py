@@ -178,7 +178,7 @@ def bps_distances(symbols, modulation):
 
 
 def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=None, change=None,
-               carry_quadrant=False):
+               carry_quadrant=False, restart_estimate=False):
     """One polarization over a stream of words.
 
     symbols: complex [clocks, 64]; modulation, valid, half_window,
@@ -187,7 +187,8 @@ def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=N
     quarter turn and counts no slip, and its estimates still become b_prev.
     A word's slips count only when neither it nor the next word has its
     change flag set. carry_quadrant keeps the quadrant of the last unlocked
-    word through a lock instead, a fault that a test must tell apart.
+    word through a lock, and restart_estimate unwraps the first word after a
+    lock from estimate zero, faults that a test must tell apart.
     Returns a dict with search index b (phase b*pi/64), quadrant, slips per
     clock and the total search phase.
     """
@@ -218,6 +219,8 @@ def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=N
     slips = np.zeros(clocks, dtype=np.int64)
     for n in range(total):
         c = n // SYMS
+        if restart_estimate and c > 0 and locked[c - 1] and not locked[c] and n % SYMS == 0:
+            held = 0
         if locked[c]:
             if not carry_quadrant:
                 quadrant = 0

@@ -344,8 +344,16 @@ def check(name, data, out, changes, check):
     check.expect(len(upd_bad) == 0, "out_updates differs from the model at %d clocks, first %s"
                  % (len(upd_bad), upd_bad[:5].tolist()))
     # Gradient position of every output word, valid or not, from the first
-    # clock after reset
-    pos_bad = np.nonzero(out["grad_pos"] != plan["grad_pos_at"][:cycles])[0]
+    # clock after reset. A word that is not valid and whose next valid word
+    # comes after a reinit has no defined place, so it is not compared.
+    undefined = set()
+    for r in plan["restarts"]:
+        t = r - 1
+        while 0 <= t - m.LAT_MIMO < cycles and not ctrl["valid"][t - m.LAT_MIMO]:
+            undefined.add(t)
+            t -= 1
+    compared = np.array([t not in undefined for t in range(cycles)])
+    pos_bad = np.nonzero((out["grad_pos"] != plan["grad_pos_at"][:cycles]) & compared)[0]
     check.expect(len(pos_bad) == 0, "out_side.grad_pos differs from the model at %d clocks, first %s"
                  % (len(pos_bad), pos_bad[:5].tolist()))
     sequence = []
