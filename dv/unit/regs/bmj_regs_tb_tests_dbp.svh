@@ -256,6 +256,8 @@ class tb_dbp_tests extends tb_meet_tests;
     // Events of the first pair leave the second alone, and the reverse
     evt_constant = full_event();
     evt_constant.dbp_sat = 1'b0;
+    evt_constant.pilot_lock = 1'b0;
+    evt_constant.pilot_losses = '0;
     foreach (evt_mode[c]) evt_mode[c] = EVT_CONSTANT;
     idle(2);
     foreach (evt_mode[c]) evt_mode[c] = EVT_OFF;

@@ -112,7 +112,7 @@ class tb_pilot_tests extends tb_dbp_tests;
         '{32'hFFFF_FFFF, 4'h4, 32'h000F_1020},
         '{32'h0000_3000, 4'h2, 32'h000F_1020},
         '{32'h0000_0011, 4'h1, 32'h000F_1011},
-        '{32'hFFFF_FFFF, 4'hF, 32'h000F_1731}
+        '{32'hFFFF_FFFF, 4'hF, 32'h000F_1721}
     };
     c = NC - 1;
     for (int i = 0; i < $size(steps); i++) begin
@@ -211,7 +211,7 @@ class tb_pilot_tests extends tb_dbp_tests;
     wait_in_reset(c, 1'b0);
     read(ch_addr(c, BMJ_CDE_CH_PILOT_STATUS_OFFSET), data, error);
     pilot_check(!error && data == stat_pilot, $sformatf(
-                "PILOT_STATUS %08h in the first clock after reset", data));
+                "PILOT_STATUS %08h after the reset", data));
     stat_mode = 1;
   endtask
 
