@@ -10,20 +10,20 @@ module tb_carrier_bps;
   // --------------------------------------------------------------------------
   // Clock, reset and design
   // --------------------------------------------------------------------------
-  logic                       clk;
-  logic                       rst_n;
-  ch_cfg_t                    cfg;
-  cpx_t      [      SYMS-1:0] in_x;
-  cpx_t      [      SYMS-1:0] in_y;
-  side_t                      in_side;
-  theta_t    [1:0][SYMS-1:0]  in_phase;
-  pilot_info_t [1:0]          in_pilot_info;
-  cpx_t      [      SYMS-1:0] out_x;
-  cpx_t      [      SYMS-1:0] out_y;
-  side_t                      out_side;
-  grad_ret_t                  out_grad;
-  logic      [SLIP_CNT_W-1:0] out_slips;
-  pilot_info_t [1:0]          out_pilot_info;
+  logic                                   clk;
+  logic                                   rst_n;
+  ch_cfg_t                                cfg;
+  cpx_t        [      SYMS-1:0]           in_x;
+  cpx_t        [      SYMS-1:0]           in_y;
+  side_t                                  in_side;
+  theta_t      [           1:0][SYMS-1:0] in_phase;
+  pilot_info_t [           1:0]           in_pilot_info;
+  cpx_t        [      SYMS-1:0]           out_x;
+  cpx_t        [      SYMS-1:0]           out_y;
+  side_t                                  out_side;
+  grad_ret_t                              out_grad;
+  logic        [SLIP_CNT_W-1:0]           out_slips;
+  pilot_info_t [           1:0]           out_pilot_info;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

@@ -19,30 +19,30 @@ module tb_carrier_bps_reset;
   // --------------------------------------------------------------------------
   // Clock, stimulus and designs
   // --------------------------------------------------------------------------
-  logic                       clk;
-  logic                       rst_n;
-  logic                       rst_reference_n;
-  ch_cfg_t                    cfg;
-  cpx_t      [   SYMBOLS-1:0] in_x;
-  cpx_t      [   SYMBOLS-1:0] in_y;
-  side_t                      in_side;
-  theta_t    [1:0][SYMBOLS-1:0] in_phase;
-  pilot_info_t [1:0]            in_pilot_info;
+  logic                                      clk;
+  logic                                      rst_n;
+  logic                                      rst_reference_n;
+  ch_cfg_t                                   cfg;
+  cpx_t        [   SYMBOLS-1:0]              in_x;
+  cpx_t        [   SYMBOLS-1:0]              in_y;
+  side_t                                     in_side;
+  theta_t      [           1:0][SYMBOLS-1:0] in_phase;
+  pilot_info_t [           1:0]              in_pilot_info;
 
-  cpx_t      [   SYMBOLS-1:0] out_x           [2];
-  cpx_t      [   SYMBOLS-1:0] out_y           [2];
-  side_t                      out_side        [2];
-  grad_ret_t                  out_grad        [2];
-  logic      [SLIP_CNT_W-1:0] out_slips       [2];
-  pilot_info_t [1:0]          out_pilot_info  [2];
+  cpx_t        [   SYMBOLS-1:0]              out_x           [2];
+  cpx_t        [   SYMBOLS-1:0]              out_y           [2];
+  side_t                                     out_side        [2];
+  grad_ret_t                                 out_grad        [2];
+  logic        [SLIP_CNT_W-1:0]              out_slips       [2];
+  pilot_info_t [           1:0]              out_pilot_info  [2];
 
-  int                         errors;
-  int                         resets;
-  int                         valid_lines;
-  int                         slips_seen;
-  int                         reset_clocks;
-  bit                         checking;
-  int                         since_release;
+  int                                        errors;
+  int                                        resets;
+  int                                        valid_lines;
+  int                                        slips_seen;
+  int                                        reset_clocks;
+  bit                                        checking;
+  int                                        since_release;
 
   initial begin
     clk = 1'b0;
@@ -97,10 +97,10 @@ module tb_carrier_bps_reset;
   task automatic drive_word();
     logic [31:0] info_bits;
     for (int i = 0; i < SYMBOLS; i++) begin
-      in_x[i].re  = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
-      in_x[i].im  = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
-      in_y[i].re  = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
-      in_y[i].im  = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
+      in_x[i].re = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
+      in_x[i].im = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
+      in_y[i].re = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
+      in_y[i].im = SAMPLE_W'(int'($urandom_range(0, 2 * SYMBOL_SPAN)) - SYMBOL_SPAN);
       in_phase[0][i] = theta_t'($urandom);
       in_phase[1][i] = theta_t'($urandom);
     end
@@ -129,8 +129,9 @@ module tb_carrier_bps_reset;
         if ({out_side[0], out_pilot_info[0]} !== {out_side[1], out_pilot_info[1]}) begin
           errors++;
           if (errors <= 10) begin
-            $display("ERROR: sideband or pilot description differs %0d clocks after a %0d-clock reset",
-                     since_release, reset_clocks);
+            $display(
+                "ERROR: sideband or pilot description differs %0d clocks after a %0d-clock reset",
+                since_release, reset_clocks);
           end
         end
         if (out_side[1].valid === 1'b1) begin

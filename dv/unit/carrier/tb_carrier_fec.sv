@@ -10,22 +10,22 @@ module tb_carrier_fec;
   // --------------------------------------------------------------------------
   // Clock, reset and design
   // --------------------------------------------------------------------------
-  logic                    clk;
-  logic                    rst_n;
-  ch_cfg_t                 cfg;
-  cpx_t    [     SYMS-1:0] in_x;
-  cpx_t    [     SYMS-1:0] in_y;
-  side_t                   in_side;
-  soft_t   [     SYMS-1:0] out_x;
-  soft_t   [     SYMS-1:0] out_y;
-  logic                    out_frame_valid;
-  logic    [SAT_CNT_W-1:0] out_sats;
-  logic    [     SYMS-1:0] out_pilot_x;
-  logic    [     SYMS-1:0] out_pilot_y;
-  logic    [     SYMS-1:0] out_pilot_start_x;
-  logic    [     SYMS-1:0] out_pilot_start_y;
-  pilot_info_t [1:0]       in_pilot_info;
-  pilot_info_t [1:0]       out_pilot_info;
+  logic                        clk;
+  logic                        rst_n;
+  ch_cfg_t                     cfg;
+  cpx_t        [     SYMS-1:0] in_x;
+  cpx_t        [     SYMS-1:0] in_y;
+  side_t                       in_side;
+  soft_t       [     SYMS-1:0] out_x;
+  soft_t       [     SYMS-1:0] out_y;
+  logic                        out_frame_valid;
+  logic        [SAT_CNT_W-1:0] out_sats;
+  logic        [     SYMS-1:0] out_pilot_x;
+  logic        [     SYMS-1:0] out_pilot_y;
+  logic        [     SYMS-1:0] out_pilot_start_x;
+  logic        [     SYMS-1:0] out_pilot_start_y;
+  pilot_info_t [          1:0] in_pilot_info;
+  pilot_info_t [          1:0] out_pilot_info;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

@@ -28,20 +28,20 @@ module tb_carrier_fec_reset;
     pilot_info_t [1:0] info;
   } word_t;
 
-  logic                    clk;
-  logic                    rst_n;
-  ch_cfg_t                 cfg;
-  cpx_t    [     SYMS-1:0] in_x;
-  cpx_t    [     SYMS-1:0] in_y;
-  side_t                   in_side;
-  soft_t   [     SYMS-1:0] out_x;
-  soft_t   [     SYMS-1:0] out_y;
-  logic                    out_frame_valid;
-  logic    [SAT_CNT_W-1:0] out_sats;
-  pilot_info_t [1:0]       in_pilot_info;
-  logic    [1:0][SYMS-1:0] out_pilot;
-  logic    [1:0][SYMS-1:0] out_pilot_start;
-  pilot_info_t [1:0]       out_pilot_info;
+  logic                                  clk;
+  logic                                  rst_n;
+  ch_cfg_t                               cfg;
+  cpx_t        [     SYMS-1:0]           in_x;
+  cpx_t        [     SYMS-1:0]           in_y;
+  side_t                                 in_side;
+  soft_t       [     SYMS-1:0]           out_x;
+  soft_t       [     SYMS-1:0]           out_y;
+  logic                                  out_frame_valid;
+  logic        [SAT_CNT_W-1:0]           out_sats;
+  pilot_info_t [          1:0]           in_pilot_info;
+  logic        [          1:0][SYMS-1:0] out_pilot;
+  logic        [          1:0][SYMS-1:0] out_pilot_start;
+  pilot_info_t [          1:0]           out_pilot_info;
 
   bmj_fec_framer u_dut (
       .clk              (clk),
@@ -129,7 +129,7 @@ module tb_carrier_fec_reset;
     logic        [ 32*CFG_WORDS-1:0] cfg_bits;
     logic        [32*SIDE_WORDS-1:0] side_bits;
     int unsigned                     scale_bits;
-    logic        [               31:0] info_bits;
+    logic        [             31:0] info_bits;
 
     for (int i = 0; i < CFG_WORDS; i++) cfg_bits[32*i+:32] = next_word();
     for (int i = 0; i < SIDE_WORDS; i++) side_bits[32*i+:32] = next_word();
@@ -140,9 +140,9 @@ module tb_carrier_fec_reset;
     in_side.valid = valid_word || (scale_bits[21:20] != 2'b00);
     // Half of the descriptions are LOCKED, with a spacing and position in range
     for (int p = 0; p < 2; p++) begin
-      info_bits               = next_word();
-      in_pilot_info[p]        = pilot_info_t'(info_bits[$bits(pilot_info_t)-1:0]);
-      in_pilot_info[p].state  = info_bits[31] ? PILOT_LOCKED : pilot_state_e'(info_bits[30:29]);
+      info_bits = next_word();
+      in_pilot_info[p] = pilot_info_t'(info_bits[$bits(pilot_info_t)-1:0]);
+      in_pilot_info[p].state = info_bits[31] ? PILOT_LOCKED : pilot_state_e'(info_bits[30:29]);
       in_pilot_info[p].spacing = (info_bits[28:27] == 2'd3) ? 2'd0 : info_bits[28:27];
       in_pilot_info[p].position = in_pilot_info[p].position & ((16 << in_pilot_info[p].spacing) - 1);
     end
@@ -270,15 +270,20 @@ module tb_carrier_fec_reset;
     for (int p = 0; p < 2; p++) begin
       pilot_model(history[LAT_FEC-1].info[p], expected_valid, mask_expected, start_expected);
       if ({out_pilot[p], out_pilot_start[p]} !== {mask_expected, start_expected}) begin
-        text = $sformatf("pilot marks %0d = %h %h, expected %h %h", p, out_pilot[p],
-                         out_pilot_start[p], mask_expected, start_expected);
+        text = $sformatf(
+            "pilot marks %0d = %h %h, expected %h %h",
+            p,
+            out_pilot[p],
+            out_pilot_start[p],
+            mask_expected,
+            start_expected
+        );
         report_error(text);
       end
       if (mask_expected != '0) marks_seen++;
     end
     if (rst_n && (released_clocks >= LAT_FEC) && (out_pilot_info !== history[LAT_FEC-1].info)) begin
-      text = $sformatf("out_pilot_info = %h, expected %h", out_pilot_info,
-                       history[LAT_FEC-1].info);
+      text = $sformatf("out_pilot_info = %h, expected %h", out_pilot_info, history[LAT_FEC-1].info);
       report_error(text);
     end
 

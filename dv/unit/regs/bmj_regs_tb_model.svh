@@ -492,16 +492,22 @@ class tb_model;
                                    BMJ_CDE_CH_FOE_CTRL_RING_SELECT_MASK));
     cfg.mimo_cma_radius = 16'(field(img[S_CMA_RADIUS], BMJ_CDE_CH_CMA_RADIUS_RADIUS_SHIFT,
                                     BMJ_CDE_CH_CMA_RADIUS_RADIUS_MASK));
-    cfg.pilot.en = 1'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_EN_SHIFT,
-                            BMJ_CDE_CH_PILOT_CTRL_EN_MASK));
+    cfg.pilot.en =
+        1'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_EN_SHIFT, BMJ_CDE_CH_PILOT_CTRL_EN_MASK));
     cfg.pilot.spacing = 2'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_SPACING_SHIFT,
                                  BMJ_CDE_CH_PILOT_CTRL_SPACING_MASK));
     cfg.pilot.dwell = 3'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_DWELL_SHIFT,
                                BMJ_CDE_CH_PILOT_CTRL_DWELL_MASK));
-    cfg.pilot.half_window = 3'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_SHIFT,
-                                     BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_MASK));
-    cfg.pilot.threshold = 4'(field(img[S_PILOT_CTRL], BMJ_CDE_CH_PILOT_CTRL_THRESHOLD_SHIFT,
-                                   BMJ_CDE_CH_PILOT_CTRL_THRESHOLD_MASK));
+    cfg.pilot.half_window = 3'(field(
+        img[S_PILOT_CTRL],
+        BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_SHIFT,
+        BMJ_CDE_CH_PILOT_CTRL_HALF_WINDOW_MASK
+    ));
+    cfg.pilot.threshold = 4'(field(
+        img[S_PILOT_CTRL],
+        BMJ_CDE_CH_PILOT_CTRL_THRESHOLD_SHIFT,
+        BMJ_CDE_CH_PILOT_CTRL_THRESHOLD_MASK
+    ));
     for (int r = 0; r < PILOT_SEQ_REGS; r++) begin
       cfg.pilot.seq_x[32*r+:32] = img[S_PILOT_SEQ_X0+r];
       cfg.pilot.seq_y[32*r+:32] = img[S_PILOT_SEQ_Y0+r];

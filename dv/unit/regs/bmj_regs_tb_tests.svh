@@ -962,7 +962,8 @@ class tb_tests extends tb_env;
         transfer(1'b0, addr, '0, '0, data, error, waits, done);
       end else if (choice < 50) begin
         if (rng.chance(60)) addr = ch_addr(c, 32'(rng.below(15) << 2) + 32'h8);
-        else if (rng.chance(50)) addr = ch_addr(c, BMJ_CDE_CH_DBP_CTRL_OFFSET + 32'(rng.below(7) << 2));
+        else if (rng.chance(50))
+          addr = ch_addr(c, BMJ_CDE_CH_DBP_CTRL_OFFSET + 32'(rng.below(7) << 2));
         else addr = ch_addr(c, BMJ_CDE_CH_PILOT_CTRL_OFFSET + 32'(rng.below(13) << 2));
         transfer(1'b1, addr, rng.word(), 4'(rng.word()), data, error, waits, done);
       end else if (choice < 72) begin

@@ -73,14 +73,17 @@ class tb_pilot_tests extends tb_dbp_tests;
       pilot_check(!error && data == 0, $sformatf("ch%0d PILOT_ERRORS %08h", c, data));
       read(ch_addr(c, BMJ_CDE_CH_LOCK_LOSSES_OFFSET), data, error);
       pilot_check(!error && data == 0, $sformatf("ch%0d LOCK_LOSSES %08h", c, data));
-      pilot_check(vif.ch_cfg[c].pilot.seq_x == bmj_pkg::PILOT_SEQ_X_RESET
-                  && vif.ch_cfg[c].pilot.seq_y == bmj_pkg::PILOT_SEQ_Y_RESET, $sformatf(
-                  "ch%0d ch_cfg.pilot sequences after reset", c));
+      pilot_check(
+          vif.ch_cfg[c].pilot.seq_x == bmj_pkg::PILOT_SEQ_X_RESET
+                  && vif.ch_cfg[c].pilot.seq_y == bmj_pkg::PILOT_SEQ_Y_RESET,
+          $sformatf("ch%0d ch_cfg.pilot sequences after reset", c));
       pilot_check(vif.ch_cfg[c].mimo_cma_radius == 16'd5407 && !vif.ch_cfg[c].foe_ring_select,
                   $sformatf("ch%0d ch_cfg CMA radius or ring select after reset", c));
-      pilot_check(vif.ch_cfg[c].pilot.spacing == 2'd1 && vif.ch_cfg[c].pilot.half_window == 3'd1
+      pilot_check(
+          vif.ch_cfg[c].pilot.spacing == 2'd1 && vif.ch_cfg[c].pilot.half_window == 3'd1
                   && vif.ch_cfg[c].pilot.dwell == 3'd1 && vif.ch_cfg[c].pilot.threshold == 4'd8
-                  && !vif.ch_cfg[c].pilot.en, $sformatf("ch%0d ch_cfg.pilot after reset", c));
+                  && !vif.ch_cfg[c].pilot.en,
+          $sformatf("ch%0d ch_cfg.pilot after reset", c));
     end
     stat_mode = 1;
     foreach (evt_mode[c]) evt_mode[c] = EVT_RANDOM;
@@ -119,16 +122,21 @@ class tb_pilot_tests extends tb_dbp_tests;
       write(ch_addr(c, BMJ_CDE_CH_PILOT_CTRL_OFFSET), steps[i].data, error, steps[i].strb);
       read(ch_addr(c, BMJ_CDE_CH_PILOT_CTRL_OFFSET), data, error);
       pilot_check(!error && data == steps[i].want, $sformatf(
-                  "PILOT_CTRL write %08h strobe %h reads %08h, expected %08h", steps[i].data,
-                  steps[i].strb, data, steps[i].want));
+                  "PILOT_CTRL write %08h strobe %h reads %08h, expected %08h",
+                  steps[i].data,
+                  steps[i].strb,
+                  data,
+                  steps[i].want
+                  ));
     end
 
     // The set that COMMIT applies is the stored one
     commit_and_wait(c);
     cfg = vif.ch_cfg[c];
-    pilot_check(cfg.pilot.en && cfg.pilot.spacing == 2'd2 && cfg.pilot.dwell == 3'd7
-                && cfg.pilot.half_window == 3'd1 && cfg.pilot.threshold == 4'hF, $sformatf(
-                "ch_cfg.pilot after COMMIT %h", cfg.pilot));
+    pilot_check(
+        cfg.pilot.en && cfg.pilot.spacing == 2'd2 && cfg.pilot.dwell == 3'd7
+                && cfg.pilot.half_window == 3'd1 && cfg.pilot.threshold == 4'hF,
+        $sformatf("ch_cfg.pilot after COMMIT %h", cfg.pilot));
     write(ch_addr(c, BMJ_CDE_CH_PILOT_CTRL_OFFSET), PILOT_CTRL_RESET, error);
     commit_and_wait(c);
   endtask
@@ -160,7 +168,8 @@ class tb_pilot_tests extends tb_dbp_tests;
                     "ch%0d PILOT_SEQ register %0d reads %08h, written %08h", c, r, data, words[r]));
       end
       idle(2 * period + 2);
-      pilot_check(vif.ch_cfg[c] == previous, $sformatf("ch%0d pilot shadows reached ch_cfg early", c));
+      pilot_check(vif.ch_cfg[c] == previous, $sformatf("ch%0d pilot shadows reached ch_cfg early", c
+                  ));
       commit_and_wait(c);
       cfg = vif.ch_cfg[c];
       pilot_check(cfg.mimo_cma_radius == 16'h106A, $sformatf(
@@ -168,9 +177,10 @@ class tb_pilot_tests extends tb_dbp_tests;
       pilot_check(cfg.foe_ring_select && cfg.foe_en && cfg.foe_avg_log2 == 4'hF, $sformatf(
                   "ch%0d ch_cfg ring select %0b", c, cfg.foe_ring_select));
       for (int r = 0; r < PILOT_SEQ_REGS; r++) begin
-        pilot_check(cfg.pilot.seq_x[32*r+:32] == words[r]
-                    && cfg.pilot.seq_y[32*r+:32] == words[PILOT_SEQ_REGS+r], $sformatf(
-                    "ch%0d ch_cfg.pilot sequence word %0d", c, r));
+        pilot_check(
+            cfg.pilot.seq_x[32*r+:32] == words[r]
+                    && cfg.pilot.seq_y[32*r+:32] == words[PILOT_SEQ_REGS+r],
+            $sformatf("ch%0d ch_cfg.pilot sequence word %0d", c, r));
       end
 
       // Back to the reset values
@@ -178,8 +188,9 @@ class tb_pilot_tests extends tb_dbp_tests;
       write(ch_addr(c, BMJ_CDE_CH_FOE_CTRL_OFFSET), FOE_CTRL_RESET, error);
       for (int r = 0; r < 2 * PILOT_SEQ_REGS; r++) write(seq_addr(c, r), PILOT_SEQ_RESET[r], error);
       commit_and_wait(c);
-      pilot_check(vif.ch_cfg[c].pilot.seq_x == bmj_pkg::PILOT_SEQ_X_RESET
-                  && !vif.ch_cfg[c].foe_ring_select, $sformatf("ch%0d settings not restored", c));
+      pilot_check(
+          vif.ch_cfg[c].pilot.seq_x == bmj_pkg::PILOT_SEQ_X_RESET && !vif.ch_cfg[c].foe_ring_select,
+          $sformatf("ch%0d settings not restored", c));
     end
   endtask
 
@@ -210,8 +221,7 @@ class tb_pilot_tests extends tb_dbp_tests;
     set_reset_request(c, 1'b0);
     wait_in_reset(c, 1'b0);
     read(ch_addr(c, BMJ_CDE_CH_PILOT_STATUS_OFFSET), data, error);
-    pilot_check(!error && data == stat_pilot, $sformatf(
-                "PILOT_STATUS %08h after the reset", data));
+    pilot_check(!error && data == stat_pilot, $sformatf("PILOT_STATUS %08h after the reset", data));
     stat_mode = 1;
   endtask
 
