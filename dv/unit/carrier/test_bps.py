@@ -132,6 +132,8 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
         turned = sum(int(np.sum(np.abs(model.wrap(blind[p]["phase"] - ref[p]["phase"])) > np.pi / 4))
                      for p in range(2))
         check(turned > 0, f"{name}: no symbol takes another quadrant with the lock ignored")
+        in_locks = sum(int(np.sum(blind[p]["slips"] * flags[p][0])) for p in range(2))
+        check(in_locks > 0, f"{name}: the lock ignored counts no slip in a locked word")
         carried = [model.bps_search(sym_in[p], mods, valid, windows, thresholds, *flags[p],
                                     carry_quadrant=True) for p in range(2)]
         turned = sum(int(np.sum(np.abs(model.wrap(carried[p]["phase"] - ref[p]["phase"])) > np.pi / 4))
@@ -329,15 +331,16 @@ def main():
         # Pilot mode: both polarizations locked for a span, with their own
         # phases in in_phase, while the carrier drifts across a quarter-turn
         # edge. X slips a quarter turn before its lock, so its quadrant is
-        # not zero when the lock starts, and after the lock steps by 50
+        # not zero when the lock starts, steps by 50 degrees in the lock, where
+        # no slip is counted, and after the lock steps by 50
         # degrees in the word before a change flag, in a word with one, and in
         # a word with none, which is a slip. The lock of Y ends with no change
         # flag, so its first word after the lock shows where the unwrap
         # resumes. An invalid word sits in the locks.
         dict(name="pilot_lock", seed=29, modulation=1, es_n0_db=24, clocks=120, half_window=7,
              slip_threshold=20, drift_deg=0.0078, start_deg=20.0,
-             steps=((12 * 64 + 30, -50.0), (75 * 64 + 30, 50.0), (80 * 64 + 30, 50.0),
-                    (100 * 64 + 30, 50.0)),
+             steps=((12 * 64 + 30, -50.0), (50 * 64 + 30, 50.0), (75 * 64 + 30, 50.0),
+                    (80 * 64 + 30, 50.0), (100 * 64 + 30, 50.0)),
              gaps=(45,), gap_level=0.02, expect_slips=2,
              pilot=dict(phase=(12345, 40000), x=dict(locked=((30, 70),), change=(30, 70, 76, 80)),
                         y=dict(locked=((40, 60),), change=(40,)))),
