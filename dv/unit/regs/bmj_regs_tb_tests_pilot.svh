@@ -6,7 +6,7 @@
 class tb_pilot_tests extends tb_dbp_tests;
   int pilot_checks;
 
-  // Values of the register tables of the pilot specification
+  // Reset values and writable bits of the pilot registers
   localparam logic [31:0] PILOT_CTRL_RESET = 32'h0008_1110;
   localparam logic [31:0] CMA_RADIUS_RESET = 32'h0000_151F;
   localparam logic [31:0] FOE_CTRL_RESET = 32'h0000_0106;
