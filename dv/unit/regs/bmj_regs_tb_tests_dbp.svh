@@ -81,7 +81,7 @@ class tb_dbp_tests extends tb_meet_tests;
     // Upper bits of the second pair read zero and ignore writes
     write(BMJ_CDE_IRQ2_ENABLE_OFFSET, 32'hFFFF_FFFF, error);
     read(BMJ_CDE_IRQ2_ENABLE_OFFSET, data, error);
-    dbp_check(!error && data == irq2_all_mask(), $sformatf("IRQ2_ENABLE writable bits %08h", data));
+    dbp_check(!error && data == model.irq2_mask, $sformatf("IRQ2_ENABLE writable bits %08h", data));
     write(BMJ_CDE_IRQ2_ENABLE_OFFSET, 32'h0, error);
 
     for (int c = 0; c < NC; c++) begin
@@ -256,6 +256,8 @@ class tb_dbp_tests extends tb_meet_tests;
     // Events of the first pair leave the second alone, and the reverse
     evt_constant = full_event();
     evt_constant.dbp_sat = 1'b0;
+    evt_constant.pilot_lock = 1'b0;
+    evt_constant.pilot_losses = '0;
     foreach (evt_mode[c]) evt_mode[c] = EVT_CONSTANT;
     idle(2);
     foreach (evt_mode[c]) evt_mode[c] = EVT_OFF;
