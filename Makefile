@@ -29,7 +29,7 @@ endif
 SMALL_PARAMS := -GNUM_CHANNELS=2 -GFFT_POINTS=256 -GDISP_MAX=12000
 LARGE_PARAMS := -GNUM_CHANNELS=4 -GFFT_POINTS=1024 -GDISP_MAX=50000
 
-UNITS := fft cd front mimo carrier regs est ram dbp
+UNITS := fft cd front mimo carrier regs est ram dbp pilot
 
 include tools/tools.mk
 include dv/tb/tests.mk
@@ -173,7 +173,7 @@ $(LONG_TARGETS): long-%: test-top
 # test-long-sim2 and test-large outside it) are in the tool include.
 EST_ENGINE_LANES ?= 16
 
-.PHONY: test-est-lanes test-est-level test-front-level test-mimo-reduced
+.PHONY: test-est-lanes test-est-level test-front-level test-mimo-reduced test-pilot-long
 
 trials:
 	@BMJ_CHECK_DIRS=$(BUILD)/trials $(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials both || true
@@ -197,6 +197,11 @@ test-front-level:
 test-mimo-reduced:
 	@BMJ_CHECK_DIRS=$(BUILD)/unit/mimo-reduced $(CHECK) unit-mimo-reduced bash dv/unit/mimo/run.sh \
 	  $(BUILD)/unit/mimo-reduced reduced || true
+
+# The pilot unit at every shift and at the longer dwells, outside CI
+test-pilot-long:
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/pilot-long $(CHECK) unit-pilot-long bash dv/unit/pilot/run.sh \
+	  $(BUILD)/unit/pilot-long long || true
 
 # The model's self-tests and the fiber link's step-halving check, outside CI
 DBP_LINK_CASES ?= dbp_nl dbp_xi_step dbp_nl_large dbp_long dbp_long_large

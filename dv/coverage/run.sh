@@ -17,7 +17,7 @@ fi
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(mkdir -p "$1" && cd "$1" && pwd)
-units=${BMJ_COVERAGE_UNITS:-"fft cd front mimo carrier regs est ram dbp"}
+units=${BMJ_COVERAGE_UNITS:-"fft cd front mimo carrier regs est ram dbp pilot"}
 export JOBS=2
 export CARRIER_JOBS=2
 export PYTHONDONTWRITEBYTECODE=1
