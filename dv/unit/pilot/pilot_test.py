@@ -5,7 +5,7 @@
 # ============================================================================
 """Usage: pilot_test.py list --set unit|long
        pilot_test.py gen --scenario NAME --dir BUILD
-       pilot_test.py cover --set unit|long --dir BUILD"""
+       pilot_test.py cover --set unit|long --dir BUILD [--source tb|model]"""
 
 import argparse
 import inspect
@@ -656,12 +656,19 @@ def sc_restarts():
     off = replace(base, en=0)
     verify = acquisition(0, base) - base.p
     segments = []
-    # In the first gap, mid-scan, in the gap after the scan, in VERIFY, at its judgement
-    for restart in (10, 150, 290, verify + 5, verify + base.p):
-        cfgs = schedule([(base, restart), (other, 400)])
+    # In the first gap, mid-scan, in the gap after the scan, in VERIFY, at its
+    # judgement, and to OFF in VERIFY
+    for restart, after in ((10, other), (150, other), (290, other), (verify + 5, other),
+                           (verify + base.p, other), (verify + 7, off)):
+        cfgs = schedule([(base, restart), (after, 400)])
         words = change_link(110 + restart % 7, cfgs, restart + 400)
-        segments.append(Segment(1, words, [state_at(0, restart, ref.PILOT_SEARCH),
-                                           locks_at(0, acquisition(restart, other))]))
+        if after.en:
+            checks = [state_at(0, restart, ref.PILOT_SEARCH),
+                      locks_at(0, acquisition(restart, after))]
+        else:
+            checks = [state_at(0, restart - 1, ref.PILOT_VERIFY),
+                      state_at(0, restart, ref.PILOT_OFF)]
+        segments.append(Segment(1, words, checks))
 
     # LOCKED to OFF and back, and a restart on the word that ends a frame
     lock = acquisition(0, base)
@@ -813,6 +820,7 @@ def generate(name, folder):
     stim_lines = []
     resets = []
     expected = {}
+    compared = [[] for _ in segments]
     for index, segment in enumerate(segments):
         claim(segment.reset_clocks >= 1, "a segment starts with a reset")
         # Words driven in reset carry pilot mode and must be ignored
@@ -832,6 +840,7 @@ def generate(name, folder):
             else:
                 check(out)
         for o in out:
+            o.word_phase = segment.words[o.word].phase
             expected[base + o.word + LAT] = (index, o)
     count = len(stim_lines)
     folder = pathlib.Path(folder)
@@ -855,6 +864,7 @@ def generate(name, folder):
             if mode == "F":
                 claim(m in expected, f"line {m} has no model output")
                 segment_index, o = expected[m]
+                compared[segment_index].append(o)
                 handle.write(f"F {segment_index} {o.word} {o.side:0{(SIDE_W + 3) // 4}x} "
                              f"{pack_cpx(o.x_re, o.x_im)} {pack_cpx(o.y_re, o.y_im)} "
                              f"{pack_phase(o.phase[0], o.phase[1])} {pack_info(o.info)}\n")
@@ -863,6 +873,12 @@ def generate(name, folder):
                 handle.write(f"{mode} 0 0 {ZERO_FIELDS}\n")
     print(f"{name}: {len(segments)} segments, {count} clocks, {full} words compared, "
           f"{flush} clocks in or after reset")
+    cover_counts = dict.fromkeys(COVER_BINS, 0)
+    for segment, outs in zip(segments, compared):
+        for key, value in model_cover(outs, [word.cfg for word in segment.words]).items():
+            cover_counts[key] += value
+    for key, value in cover_counts.items():
+        print(f"model cover {key} {value}")
 
 
 # ----------------------------------------------------------------------------
@@ -879,30 +895,69 @@ COVER_BINS = ([f"state_{s}" for s in STATE_NAMES]
                  "lock_first_word", "invalid_locked_word"])
 
 
-def cover(set_name, folder):
-    """Sums the cover counts that the testbench printed for every scenario of a
-    set, and fails on a missing log, an unknown bin or a bin never hit."""
+def model_cover(out, cfgs):
+    """The testbench's cover counts of one segment, from the model's words."""
     counts = dict.fromkeys(COVER_BINS, 0)
+    previous = [None, None]
+    for o in out:
+        cfg = cfgs[o.word]
+        clamp = 128 // cfg.p - 1
+        for pol in (0, 1):
+            info = o.info[pol]
+            name = STATE_NAMES[info.state]
+            counts[f"state_{name}"] += 1
+            if previous[pol] is not None:
+                key = f"transition_{previous[pol]}_to_{name}"
+                claim(key in counts, f"word {o.word} pol {pol}: {key} is not a legal transition")
+                counts[key] += 1
+            previous[pol] = name
+            if info.state == ref.PILOT_LOCKED:
+                if cfg.m == 0:
+                    counts[f"locked_p{cfg.p}_m_zero"] += 1
+                if cfg.m == clamp:
+                    counts[f"locked_p{cfg.p}_m_clamp"] += 1
+                counts["locked_errors"] += info.errors != 0
+                counts["lock_first_word"] += info.change
+                counts["invalid_locked_word"] += not o.valid
+            if info.state in (ref.PILOT_VERIFY, ref.PILOT_LOCKED) and info.sequence != pol:
+                counts["exchanged_x" if pol == 0 else "exchanged_y"] += 1
+            counts["lock_loss"] += info.loss
+            if (info.state in (ref.PILOT_SEARCH, ref.PILOT_VERIFY)
+                    and not np.array_equal(o.phase[pol], o.word_phase)):
+                counts["held_source"] += 1
+    return counts
+
+
+def read_counts(path, pattern):
+    counts = {}
+    for line in path.read_text().splitlines():
+        match = re.match(pattern, line)
+        if match:
+            counts[match.group(1)] = counts.get(match.group(1), 0) + int(match.group(2))
+    return counts
+
+
+def cover(set_name, folder, source):
+    """Sums the cover counts of every scenario of a set, from the testbench's
+    simulation logs or from the model's generator logs, and fails on a missing
+    log, an unknown bin or a bin never hit."""
+    totals = dict.fromkeys(COVER_BINS, 0)
     failures = []
-    line_format = re.compile(r"^tb_pilot: cover (\S+) (\d+)$")
+    suffix, pattern = {"tb": (".sim.log", r"^tb_pilot: cover (\S+) (\d+)$"),
+                       "model": (".gen.log", r"^model cover (\S+) (\d+)$")}[source]
     for name in SETS[set_name]:
-        path = pathlib.Path(folder) / f"{name}.sim.log"
+        path = pathlib.Path(folder) / f"{name}{suffix}"
         if not path.is_file():
-            failures.append(f"{name}: no simulation log")
+            failures.append(f"{name}: no log {path.name}")
             continue
-        seen = 0
-        for line in path.read_text().splitlines():
-            match = line_format.match(line)
-            if not match:
-                continue
-            seen += 1
-            if match.group(1) not in counts:
-                failures.append(f"{name}: unknown cover bin {match.group(1)}")
-                continue
-            counts[match.group(1)] += int(match.group(2))
-        if seen != len(COVER_BINS):
-            failures.append(f"{name}: {seen} cover lines, expected {len(COVER_BINS)}")
-    for name, count in counts.items():
+        counts = read_counts(path, pattern)
+        if set(counts) != set(COVER_BINS):
+            failures.append(f"{name}: cover bins {sorted(set(counts) ^ set(COVER_BINS))} "
+                            "missing or unknown")
+        for key, count in counts.items():
+            if key in totals:
+                totals[key] += count
+    for name, count in totals.items():
         print(f"cover {name:<32} {count}")
         if count == 0:
             failures.append(f"cover bin {name} never hit")
@@ -917,12 +972,14 @@ def main():
     parser.add_argument("--set", default="unit", choices=sorted(SETS))
     parser.add_argument("--scenario")
     parser.add_argument("--dir", default=".")
+    parser.add_argument("--source", default="tb", choices=("tb", "model"),
+                        help="cover counts of the testbench or of the model")
     args = parser.parse_args()
     if args.command == "list":
         print(" ".join(SETS[args.set]))
         return 0
     if args.command == "cover":
-        return cover(args.set, args.dir)
+        return cover(args.set, args.dir, args.source)
     if args.scenario not in SCENARIOS:
         print(f"unknown scenario {args.scenario}")
         return 1
