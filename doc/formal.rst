@@ -7,10 +7,10 @@ Bermejo-CDE formal verification
 Design
 ======
 
-Four SymbiYosys harnesses prove, at small sizes, the properties that simulation misses most
+Five SymbiYosys harnesses prove, at small sizes, the properties that simulation misses most
 easily: that a coefficient bank swaps only at a block boundary, that no sample is dropped or
 duplicated across a swap, that an estimator grant arrives within its bound, and that the disabled
-backpropagation unit is an exact delay of its input. Each harness sits in its own folder under
+backpropagation and pilot units are exact delays of their inputs. Each harness sits in its own folder under
 ``dv/formal`` with one ``.sby`` file, whose task list names every task of the harness.
 ``dv/formal/run.sh BUILD_DIR`` runs the harnesses one after another. It runs all tasks of a
 harness in one SymbiYosys call, because the tasks share one status database, with at most
@@ -26,7 +26,9 @@ registered observers. Every property is checked in every clock out of reset afte
 clock, which the harnesses spend in reset. Section 6 lists the concurrent SVA in the bound
 checkers of ``rtl/chk`` that carry the same properties in every simulation.
 
-Every proof task is unbounded, and no task is a bounded model check. PDR is property-directed
+Every proof task but one is unbounded. The pilot harness is a bounded model check, which passes
+when no assertion fails in any run of its depth in clocks from reset and says nothing of later
+clocks. PDR is property-directed
 reachability, which ends with an inductive invariant and needs no depth. A k-induction proof
 passes only if no assertion fails in the first k clocks from reset (the base case) and every run
 of k clocks that satisfies the assertions is followed by a clock that satisfies them too (the
@@ -63,6 +65,10 @@ dbp         prove       Disabled unit is an exact delay, sideband   8 samples   
                         delayed by ``LAT_DBP``                                   ``smtbmc yices``)
 dbp         cover       A disabled word between enabled ones, and   8 samples    Cover, depth 17 (``smtbmc yices``)
                         a saturation event
+pilot       bmc         Disabled unit is an exact delay, sideband   64 symbols   Bounded, depth 36 (``smtbmc yices``)
+                        delayed by ``LAT_PILOT``, no description
+pilot       cover       A disabled word behind enabled ones, and a  64 symbols   Cover, depth 30 (``smtbmc yices``)
+                        valid disabled word
 ==========  ==========  ==========================================  ===========  =========================================
 
 Bank swap at a block boundary
@@ -232,6 +238,37 @@ in which the table angle of a disabled word is not zero at clock 2.
 The filter, the mean and the phase of enabled words are not compared with any reference. They
 are checked by the unit testbench. The width of 128 samples is not proved.
 
+Pilot bypass
+============
+
+The harness drives ``bmj_pilot`` at its only width of 64 symbols per polarization, because the
+unit has no width parameter. The symbols, the phases, the sideband, every field of the settings
+and the reset are free after a first clock in reset. The proof task holds the enable of every word
+clear, and the cover task leaves it free. A reference delay line holds the inputs of the last
+``LAT_PILOT`` (24) clocks and a count of the clocks since the last reset. In every clock out of
+reset the harness asserts that:
+
+* within 24 clocks of the last reset, ``out_side.valid`` is low and ``out_info`` is zero;
+* once the count has reached 24, ``out_side`` equals the sideband of 24 clocks earlier;
+* if the word that entered 24 clocks earlier had its enable clear, ``out_x`` and ``out_y`` equal
+  that word's symbols bit for bit, both halves of ``out_phase`` equal its ``in_phase``, and both
+  descriptions are OFF with every field but ``change`` zero;
+* if no word since the last reset had its enable set, both descriptions are zero.
+
+The check is bounded at 36 clocks, so it covers the first 11 words after a reset and every
+pattern of resets within that span. It does not show that a disabled unit stays an exact delay
+after a long run, because the harness, written from the unit document alone, holds no invariant
+of the unit's state that would close an induction. The concurrent assertions of
+``bmj_pilot_delay_chk`` carry the same properties through every clock of every simulation of the
+unit. The cover task reaches a disabled word that leaves behind an enabled one, and a valid
+disabled word.
+
+The harness has not run on the unit, whose RTL is not yet in this tree, so ``make formal`` fails
+on it until the unit is merged. Its own logic was tried on a plain 24-clock delay line put in the
+unit's place, outside the project. Both tasks passed there, the bounded task in 163 s of wall
+time, and a copy of that delay line that flips the lowest phase bit of Y (a deliberate test bug)
+failed the bounded task at step 26, on the first word that left after the reset.
+
 Concurrent assertions
 =====================
 
@@ -323,6 +360,28 @@ flushed its power-up values, because the rotation of a partly unknown sample is 
 there. It now leaves out words whose input samples are unknown, which in the two-state Verilator
 is no word at all.
 
+The following table lists the assertions of ``bmj_pilot_delay_chk`` that carry the pilot bypass
+properties. They compare against the inputs of exactly ``LAT_PILOT`` clocks earlier, counted from
+the last reset.
+
+=====================================  ===========================================================
+Assertion (``bmj_pilot_delay_chk``)    Property
+=====================================  ===========================================================
+``side_latency``                       ``out_side`` is the input sideband of 24 clocks earlier
+``flushed_after_reset``                No valid mark and a zero description within 24 clocks of a
+                                       reset
+``disabled_exact_delay``               A word whose enable was clear leaves bit for bit with its
+                                       input phase in both halves of ``out_phase``, for every
+                                       word whose symbols and phases are known
+``disabled_off``                       A word whose enable was clear is described as OFF, with
+                                       every field but ``change`` zero
+=====================================  ===========================================================
+
+The checker is bound in the unit testbench of the pilot unit (``make unit-pilot``), which has not
+run on the unit. In that testbench it fired ``disabled_exact_delay`` on the plain delay line with
+the flipped phase bit, and it stayed silent on the plain delay line in the pass-through and reset
+cases.
+
 The assertions ``bank_valid_with_block``, ``drain_only_with_grant`` and
 ``wait_clocks_within_bound`` were run with no failure in the unit testbenches of both units in
 Verilator (``make unit-est`` and ``make unit-cd``) and in the second simulator, and in the four
@@ -380,7 +439,8 @@ est         cover       PASS    4
 est         cover4      PASS    14
 ==========  ==========  ======  ==========
 
-All 13 tasks passed. The whole run took 7 min 18 s of wall time and 843 s of task time, on a
+All 13 tasks passed. The pilot harness was added later and was not in this run. The whole run
+took 7 min 18 s of wall time and 843 s of task time, on a
 machine that other jobs held at a load average of 11 to 18. A run with the time limit set to 15 s
 passed the five tasks that finished within it, reported each of the eight others as a failure and
 exited with status 1.
