@@ -696,6 +696,92 @@ invalid         661         65.5             65.3             1.33e-3           
 mean_range      4,823       66.7             66.3             1.37e-3                   1,200
 ==============  ==========  ===============  ===============  ========================  ==========
 
+Pilot unit test
+===============
+
+The pilot unit has a testbench of its own (``dv/unit/pilot``, run by ``make unit-pilot``).
+``tb_pilot.sv`` drives ``bmj_pilot`` from a stimulus file and compares every output bit of every
+clock with an expected file, both written by ``pilot_test.py`` from the reference model
+``pilot_ref.py``. The model and its stimulus generator ``pilot_stim.py`` are written from the
+unit document of the pilot unit and not from the RTL. The bound checkers of the unit run in the
+same simulation, and each case starts from its own random initial state with a reset.
+
+Input line ``k`` returns on output line ``k + 24``. An output line is compared in full
+(``out_x``, ``out_y``, ``out_side``, both halves of ``out_phase`` and both descriptions) when
+the unit was out of reset over the 24 clocks before it. Otherwise it must carry a low valid mark
+and a zero description, which covers the clocks in reset and the 24 clocks after each release.
+The words driven during a reset carry pilot mode and random symbols, and the first word after a
+release enters in the first clock after it. A case is cut into segments by resets, and the model
+runs each segment from its own reset.
+
+Before it writes the files, ``pilot_test.py`` checks on the model that each case does what it is
+written for, such as the word of the first lock, a state at a given word or an error count at a
+limit, and fails the case otherwise. Boundary cases are built exactly. The peak test case holds
+a dwell of controlled differential products, found by exhaustive search, at which
+``128 mag - 5 S`` is 0 and 1. The CORDIC of the unit does not give every angle, so the quadrant
+and step tests at their limits use pairs of pilot products whose angles, as the CORDIC gives
+them, differ by exactly the limit and by one less.
+
+The following table lists the cases of the CI set. Every case has ``D`` = 1 unless it says
+otherwise.
+
+===================  ======  ===============================================================================
+Case                 Clocks  Content
+===================  ======  ===============================================================================
+passthrough          554     Full-range random symbols, 70 % of the words valid, pilot mode off, then on
+                             with no pilots, then off and on again
+resets               1,404   Resets of 1 to 7 clocks while LOCKED, in a verify frame, in SEARCH, in OFF and
+                             again while LOCKED
+peak_boundary        666     The peak test at equality (fails) and one above it (passes), ``P`` = 16
+quadrant_boundary    1,167   The quadrant test at ``M`` = 1 with a product exactly 45 degrees off its
+                             estimate and one step inside, the ``M`` = 0 test at 8,192 and 8,191, and the step
+                             test alone beside invalid words at 24,577 and 24,576
+thresholds           802     ``THRESHOLD`` 15 with frames of 15 and 16 errors, ``THRESHOLD`` 0 with one error
+exchanged            702     Exchanged outputs, then both sequences equal, so the correlators tie
+dwell_tie            708     The same pilots at positions 3 and 9, then a tenth of the words invalid
+ramps                1,420   Residual offsets of 0.9 and 1.1 of the reach at ``M`` of 1 and 0
+invalid_runs         1,590   Runs of 1, 2, 3 and 5 invalid words under a lock, ``P`` = 16 and 32
+pilots_stop          834     Pilots that stop under a lock and before a verify frame
+restarts             6,725   A restart in the first gap, mid-scan, in the gap after a scan, in a verify frame,
+                             at its judgement and to OFF in it, a restart on a frame end, LOCKED to OFF and
+                             back, a lock loss with its held angle, and a restart in the word of a loss
+lock_p16             2,877   ``P`` = 16 at ``M`` of 0 to 7, pilots on the first and last symbol of a word and
+                             a frame start on the third pilot of a word
+settings             3,747   ``THRESHOLD``, ``DWELL`` (``D`` = 2), ``seq_x``, ``seq_y``, ``M``, the enable and
+                             the spacing changed in turn under a lock
+lock_p32             4,577   ``P`` = 32 at ``M`` of 0 to 3
+lock_p64             8,499   ``P`` = 64 at ``M`` = 0, then a spacing code of 3 with an ``M`` of 5 at the input
+===================  ======  ===============================================================================
+
+``make test-pilot-long`` runs three longer cases outside CI: every shift of both sequences at
+``P`` = 16 in 64 locks (20,704 clocks), ``P`` = 64 with ``D`` = 2 (8,348 clocks), and
+``P`` = 16 with ``D`` = 8 at Es/N0 = 10 dB (2,156 clocks).
+
+The testbench counts the cover points of the unit on the compared words, and ``make unit-pilot``
+fails unless every one is hit over the CI set. The following table lists them. The testbench also
+fails on a state change that the unit document rules out.
+
+============================  ======================================================================
+Cover point                   Bin
+============================  ======================================================================
+``state_*``                   Each state of a polarization
+``transition_*``              Each of the 12 state changes from word to word that the rules allow
+``locked_p*_m_zero``          A LOCKED word at ``P`` of 16, 32 and 64 with ``M`` = 0
+``locked_p*_m_clamp``         A LOCKED word at each ``P`` with ``M`` at its clamp
+``exchanged_x``, ``_y``       A polarization that tracks the other polarization's sequence
+``lock_loss``                 A word with its ``loss`` flag set
+``held_source``               A word in SEARCH or VERIFY turned by the held angle
+``locked_errors``             A LOCKED word with pilot errors
+``lock_first_word``           The first word of a lock
+``invalid_locked_word``       A LOCKED word that is not valid
+============================  ======================================================================
+
+The same counts are taken from the model when the files are written, and every point is hit over
+the CI set there. The unit's RTL is not yet in this tree, so ``make unit-pilot`` has not run on
+a design and fails at its build. Its comparison, reset and report logic were tried on a plain
+24-clock delay line put in the unit's place outside the project, which passed the pass-through
+case and failed the others at the first word of a verify frame, as it must.
+
 Cover points
 ============
 

@@ -77,7 +77,7 @@ report_scenario() {
   local name=$1 result=$2
   cat "$build/$name.gen.log" 2> /dev/null || true
   grep -h "MISMATCH\|Assertion\|Error\|%Fatal\|words compared\|TB CHECK FAILED" \
-    "$build/$name.sim.log" 2> /dev/null | head -25 || true
+    "$build/$name.sim.log" 2> /dev/null | head -12 || true
   case $result in
     0) echo "$name: PASS" ;;
     1) echo "$name: FAIL against the model" ;;
@@ -126,8 +126,12 @@ if [ $status -ne 0 ]; then
 fi
 
 # ----------------------------------------------------------------------------
-# Cover points over the set
+# Cover points over the unit set
 # ----------------------------------------------------------------------------
+if [ "$set_name" != unit ]; then
+  echo "pilot: PASSED"
+  exit 0
+fi
 if ! python3 "$here/pilot_test.py" cover --set "$set_name" --dir "$build" > "$build/cover.log" 2>&1; then
   cat "$build/cover.log"
   echo "pilot: cover points FAILED"

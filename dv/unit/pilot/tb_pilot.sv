@@ -8,7 +8,7 @@ module tb_pilot;
   import bmj_pkg::*;
 
   localparam int INFO_W = $bits(pilot_info_t);
-  localparam int MAX_REPORTS = 20;
+  localparam int MAX_REPORTS = 8;
   localparam int STATES = 4;
 
   // --------------------------------------------------------------------------
