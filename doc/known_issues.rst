@@ -225,4 +225,13 @@ none                                   Pilot-aided carrier recovery is specified
                                        16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in the
                                        floating-point model, so a shaped link starts on uniform symbols (Pilot-aided carrier
                                        recovery unit, section Start on shaped 16QAM).
+none                                   The pilot unit document says that the step test acts alone at an M of 1 or more where the
+                                       window holds fewer than two valid pilots. It never does, because the window of pilot k
+                                       then holds pilots k - 1 and k, which the step test needs valid, so the quadrant test takes
+                                       part whenever the step test does. The unit testbench checks the step test alone at M = 0
+                                       only (Pilot-aided carrier recovery unit, section Pilot errors).
+none                                   The proof that the disabled pilot unit is an exact delay is bounded at 36 clocks from
+                                       reset, which covers the first 11 words after a reset. Later words rest on the concurrent
+                                       assertions of ``bmj_pilot_delay_chk`` in simulation (Bermejo-CDE formal verification,
+                                       section Pilot bypass).
 =====================================  ==========================================================================================
