@@ -65,10 +65,10 @@ dbp         prove       Disabled unit is an exact delay, sideband   8 samples   
                         delayed by ``LAT_DBP``                                   ``smtbmc yices``)
 dbp         cover       A disabled word between enabled ones, and   8 samples    Cover, depth 17 (``smtbmc yices``)
                         a saturation event
-pilot       bmc         Disabled unit is an exact delay, sideband   64 symbols   Bounded, depth 36 (``smtbmc yices``)
-                        delayed by ``LAT_PILOT``, no description
-pilot       cover       A disabled word behind enabled ones, and a  64 symbols   Cover, depth 30 (``smtbmc yices``)
-                        valid disabled word
+pilot       bmc         Disabled unit is an exact delay, sideband   2 of 64      Bounded, depth 36 (``smtbmc yices``)
+                        delayed by ``LAT_PILOT``, no description    symbols
+pilot       cover       A disabled word behind enabled ones, and a  2 of 64      Cover, depth 30 (``smtbmc yices``)
+                        valid disabled word                         symbols
 ==========  ==========  ==========================================  ===========  =========================================
 
 Bank swap at a block boundary
@@ -241,9 +241,11 @@ are checked by the unit testbench. The width of 128 samples is not proved.
 Pilot bypass
 ============
 
-The harness drives ``bmj_pilot`` at its only width of 64 symbols per polarization, because the
-unit has no width parameter. The symbols, the phases, the sideband, every field of the settings
-and the reset are free after a first clock in reset. The proof task holds the enable of every word
+The unit has no width parameter, so the harness drives ``bmj_pilot`` at its 64 symbols per
+polarization and keeps the check small in another way. Symbols 0 and 63 of both polarizations and
+their phases are free, and the other 62 symbols and phases are tied to zero, so that synthesis
+removes most of the datapath. The sideband, every field of the settings and the reset are free
+after a first clock in reset. The proof task holds the enable of every word
 clear, and the cover task leaves it free. A reference delay line holds the inputs of the last
 ``LAT_PILOT`` (24) clocks and a count of the clocks since the last reset. In every clock out of
 reset the harness asserts that:
@@ -256,7 +258,9 @@ reset the harness asserts that:
 * if no word since the last reset had its enable set, both descriptions are zero.
 
 The check is bounded at 36 clocks, so it covers the first 11 words after a reset and every
-pattern of resets within that span. It does not show that a disabled unit stays an exact delay
+pattern of resets within that span. The symbols tied to zero are compared too, but a zero passes
+any rotation unchanged, so the proof says nothing of their lanes. All 64 lanes are checked in
+simulation by the unit testbench and by the concurrent assertions. It does not show that a disabled unit stays an exact delay
 after a long run, because the harness, written from the unit document alone, holds no invariant
 of the unit's state that would close an induction. The concurrent assertions of
 ``bmj_pilot_delay_chk`` carry the same properties through every clock of every simulation of the
@@ -265,7 +269,7 @@ disabled word.
 
 The harness has not run on the unit, whose RTL is not yet in this tree, so ``make formal`` fails
 on it until the unit is merged. Its own logic was tried on a plain 24-clock delay line put in the
-unit's place, outside the project. Both tasks passed there, the bounded task in 163 s of wall
+unit's place, outside the project. Both tasks passed there, the bounded task in 60 s of wall
 time, and a copy of that delay line that flips the lowest phase bit of Y (a deliberate test bug)
 failed the bounded task at step 26, on the first word that left after the reset.
 

@@ -17,6 +17,10 @@ module bmj_pilot_formal (
 
   localparam int AGE_W = 6;
 
+  // Symbols 0 and 63 are free, and the others are tied to zero so that
+  // synthesis removes their datapath and the check stays small
+  localparam logic [SYMS-1:0] FREE_SYMBOLS = {1'b1, {(SYMS - 2) {1'b0}}, 1'b1};
+
   // Every word disabled in the proof, free in the cover
 `ifdef PILOT_FORMAL_ENABLE_FREE
   localparam bit ENABLE_FREE = 1'b1;
@@ -27,6 +31,16 @@ module bmj_pilot_formal (
   // --------------------------------------------------------------------------
   // Design under proof
   // --------------------------------------------------------------------------
+  cpx_t   [SYMS-1:0] dut_x;
+  cpx_t   [SYMS-1:0] dut_y;
+  theta_t [SYMS-1:0] dut_phase;
+
+  for (genvar i = 0; i < SYMS; i++) begin : g_symbol
+    assign dut_x[i]     = FREE_SYMBOLS[i] ? in_x[i] : '0;
+    assign dut_y[i]     = FREE_SYMBOLS[i] ? in_y[i] : '0;
+    assign dut_phase[i] = FREE_SYMBOLS[i] ? in_phase[i] : '0;
+  end
+
   cpx_t        [SYMS-1:0]           out_x;
   cpx_t        [SYMS-1:0]           out_y;
   side_t                            out_side;
@@ -36,10 +50,10 @@ module bmj_pilot_formal (
   bmj_pilot u_pilot (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_x     (in_x),
-      .in_y     (in_y),
+      .in_x     (dut_x),
+      .in_y     (dut_y),
       .in_side  (in_side),
-      .in_phase (in_phase),
+      .in_phase (dut_phase),
       .in_cfg   (in_cfg),
       .out_x    (out_x),
       .out_y    (out_y),
@@ -91,9 +105,9 @@ module bmj_pilot_formal (
   always_ff @(posedge clk) begin
     ref_en_q    <= {ref_en_q[LAT_PILOT-2:0], in_cfg.en};
     ref_side_q  <= {ref_side_q[LAT_PILOT-2:0], in_side};
-    ref_x_q     <= {ref_x_q[LAT_PILOT-2:0], in_x};
-    ref_y_q     <= {ref_y_q[LAT_PILOT-2:0], in_y};
-    ref_phase_q <= {ref_phase_q[LAT_PILOT-2:0], in_phase};
+    ref_x_q     <= {ref_x_q[LAT_PILOT-2:0], dut_x};
+    ref_y_q     <= {ref_y_q[LAT_PILOT-2:0], dut_y};
+    ref_phase_q <= {ref_phase_q[LAT_PILOT-2:0], dut_phase};
   end
 
   assign ref_live = (ref_count_q == AGE_W'(LAT_PILOT));
