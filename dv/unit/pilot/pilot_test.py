@@ -582,8 +582,9 @@ def sc_ramps():
             tracks_y = [stim.PilotTrack(16, 2, SEQ_Y, 45)]
             words = stream(90 + m, cfg, lock + 2 * cfg.p + 3, tracks_x, tracks_y, "qpsk",
                            offset=fraction * reach(16, m))
+            end = lock + 2 * cfg.p
             checks = ([locks_at(0, lock), locks_at(1, lock)] if fraction < 1
-                      else [never_locks(0, 0, lock + 2 * cfg.p), never_locks(1, 0, lock + 2 * cfg.p),
+                      else [never_locks(0, 0, end), never_locks(1, 0, end),
                             state_at(0, lock - cfg.p, ref.PILOT_VERIFY)])
             segments.append(Segment(1, words, checks))
     return segments
@@ -816,7 +817,6 @@ ZERO_FIELDS = " ".join(["0" * ((SIDE_W + 3) // 4), "0" * 512, "0" * 512, "0" * 5
 
 def generate(name, folder):
     segments = SCENARIOS[name]()
-    rng = np.random.default_rng(7)
     stim_lines = []
     resets = []
     expected = {}

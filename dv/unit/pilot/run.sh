@@ -56,7 +56,8 @@ cov_wrap "$build/obj/tb_pilot"
 run_scenario() {
   local name=$1 seed=$2 status=0
   rm -f "$build/$name".*
-  python3 "$here/pilot_test.py" gen --scenario "$name" --dir "$build" > "$build/$name.gen.log" 2>&1 || {
+  python3 "$here/pilot_test.py" gen --scenario "$name" --dir "$build" \
+    > "$build/$name.gen.log" 2>&1 || {
     cat "$build/$name.gen.log"
     return 2
   }
@@ -132,7 +133,8 @@ if [ "$set_name" != unit ]; then
   echo "pilot: PASSED"
   exit 0
 fi
-if ! python3 "$here/pilot_test.py" cover --set "$set_name" --dir "$build" > "$build/cover.log" 2>&1; then
+if ! python3 "$here/pilot_test.py" cover --set "$set_name" --dir "$build" \
+  > "$build/cover.log" 2>&1; then
   cat "$build/cover.log"
   echo "pilot: cover points FAILED"
   exit 1
