@@ -758,6 +758,42 @@ def sc_resets():
     return segments
 
 
+def sc_random():
+    """Random settings, changed at random words, on a link with pilots at
+    P = 16 and random invalid words, cut by resets of random length."""
+    rng = np.random.default_rng(140)
+    segments = []
+    for index in range(3):
+        stages = []
+        length = 0
+        while length < 1500:
+            p = int(rng.choice([16, 16, 16, 16, 32]))
+            cfg = ref.PilotCfg.make(en=int(rng.random() < 0.9), spacing_p=p,
+                                    dwell_d=int(rng.integers(1, 3)),
+                                    half_window=int(rng.integers(0, 8)),
+                                    threshold=int(rng.integers(0, 16)))
+            # Mostly long enough to lock where the settings fit the link
+            if p == 16 and cfg.en:
+                count = acquisition(0, cfg) + int(rng.integers(-100, 300))
+            else:
+                count = int(rng.integers(20, 300))
+            stages.append((cfg, count))
+            length += count
+        cfgs = schedule(stages)
+        valid = rng.random(length + 2) > 0.05
+        tracks_x = [stim.PilotTrack(16, int(rng.integers(0, 16)), SEQ_X, int(rng.integers(0, 64)))]
+        tracks_y = [stim.PilotTrack(16, int(rng.integers(0, 16)), SEQ_Y, int(rng.integers(0, 64)))]
+        words = stream(141 + index, cfgs, length + 2, tracks_x, tracks_y, "ps16", noise=0.08,
+                       valid=valid, phase=tuple(rng.random(2)), offset=0.0003)
+        segments.append(Segment(int(rng.integers(1, 6)), words, [locks_somewhere]))
+    return segments
+
+
+def locks_somewhere(out):
+    claim(any(o.info[pol].state == ref.PILOT_LOCKED for o in out for pol in (0, 1)),
+          "no lock in the segment")
+
+
 # ----------------------------------------------------------------------------
 # Sets
 # ----------------------------------------------------------------------------
@@ -780,13 +816,14 @@ SCENARIOS = {
     "shifts": sc_shifts,
     "lock_p64_d2": sc_lock_p64_d2,
     "lock_p16_d8": sc_lock_p16_d8,
+    "random": sc_random,
 }
 
 # Short scenarios first, so a failure shows early
 SETS = {
     "unit": ("passthrough", "resets", "peak_boundary", "quadrant_boundary", "thresholds",
              "exchanged", "dwell_tie", "ramps", "invalid_runs", "pilots_stop", "restarts",
-             "lock_p16", "settings", "lock_p32", "lock_p64"),
+             "lock_p16", "settings", "random", "lock_p32", "lock_p64"),
     "long": ("shifts", "lock_p64_d2", "lock_p16_d8"),
 }
 
