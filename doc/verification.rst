@@ -749,9 +749,10 @@ lock_p16             2,877   ``P`` = 16 at ``M`` of 0 to 7, pilots on the first 
                              a frame start on the third pilot of a word
 settings             3,747   ``THRESHOLD``, ``DWELL`` (``D`` = 2), ``seq_x``, ``seq_y``, ``M``, the enable and
                              the spacing changed in turn under a lock
-random               5,344   Random settings changed at random words (``D`` of 1 and 2, every ``M`` and
-                             ``THRESHOLD``, the enable off in a tenth of the stages) on a PS-16QAM link with
-                             pilots at ``P`` = 16, 5 % of the words invalid, three segments
+random               5,344   Random settings changed at random words (``P`` of 16 and 32, ``D`` of 1 and 2,
+                             random ``M`` and ``THRESHOLD``, the enable clear in about a tenth of the stages)
+                             on a PS-16QAM link with pilots at ``P`` = 16, 5 % of the words invalid, in three
+                             segments between resets
 lock_p32             4,577   ``P`` = 32 at ``M`` of 0 to 3
 lock_p64             8,499   ``P`` = 64 at ``M`` = 0, then a spacing code of 3 with an ``M`` of 5 at the input
 ===================  ======  ===============================================================================
