@@ -40,12 +40,24 @@ module bmj_mimo_chk
     end
   end
 
+  // Sidebands without the place, which the unit writes
+  side_t in_side_kept;
+  side_t out_side_kept;
+
+  always_comb begin
+    in_side_kept           = in_side;
+    in_side_kept.grad_pos  = '0;
+    out_side_kept          = out_side;
+    out_side_kept.grad_pos = '0;
+  end
+
   // --------------------------------------------------------------------------
   // Latency and carrier return
   // --------------------------------------------------------------------------
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) warm_q >= 8'(LAT_MIMO) |-> out_side == $past(
-      in_side, LAT_MIMO
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm_q >= 8'(LAT_MIMO) |-> out_side_kept == $past(
+      in_side_kept, LAT_MIMO
   ));
 
   a_return_valid :
@@ -53,6 +65,24 @@ module bmj_mimo_chk
       warm_q >= 8'(WARM) |-> in_grad_valid == $past(
       out_side.valid, LAT_GRAD_RET
   ));
+
+  // --------------------------------------------------------------------------
+  // Places in the update period
+  // --------------------------------------------------------------------------
+  a_place_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm_q < 8'(LAT_MIMO) |-> out_side.grad_pos == '0);
+
+  a_place_after_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_restart |=> out_side.grad_pos == '0);
+
+  a_place_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctrl_restart |=> out_side.grad_pos == GRAD_POS_W'($past(
+      out_side.grad_pos
+  ) + $past(
+      out_side.valid
+  )));
 
   // --------------------------------------------------------------------------
   // Modes and updates

@@ -12,10 +12,10 @@ module bmj_mimo_grad_delay_chk
   import bmj_mimo_pkg::*;
 #(
     parameter int UPDATE_SYMBOLS = GRAD_SYMS,
-    parameter int WINDOW_ADDR_W  = 6,
-    parameter int WINDOW_LEAD    = 49,
+    parameter int WINDOW_ADDR_W  = 7,
+    parameter int WINDOW_LEAD    = 73,
     parameter int OUT_ADDR_W     = 6,
-    parameter int OUT_LEAD       = 39
+    parameter int OUT_LEAD       = 63
 ) (
     input logic                                     clk,
     input logic                                     rst_n,

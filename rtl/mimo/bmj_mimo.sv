@@ -32,6 +32,8 @@ module bmj_mimo
   localparam int REINIT_RESTART = LAT_MIMO - 1;
   localparam int STRIDE = SYMBOLS / UPDATE_SYMBOLS;
 
+  typedef logic [GRAD_POS_W-1:0] place_t;
+
   // A reduced width keeps whole filter slices, and its gradient symbols are
   // a subset of the returned ones
   if (SYMBOLS % SLICE_SYMS != 0) begin : g_bad_width
@@ -48,13 +50,58 @@ module bmj_mimo
     );
   end
 
+  if (UPD_WORDS != (1 << GRAD_POS_W)) begin : g_bad_period
+    $error("bmj_mimo: %0d words per update period need another place width", UPD_WORDS);
+  end
+
+  // --------------------------------------------------------------------------
+  // Places in the update period
+  // --------------------------------------------------------------------------
+  // A word takes the count of valid words that entered before it since reset
+  // or the last reinit, so an invalid word shows the place of the next valid
+  // one and the word that enters with a reinit takes place 0
+  place_t place_count_q;
+  place_t place_in;
+
+  assign place_in = in_reinit ? '0 : place_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_count_q <= '0;
+    end else if (in_reinit || in_side.valid) begin
+      place_count_q <= place_in + place_t'(in_side.valid);
+    end
+  end
+
+  // Window select copies, one per gradient symbol and polarization, beside
+  // the filter's word register. The copies are kept, or synthesis merges
+  // them into one select of 3,840 window bits.
+  (* keep *)place_t [UPDATE_SYMBOLS-1:0] place_x_s0;
+  (* keep *)place_t [UPDATE_SYMBOLS-1:0] place_y_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_x_s0 <= '0;
+      place_y_s0 <= '0;
+    end else begin
+      place_x_s0 <= {UPDATE_SYMBOLS{place_in}};
+      place_y_s0 <= {UPDATE_SYMBOLS{place_in}};
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Sideband and reinit delay
   // --------------------------------------------------------------------------
+  side_t                   side_in;
   logic [REINIT_RESTART:1] reinit_q;
   logic                    taps_load;
   logic                    taps_hold;
   logic                    period_restart;
+
+  always_comb begin
+    side_in          = in_side;
+    side_in.grad_pos = place_in;
+  end
 
   bmj_delay_ctl #(
       .WIDTH ($bits(side_t)),
@@ -62,7 +109,7 @@ module bmj_mimo
   ) u_side_delay (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_data (in_side),
+      .in_data (side_in),
       .out_data(out_side)
   );
 
@@ -93,6 +140,8 @@ module bmj_mimo
       .in_x        (in_x),
       .in_y        (in_y),
       .in_taps     (filter_taps),
+      .in_place_x  (place_x_s0),
+      .in_place_y  (place_y_s0),
       .out_x       (out_x),
       .out_y       (out_y),
       .out_window_x(filter_window_x),
@@ -125,10 +174,18 @@ module bmj_mimo
   cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] delay_window_x;
   cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] delay_window_y;
 
+  // Gradient symbol g of the word at place j is output g * STRIDE + j mod STRIDE
+  cpx_t [UPDATE_SYMBOLS-1:0][UPD_WORDS-1:0] choice_out_x;
+  cpx_t [UPDATE_SYMBOLS-1:0][UPD_WORDS-1:0] choice_out_y;
+
   always_comb begin
     for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
-      grad_out_x[g] = out_x[g*STRIDE];
-      grad_out_y[g] = out_y[g*STRIDE];
+      for (int place = 0; place < UPD_WORDS; place++) begin
+        choice_out_x[g][place] = out_x[g*STRIDE+place%STRIDE];
+        choice_out_y[g][place] = out_y[g*STRIDE+place%STRIDE];
+      end
+      grad_out_x[g] = choice_out_x[g][out_side.grad_pos];
+      grad_out_y[g] = choice_out_y[g][out_side.grad_pos];
     end
   end
 
@@ -163,6 +220,7 @@ module bmj_mimo
       .clk        (clk),
       .rst_n      (rst_n),
       .in_clear   (period_restart),
+      .in_radius  (cfg.mimo_cma_radius),
       .in_tag     (delay_tag),
       .in_out_x   (delay_out_x),
       .in_out_y   (delay_out_y),

@@ -9,8 +9,8 @@ module bmj_mimo_ctrl
 (
     input  logic      clk,
     input  logic      rst_n,
-    // Only the equalizer fields of the configuration and the valid and
-    // modulation of the sideband are read
+    // Only the equalizer fields of the configuration and the valid, place
+    // and modulation of the sideband are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ch_cfg_t   cfg,
     input  side_t     in_side,     // sideband of the word on the output port
@@ -20,10 +20,8 @@ module bmj_mimo_ctrl
     output eq_mode_e  out_mode
 );
 
-  localparam int COUNT_W = $clog2(UPD_WORDS);
   localparam int UPDATES_W = 16;
 
-  logic     [  COUNT_W-1:0] period_word_q;
   eq_mode_e                 mode_q;
   logic     [UPDATES_W-1:0] mode_updates_q;
 
@@ -37,7 +35,7 @@ module bmj_mimo_ctrl
   // --------------------------------------------------------------------------
   // Period boundary decisions
   // --------------------------------------------------------------------------
-  assign period_last  = in_side.valid && (period_word_q == COUNT_W'(UPD_WORDS - 1));
+  assign period_last  = in_side.valid && (in_side.grad_pos == GRAD_POS_W'(UPD_WORDS - 1));
   assign period_apply = !cfg.mimo_freeze;
 
   always_comb begin
@@ -76,19 +74,14 @@ module bmj_mimo_ctrl
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      period_word_q  <= '0;
       mode_q         <= EQ_CMA;
       mode_updates_q <= '0;
     end else if (in_restart) begin
-      period_word_q  <= '0;
       mode_q         <= EQ_CMA;
       mode_updates_q <= '0;
-    end else if (in_side.valid) begin
-      period_word_q <= period_last ? '0 : period_word_q + 1'b1;
-      if (period_last) begin
-        mode_q         <= mode_next;
-        mode_updates_q <= (mode_next != mode_q) ? '0 : updates_next;
-      end
+    end else if (period_last) begin
+      mode_q         <= mode_next;
+      mode_updates_q <= (mode_next != mode_q) ? '0 : updates_next;
     end
   end
 

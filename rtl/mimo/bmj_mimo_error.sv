@@ -12,6 +12,7 @@ module bmj_mimo_error
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           in_clear,
+    input  logic      [  RADIUS_IN_W-1:0]  in_radius,    // CMA radius of 16QAM, with in_grad
     input  grad_tag_t                      in_tag,       // two clocks ahead of in_grad
     input  cpx_t      [UPDATE_SYMBOLS-1:0] in_out_x,
     input  cpx_t      [UPDATE_SYMBOLS-1:0] in_out_y,
@@ -28,7 +29,7 @@ module bmj_mimo_error
   localparam int SYMS_BOTH = POLS * UPDATE_SYMBOLS;
   localparam int RETURN_STEP = GRAD_SYMS / UPDATE_SYMBOLS;
   localparam int SQUARE_W = PROD_W + 1;
-  localparam int RADIUS_W = MAG_W + 1;
+  localparam int RADIUS_W = RADIUS_IN_W + 2;
   localparam int ERROR_W = PROD_W + 2;
   localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
   localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
@@ -57,12 +58,13 @@ module bmj_mimo_error
 
   // CMA modulus in CMA, nearest 16QAM ring in RDE, unit radius for QPSK
   function automatic logic signed [RADIUS_W-1:0] radius_error(
-      input eq_mode_e mode, input mod_e modulation, input logic [MAG_W-1:0] magnitude);
+      input eq_mode_e mode, input mod_e modulation, input logic [RADIUS_IN_W-1:0] cma_radius,
+      input logic [MAG_W-1:0] magnitude);
     logic [RADIUS_W-1:0] radius;
     if (modulation == MOD_QPSK) begin
       radius = RADIUS_W'(R2_QPSK);
     end else if (mode == EQ_CMA) begin
-      radius = RADIUS_W'(R2_CMA_16QAM);
+      radius = RADIUS_W'(cma_radius);
     end else if (magnitude < MAG_W'(R2_EDGE_LOW)) begin
       radius = RADIUS_W'(R2_RING_INNER);
     end else if (magnitude < MAG_W'(R2_EDGE_HIGH)) begin
@@ -141,7 +143,8 @@ module bmj_mimo_error
 
   always_ff @(posedge clk) begin
     for (int n = 0; n < SYMS_BOTH; n++) begin
-      radius_error_s3[n] <= radius_error(tag_q[1].mode, tag_q[1].modulation, magnitude_s2[n]);
+      radius_error_s3[n] <= radius_error(tag_q[1].mode, tag_q[1].modulation, in_radius,
+                                         magnitude_s2[n]);
     end
   end
 

@@ -15,6 +15,10 @@ module bmj_mimo_filter
     input  cpx_t      [       SAMPLES-1:0]           in_x,
     input  cpx_t      [       SAMPLES-1:0]           in_y,
     input  tap_bank_t                                in_taps,
+    // Place of the word register's word in its update period, one copy for
+    // each gradient symbol
+    input  logic      [UPDATE_SYMBOLS-1:0][GRAD_POS_W-1:0] in_place_x,
+    input  logic      [UPDATE_SYMBOLS-1:0][GRAD_POS_W-1:0] in_place_y,
     output cpx_t      [       SYMBOLS-1:0]           out_x,
     output cpx_t      [       SYMBOLS-1:0]           out_y,
     output cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_x,
@@ -59,11 +63,24 @@ module bmj_mimo_filter
   assign window_x_s0 = {in_x[HEAD-1:0], center_x_s0, tail_x_s0};
   assign window_y_s0 = {in_y[HEAD-1:0], center_y_s0, tail_y_s0};
 
-  // Gradient windows leave beside the products
+  // Gradient windows leave beside the products. Gradient symbol g of the
+  // word at place j is output g * STRIDE + j mod STRIDE.
+  cpx_t [UPDATE_SYMBOLS-1:0][UPD_WORDS-1:0][TAPS-1:0] choice_x_s0;
+  cpx_t [UPDATE_SYMBOLS-1:0][UPD_WORDS-1:0][TAPS-1:0] choice_y_s0;
+
+  always_comb begin
+    for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
+      for (int place = 0; place < UPD_WORDS; place++) begin
+        choice_x_s0[g][place] = window_x_s0[2*(g*STRIDE+place%STRIDE)+:TAPS];
+        choice_y_s0[g][place] = window_y_s0[2*(g*STRIDE+place%STRIDE)+:TAPS];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int g = 0; g < UPDATE_SYMBOLS; g++) begin
-      out_window_x[g] <= window_x_s0[2*g*STRIDE+:TAPS];
-      out_window_y[g] <= window_y_s0[2*g*STRIDE+:TAPS];
+      out_window_x[g] <= choice_x_s0[g][in_place_x[g]];
+      out_window_y[g] <= choice_y_s0[g][in_place_y[g]];
     end
   end
 

@@ -44,11 +44,11 @@ module bmj_mimo_grad_delay
 
   // The window RAM is split into groups of register files, each with its own
   // copy of the pointers and read enable, because one register cannot drive
-  // the address pins of all the macros (60 at the full width) within the clock. The copies are kept,
-  // or synthesis merges them.
+  // the address pins of all the macros (120 at the full width, two banks of
+  // 60) within the clock. The copies are kept, or synthesis merges them.
   localparam int MACRO_W = 64;
-  localparam int GROUP_MACROS = 10;
-  localparam int GROUP_W = GROUP_MACROS * MACRO_W;
+  localparam int GROUP_COLUMNS = 10;  // macros side by side, each bank
+  localparam int GROUP_W = GROUP_COLUMNS * MACRO_W;
   localparam int WINDOW_GROUPS = (WINDOW_W + GROUP_W - 1) / GROUP_W;
 
   // Read pointers start one lead behind the write pointers

@@ -34,6 +34,7 @@ package bmj_mimo_pkg;
   localparam int COEF_FRAC = 14;  // sine and cosine, Q1.14
   localparam int PHASE_BITS = 12;  // table phase resolution
   localparam int RADIUS_FRAC = 12;  // squared radius, Q.12
+  localparam int RADIUS_IN_W = 16;  // CMA radius setting, Q.12
   localparam int MAG_W = 16;  // clamped |y|^2, Q4.12
   localparam int MAG_CLAMP = 32768;  // |y|^2 clamp, 8.0 in Q.12
 
@@ -52,7 +53,6 @@ package bmj_mimo_pkg;
   // Radii, squared and in Q.12
   // --------------------------------------------------------------------------
   localparam int R2_QPSK = 4096;  // QPSK modulus and every QPSK ring
-  localparam int R2_CMA_16QAM = 5407;  // E|s|^4 / E|s|^2 = 1.32
   localparam int R2_RING_INNER = 819;  // 0.2
   localparam int R2_RING_MIDDLE = 4096;  // 1.0
   localparam int R2_RING_OUTER = 7373;  // 1.8
