@@ -66,7 +66,8 @@ module bmj_foe
       .cfg_avg_log2(cfg.foe_avg_log2),
       .in_x        (est_x),
       .in_y        (est_y),
-      .in_valid    (in_side.valid),
+      .in_valid      (in_side.valid),
+      .in_ring_select(cfg.foe_ring_select && in_side.modulation == MOD_16QAM),
       .out_valid   (avg_valid),
       .out_re      (avg_re),
       .out_im      (avg_im)

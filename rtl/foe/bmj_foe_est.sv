@@ -14,6 +14,7 @@ module bmj_foe_est
     input  cpx_t        [ SYMS-1:0] in_x,
     input  cpx_t        [ SYMS-1:0] in_y,
     input  logic                    in_valid,
+    input  logic                    in_ring_select,  // 16QAM word, inner ring and corners only
     output logic                    out_valid,
     output logic signed [AVG_W-1:0] out_re,
     output logic signed [AVG_W-1:0] out_im
@@ -27,6 +28,7 @@ module bmj_foe_est
   localparam int PROD_W = 2 * SAMPLE_W;
   localparam int SQ_SHIFT = 12;
   localparam int QUAD_SHIFT = 13;
+  localparam int INNER_SHIFT = 8;
   localparam int CORR_SHIFT = 12;
   localparam int CORR_W = PROD_W + 1 - CORR_SHIFT;
   localparam int GROUP_W = CORR_W + 2;
@@ -39,14 +41,24 @@ module bmj_foe_est
   localparam logic signed [PROD_W:0] SQ_HALF_1 = (PROD_W + 1)'(1) <<< (SQ_SHIFT - 2);
   localparam logic signed [PROD_W:0] QD_HALF = (PROD_W + 1)'(1) <<< (QUAD_SHIFT - 1);
   localparam logic signed [PROD_W:0] QD_HALF_1 = (PROD_W + 1)'(1) <<< (QUAD_SHIFT - 2);
+  localparam logic signed [PROD_W:0] IN_HALF = (PROD_W + 1)'(1) <<< (INNER_SHIFT - 1);
+  localparam logic signed [PROD_W:0] IN_HALF_1 = (PROD_W + 1)'(1) <<< (INNER_SHIFT - 2);
   localparam logic signed [PROD_W:0] CR_HALF = (PROD_W + 1)'(1) <<< (CORR_SHIFT - 1);
   localparam int COUNT_W = 16;
+
+  // Ring edges of the radius-directed equalizer on re^2 + im^2, so that
+  // floor(power / 2^12) below 2145 is the inner ring and from 5615 a corner
+  localparam int POWER_W = PROD_W;
+  localparam logic [POWER_W-1:0] INNER_BELOW = POWER_W'(2145) << 12;
+  localparam logic [POWER_W-1:0] CORNER_FROM = POWER_W'(5615) << 12;
 
   // --------------------------------------------------------------------------
   // Subset
   // --------------------------------------------------------------------------
   cpx_t [POINTS-1:0] point_s1;
   logic [       9:0] valid_q;
+  logic              ring_s1;
+  logic              ring_s2;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < PAIRS; k++) begin
@@ -63,6 +75,11 @@ module bmj_foe_est
     end else begin
       valid_q <= {valid_q[8:0], in_valid};
     end
+  end
+
+  always_ff @(posedge clk) begin
+    ring_s1 <= in_ring_select;
+    ring_s2 <= ring_s1;
   end
 
   // --------------------------------------------------------------------------
@@ -103,10 +120,56 @@ module bmj_foe_est
       im_im_s4[p] <= square_s3[p].im * square_s3[p].im;
       re_im_s4[p] <= square_s3[p].re * square_s3[p].im;
 
-      quartic_s5[p].re <= saturate(
-          ((PROD_W + 1)'(re_re_s4[p]) - (PROD_W + 1)'(im_im_s4[p]) + QD_HALF) >>> QUAD_SHIFT
-      );
-      quartic_s5[p].im <= saturate(((PROD_W + 1)'(re_im_s4[p]) + QD_HALF_1) >>> (QUAD_SHIFT - 1));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ring classes and fourth power
+  // --------------------------------------------------------------------------
+  // Under ring select a middle-ring point gives zero and an inner point
+  // takes the shorter shift, so both rings weigh in the sum
+  logic                     inner_s3        [POINTS];
+  logic                     middle_s3       [POINTS];
+  logic                     inner_s4        [POINTS];
+  logic                     middle_s4       [POINTS];
+  logic signed [  PROD_W:0] quartic_re_sum  [POINTS];
+  logic signed [  PROD_W:0] quartic_im_sum  [POINTS];
+  logic        [POWER_W-1:0] power_s2       [POINTS];
+
+  always_comb begin
+    for (int p = 0; p < POINTS; p++) begin
+      power_s2[p] = unsigned'(re_re_s2[p]) + unsigned'(im_im_s2[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < POINTS; p++) begin
+      inner_s3[p]  <= ring_s2 && power_s2[p] < INNER_BELOW;
+      middle_s3[p] <= ring_s2 && power_s2[p] >= INNER_BELOW && power_s2[p] < CORNER_FROM;
+      inner_s4[p]  <= inner_s3[p];
+      middle_s4[p] <= middle_s3[p];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < POINTS; p++) begin
+      quartic_re_sum[p] = (PROD_W + 1)'(re_re_s4[p]) - (PROD_W + 1)'(im_im_s4[p])
+          + (inner_s4[p] ? IN_HALF : QD_HALF);
+      quartic_im_sum[p] = (PROD_W + 1)'(re_im_s4[p]) + (inner_s4[p] ? IN_HALF_1 : QD_HALF_1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < POINTS; p++) begin
+      if (middle_s4[p]) begin
+        quartic_s5[p] <= '0;
+      end else if (inner_s4[p]) begin
+        quartic_s5[p].re <= saturate(quartic_re_sum[p] >>> INNER_SHIFT);
+        quartic_s5[p].im <= saturate(quartic_im_sum[p] >>> (INNER_SHIFT - 1));
+      end else begin
+        quartic_s5[p].re <= saturate(quartic_re_sum[p] >>> QUAD_SHIFT);
+        quartic_s5[p].im <= saturate(quartic_im_sum[p] >>> (QUAD_SHIFT - 1));
+      end
     end
   end
 
