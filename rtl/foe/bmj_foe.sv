@@ -61,16 +61,16 @@ module bmj_foe
   bmj_foe_est #(
       .AVG_W(AVG_W)
   ) u_est (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_avg_log2(cfg.foe_avg_log2),
-      .in_x        (est_x),
-      .in_y        (est_y),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_avg_log2  (cfg.foe_avg_log2),
+      .in_x          (est_x),
+      .in_y          (est_y),
       .in_valid      (in_side.valid),
       .in_ring_select(cfg.foe_ring_select && in_side.modulation == MOD_16QAM),
-      .out_valid   (avg_valid),
-      .out_re      (avg_re),
-      .out_im      (avg_im)
+      .out_valid     (avg_valid),
+      .out_re        (avg_re),
+      .out_im        (avg_im)
   );
 
   bmj_cordic_vec #(

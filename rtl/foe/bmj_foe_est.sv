@@ -128,13 +128,13 @@ module bmj_foe_est
   // --------------------------------------------------------------------------
   // Under ring select a middle-ring point gives zero and an inner point
   // takes the shorter shift, so both rings weigh in the sum
-  logic                     inner_s3        [POINTS];
-  logic                     middle_s3       [POINTS];
-  logic                     inner_s4        [POINTS];
-  logic                     middle_s4       [POINTS];
-  logic signed [  PROD_W:0] quartic_re_sum  [POINTS];
-  logic signed [  PROD_W:0] quartic_im_sum  [POINTS];
-  logic        [POWER_W-1:0] power_s2       [POINTS];
+  logic                      inner_s3         [POINTS];
+  logic                      middle_s3        [POINTS];
+  logic                      inner_s4         [POINTS];
+  logic                      middle_s4        [POINTS];
+  logic signed [   PROD_W:0] quartic_re_sum_s4[POINTS];
+  logic signed [   PROD_W:0] quartic_im_sum_s4[POINTS];
+  logic        [POWER_W-1:0] power_s2         [POINTS];
 
   always_comb begin
     for (int p = 0; p < POINTS; p++) begin
@@ -153,9 +153,9 @@ module bmj_foe_est
 
   always_comb begin
     for (int p = 0; p < POINTS; p++) begin
-      quartic_re_sum[p] = (PROD_W + 1)'(re_re_s4[p]) - (PROD_W + 1)'(im_im_s4[p])
+      quartic_re_sum_s4[p] = (PROD_W + 1)'(re_re_s4[p]) - (PROD_W + 1)'(im_im_s4[p])
           + (inner_s4[p] ? IN_HALF : QD_HALF);
-      quartic_im_sum[p] = (PROD_W + 1)'(re_im_s4[p]) + (inner_s4[p] ? IN_HALF_1 : QD_HALF_1);
+      quartic_im_sum_s4[p] = (PROD_W + 1)'(re_im_s4[p]) + (inner_s4[p] ? IN_HALF_1 : QD_HALF_1);
     end
   end
 
@@ -164,11 +164,11 @@ module bmj_foe_est
       if (middle_s4[p]) begin
         quartic_s5[p] <= '0;
       end else if (inner_s4[p]) begin
-        quartic_s5[p].re <= saturate(quartic_re_sum[p] >>> INNER_SHIFT);
-        quartic_s5[p].im <= saturate(quartic_im_sum[p] >>> (INNER_SHIFT - 1));
+        quartic_s5[p].re <= saturate(quartic_re_sum_s4[p] >>> INNER_SHIFT);
+        quartic_s5[p].im <= saturate(quartic_im_sum_s4[p] >>> (INNER_SHIFT - 1));
       end else begin
-        quartic_s5[p].re <= saturate(quartic_re_sum[p] >>> QUAD_SHIFT);
-        quartic_s5[p].im <= saturate(quartic_im_sum[p] >>> (QUAD_SHIFT - 1));
+        quartic_s5[p].re <= saturate(quartic_re_sum_s4[p] >>> QUAD_SHIFT);
+        quartic_s5[p].im <= saturate(quartic_im_sum_s4[p] >>> (QUAD_SHIFT - 1));
       end
     end
   end

@@ -92,11 +92,11 @@ module bmj_mimo
   // --------------------------------------------------------------------------
   // Sideband and reinit delay
   // --------------------------------------------------------------------------
-  side_t                   side_in;
-  logic [REINIT_RESTART:1] reinit_q;
-  logic                    taps_load;
-  logic                    taps_hold;
-  logic                    period_restart;
+  side_t                    side_in;
+  logic  [REINIT_RESTART:1] reinit_q;
+  logic                     taps_load;
+  logic                     taps_hold;
+  logic                     period_restart;
 
   always_comb begin
     side_in          = in_side;
@@ -166,17 +166,17 @@ module bmj_mimo
   // --------------------------------------------------------------------------
   // Gradient delay
   // --------------------------------------------------------------------------
-  cpx_t      [UPDATE_SYMBOLS-1:0]           grad_out_x;
-  cpx_t      [UPDATE_SYMBOLS-1:0]           grad_out_y;
-  grad_tag_t                                delay_tag;
-  cpx_t      [UPDATE_SYMBOLS-1:0]           delay_out_x;
-  cpx_t      [UPDATE_SYMBOLS-1:0]           delay_out_y;
-  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] delay_window_x;
-  cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] delay_window_y;
+  cpx_t      [UPDATE_SYMBOLS-1:0]                grad_out_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0]                grad_out_y;
+  grad_tag_t                                     delay_tag;
+  cpx_t      [UPDATE_SYMBOLS-1:0]                delay_out_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0]                delay_out_y;
+  cpx_t      [UPDATE_SYMBOLS-1:0][     TAPS-1:0] delay_window_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0][     TAPS-1:0] delay_window_y;
 
   // Gradient symbol g of the word at place j is output g * STRIDE + j mod STRIDE
-  cpx_t [UPDATE_SYMBOLS-1:0][UPD_WORDS-1:0] choice_out_x;
-  cpx_t [UPDATE_SYMBOLS-1:0][UPD_WORDS-1:0] choice_out_y;
+  cpx_t      [UPDATE_SYMBOLS-1:0][UPD_WORDS-1:0] choice_out_x;
+  cpx_t      [UPDATE_SYMBOLS-1:0][UPD_WORDS-1:0] choice_out_y;
 
   always_comb begin
     for (int g = 0; g < UPDATE_SYMBOLS; g++) begin

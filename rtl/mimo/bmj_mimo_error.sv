@@ -12,7 +12,7 @@ module bmj_mimo_error
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           in_clear,
-    input  logic      [  RADIUS_IN_W-1:0]  in_radius,    // CMA radius of 16QAM, with in_grad
+    input  logic      [   RADIUS_IN_W-1:0] in_radius,    // CMA radius of 16QAM, with in_grad
     input  grad_tag_t                      in_tag,       // two clocks ahead of in_grad
     input  cpx_t      [UPDATE_SYMBOLS-1:0] in_out_x,
     input  cpx_t      [UPDATE_SYMBOLS-1:0] in_out_y,
@@ -143,8 +143,8 @@ module bmj_mimo_error
 
   always_ff @(posedge clk) begin
     for (int n = 0; n < SYMS_BOTH; n++) begin
-      radius_error_s3[n] <= radius_error(tag_q[1].mode, tag_q[1].modulation, in_radius,
-                                         magnitude_s2[n]);
+      radius_error_s3[n] <=
+          radius_error(tag_q[1].mode, tag_q[1].modulation, in_radius, magnitude_s2[n]);
     end
   end
 

@@ -11,18 +11,18 @@ module bmj_mimo_filter
     parameter  int UPDATE_SYMBOLS = GRAD_SYMS,
     localparam int SAMPLES        = 2 * SYMBOLS
 ) (
-    input  logic                                     clk,
-    input  cpx_t      [       SAMPLES-1:0]           in_x,
-    input  cpx_t      [       SAMPLES-1:0]           in_y,
-    input  tap_bank_t                                in_taps,
+    input  logic                                           clk,
+    input  cpx_t      [       SAMPLES-1:0]                 in_x,
+    input  cpx_t      [       SAMPLES-1:0]                 in_y,
+    input  tap_bank_t                                      in_taps,
     // Place of the word register's word in its update period, one copy for
     // each gradient symbol
     input  logic      [UPDATE_SYMBOLS-1:0][GRAD_POS_W-1:0] in_place_x,
     input  logic      [UPDATE_SYMBOLS-1:0][GRAD_POS_W-1:0] in_place_y,
-    output cpx_t      [       SYMBOLS-1:0]           out_x,
-    output cpx_t      [       SYMBOLS-1:0]           out_y,
-    output cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_x,
-    output cpx_t      [UPDATE_SYMBOLS-1:0][TAPS-1:0] out_window_y
+    output cpx_t      [       SYMBOLS-1:0]                 out_x,
+    output cpx_t      [       SYMBOLS-1:0]                 out_y,
+    output cpx_t      [UPDATE_SYMBOLS-1:0][      TAPS-1:0] out_window_x,
+    output cpx_t      [UPDATE_SYMBOLS-1:0][      TAPS-1:0] out_window_y
 );
 
   localparam int TAIL = TAP_CENTER;  // samples of the word before
