@@ -63,7 +63,8 @@ Port            Dir    Type                                Meaning
 ==============  =====  ==================================  ===========================================
 ``clk``         in     ``logic``                           Clock
 ``rst_n``       in     ``logic``                           Channel reset, active low
-``cfg``         in     ``ch_cfg_t``                        Reads ``foe_en`` and ``foe_avg_log2``
+``cfg``         in     ``ch_cfg_t``                        Reads ``foe_en``, ``foe_avg_log2`` and
+                                                           ``foe_ring_select``
 ``in_x``        in     ``cpx_t [63:0]``                    X symbols from the MIMO
 ``in_y``        in     ``cpx_t [63:0]``                    Y symbols from the MIMO
 ``in_side``     in     ``side_t``                          Sideband of the input word
@@ -107,6 +108,91 @@ First input word derotated with the new step               38
 =========================================================  =======
 
 ``out_step`` is ``round(step / 2^8)``, turns scaled by 2^16, signed. It is zero after reset.
+
+Ring select
+-----------
+
+Probabilistic shaping sends the inner points of 16QAM more often, and the middle ring, whose
+fourth powers point the other way from those of the diagonals, then cancels much of the
+fourth-power tone. At 3.2 bits per symbol ``|E[s^4]| / E[|s|^2]^2`` is 0.15, against 0.68 for
+uniform 16QAM. With ``cfg.foe_ring_select`` set, only the symbols of the inner ring and the
+corners, which lie on the diagonals, enter the estimate.
+
+Ring select acts on the words whose ``side.modulation`` is 16QAM, and the setting is read in the
+clock in which the word is at ``in_x``. QPSK words are estimated as in section Estimator whatever
+the setting, because all their points lie on the middle ring. Each symbol of a 16QAM word is
+classed by its power ``pw = floor((re^2 + im^2) / 2^12)``, where a unit-power point is 4096,
+against the ring edges of the equalizer's radius-directed mode.
+
+* Below 2145 the symbol is on the inner ring. Its fourth power is formed as in section Estimator,
+  but the last step shifts by 2^8 instead of 2^13, with the same rounding and saturation, so
+  ``z4 = ((re2^2 - im2^2) / 2^8, 2 * re2 * im2 / 2^8)``.
+* From 5615 the symbol is a corner, and its fourth power is that of section Estimator.
+* Otherwise the symbol is on the middle ring and ``z4`` is zero.
+
+A pair with a middle-ring symbol therefore adds nothing. The smaller shift brings an inner point
+to 2,620 against 6,637 for a corner, so both rings weigh in, and it keeps the inner points clear
+of the rounding of ``z4`` and ``c``, which a larger shift of the corners would lose. An inner
+symbol stays below 17,973 up to the ring edge and does not saturate. Relative to the inner ring
+the corners weigh 2^-5. The angle, the step, the capture range, the derotator and the timing
+table of section Estimator are unchanged, because the classes are formed beside the squarings.
+
+The classes are right only while the equalizer puts the symbols on the grid, so the residuals
+below hold from the first whole averaging period in decision-directed mode. In the channel
+model's runs of shaped 16QAM at 18 dB and ``AVG_LOG2`` = 10, the estimate was off by up to
+3.3 GHz before that mode and by at most 22 MHz from its second period in it.
+
+The following table gives the rms residual frequency offset, the error of ``step`` times the
+symbol rate, on PS-16QAM at 3.2 bits per symbol with a pilot every 64 symbols. It was computed by
+``dv/model/pilot_figures.py`` (section residual) from the fixed-point forms above, with the
+statistics of 4,000,000 symbol pairs and no laser phase noise. The same script's section check
+runs 300 whole averaging periods at 10 dB and ``AVG_LOG2`` = 6 and gives 110.1 MHz against the
+108.9 MHz that the statistics of another draw predict.
+
+======  ======  ===========  ===========  ===========  ===========
+Es/N0   Mode    AVG_LOG2 6   AVG_LOG2 8   AVG_LOG2 10  AVG_LOG2 12
+======  ======  ===========  ===========  ===========  ===========
+10 dB   Blind   2,670 MHz    1,335 MHz    668 MHz      334 MHz
+10 dB   Ring    108.5 MHz    54.3 MHz     27.1 MHz     13.6 MHz
+14 dB   Blind   1,968 MHz    984 MHz      492 MHz      246 MHz
+14 dB   Ring    35.1 MHz     17.5 MHz     8.8 MHz      4.4 MHz
+18 dB   Blind   1,681 MHz    841 MHz      420 MHz      210 MHz
+18 dB   Ring    18.5 MHz     9.3 MHz      4.6 MHz      2.3 MHz
+======  ======  ===========  ===========  ===========  ===========
+
+The pilot unit asks for a residual within ``Rs / (4 K)`` (Pilot-aided carrier recovery unit,
+section Frequency offset), where the window span ``K = max(M + 1, 2) * P`` is 32, 64 or 128
+symbols, which gives 167, 83 and 42 MHz. The residual meets that bound with four standard
+deviations to spare when ``AVG_LOG2`` is at least the value in the following table, from the same
+script, with a pilot every 64 symbols in the stream. A span between the columns takes the next
+larger column, and "None" means that even ``AVG_LOG2`` = 15 does not reach the bound. Ring
+select does not act on QPSK, so QPSK has one set of values.
+
+=======  ======  ========  ========  =========  ========  ========  =========
+Entropy  Es/N0   Blind 32  Blind 64  Blind 128  Ring 32   Ring 64   Ring 128
+=======  ======  ========  ========  =========  ========  ========  =========
+3.2      10 dB   None      None      None       9         11        13
+3.2      14 dB   None      None      None       6         8         10
+3.2      18 dB   None      None      None       4         6         8
+3.6      10 dB   15        None      None       11        13        15
+3.6      14 dB   14        None      None       7         9         11
+3.6      18 dB   14        None      None       5         7         9
+4.0      10 dB   10        12        14         10        12        14
+4.0      14 dB   9         11        13         8         10        12
+4.0      18 dB   8         10        12         6         8         10
+QPSK     10 dB   6         8         10         6         8         10
+QPSK     14 dB   3         5         7          3         5         7
+QPSK     18 dB   2         4         6          2         4         6
+=======  ======  ========  ========  =========  ========  ========  =========
+
+Shaped 16QAM therefore needs ring select, and the reset ``AVG_LOG2`` of 6 is enough only where
+the table gives 6 or less. On uniform 16QAM ring select is worse than the blind estimate at 10 dB
+(172.6 against 146.3 MHz at ``AVG_LOG2`` = 6) and better at 18 dB (30.6 against 73.4 MHz). A
+longer average also follows a drifting offset more slowly. A weight of 2^-6 for the corners gives
+about the same residual at 3.2 bits and a larger one at 3.6 and 4 bits below 18 dB (same script,
+section weights).
+
+The unit tests of section Verification were written before ring select and do not set it.
 
 Derotator
 ---------

@@ -7,10 +7,11 @@ MIMO equalizer
 The equalizer (``bmj_mimo``) is a T/2-spaced 2x2 butterfly with 15 complex taps on each of the
 four paths xx, xy, yx and yy, where the first letter names the output polarization and the second
 the input. Each clock it takes 128 samples per polarization and delivers 64 symbols per
-polarization at the symbol scale ``SYM_UNIT``. The taps are adapted by block updates. A fixed
-subset of the symbols of every word is held, together with its input window, until carrier
-recovery returns the decision and phase for it. Their gradients are summed over an update period
-and the new taps are written at a fixed delay, the same in every error mode.
+polarization at the symbol scale ``SYM_UNIT``. The taps are adapted by block updates. Four
+symbols of every word, at positions that advance by one from word to word, are held together with
+their input windows until carrier recovery returns the decision and phase for them. Their
+gradients are summed over an update period and the new taps are written at a fixed delay, the same
+in every error mode.
 
 The unit is split into the submodules below.
 
@@ -33,17 +34,22 @@ its outputs, so synthesis can take one slice alone and time the filter with its 
 Every stage holds one multiply or at most two adder levels and every product is registered. The
 latency of 6 clocks is the input word register, the product stage, three adder stages and the
 rounding stage. The first six samples of the next word are taken straight from the input port, which
-the Farrow interpolator drives from a register, so no word waits for its successor.
+the Farrow interpolator drives from a register, so no word waits for its successor. The gradient
+windows are selected from the same sample window by the place of the word in its update period
+(section 5.1), which a register beside the word register holds in one copy for each gradient
+symbol and polarization, so no select drives the whole 3,840 bits of windows.
 
-The gradient delay keeps its windows (52 words of 3,840 bits) and its gradient symbols (42 words of
-256 bits) in two circular buffers behind the 1R1W RAM wrapper, each 64 words deep, with registered
-write and read data. Their tags stay in flops. Both buffers are read on every clock from the second
+The gradient delay keeps its windows (76 words of 3,840 bits) and its gradient symbols (66 words of
+256 bits) in two circular buffers behind the 1R1W RAM wrapper, with registered write and read data.
+The window buffer is 128 words deep. The symbol buffer needs 63 words ahead of its read stages and
+is 64 words deep. Their tags stay in flops. Both buffers are read on every clock from the second
 clock after reset, so their wrappers are built without the output hold register.
-The window buffer is split into six wrappers of 640 bits, ten register-file macros each, and every
-wrapper has its own copy of the write and read pointers and the read enable. One pointer register
-would otherwise drive the address pins of 60 macros, which misses the clock. Both buffers scale
-with the gradient symbols, so one gradient symbol a clock keeps 960 bits of windows in a wrapper
-of 640 bits and one of 320 bits, and 64 bits of symbols.
+The window buffer is split into six wrappers of 640 bits, each with two banks of ten register-file
+macros (20 macros, 120 in all), and every wrapper has its own copy of the write and read pointers
+and the read enable. One pointer register would otherwise drive the address pins of 120 macros,
+which misses the clock. Both buffers scale with the gradient symbols, so one gradient symbol a
+clock keeps 960 bits of windows in a wrapper of 640 bits and one of 320 bits, and 64 bits of
+symbols.
 
 2. Ports
 --------
@@ -62,15 +68,18 @@ Port             Dir    Type                    Description
 ``in_side``      in     ``side_t``              Word sideband (valid, modulation)
 ``out_x``        out    ``cpx_t [63:0]``        X symbols, ``SYM_UNIT`` scale
 ``out_y``        out    ``cpx_t [63:0]``        Y symbols
-``out_side``     out    ``side_t``              ``in_side`` delayed by ``LAT_MIMO``
+``out_side``     out    ``side_t``              ``in_side`` delayed, ``grad_pos`` written
 ``in_grad``      in     ``grad_ret_t``          Decisions and phases of the gradient symbols
 ``out_mode``     out    ``eq_mode_e``           Error mode of the word on ``out_x``/``out_y``
 ``out_updates``  out    logic [15:0]            Updates in effect on the current output word
 ================ ====== ======================= ==================================================
 
 ``out_side`` and the data leave exactly ``LAT_MIMO`` = 6 clocks after ``in_side`` and the data
-that entered with it. ``in_grad`` for the word that left at clock t is sampled at clock
-t + ``LAT_GRAD_RET`` (t + 44). Its ``valid`` must equal the ``out_side.valid`` of that word.
+that entered with it. Every field of ``out_side`` is that of ``in_side`` except ``grad_pos``, which
+the equalizer writes with the place of the word (section 5.1). The value of ``in_side.grad_pos``
+is not read. ``in_grad`` for the word that left at clock t is sampled at clock
+t + ``LAT_GRAD_RET`` (t + 68). Its ``valid`` must equal the ``out_side.valid`` of that word, and
+its entries must belong to the gradient symbols that ``out_side.grad_pos`` of that word names.
 
 The width is set by the parameters below. The shipped builds use their defaults.
 
@@ -84,10 +93,10 @@ Parameter              Default            Description
                                           products.
 ====================== ================== ==========================================================
 
-The gradient symbols of a word are the outputs u x ``SYMBOLS`` / ``UPDATE_SYMBOLS``, for u = 0 to
-``UPDATE_SYMBOLS`` - 1. ``in_grad`` keeps its four entries at every width, and the unit reads the
-entries u x 4 / ``UPDATE_SYMBOLS`` of it, which carrier recovery fills for the same symbols. The
-other entries are not read.
+With ``T`` = ``SYMBOLS`` / ``UPDATE_SYMBOLS``, the gradient symbols of the word at place j are the
+outputs u x ``T`` + (j mod ``T``), for u = 0 to ``UPDATE_SYMBOLS`` - 1. ``in_grad`` keeps its four
+entries at every width, and the unit reads the entries u x 4 / ``UPDATE_SYMBOLS`` of it, which
+carrier recovery must fill for the same symbols. The other entries are not read.
 
 A reduced width serves to lay the unit out. At 4 symbols a clock it keeps the control path, the
 word history and one whole filter slice. The filter cannot go below one slice, because every
@@ -118,6 +127,7 @@ Tap register          29+29    Q4.25, the filter uses its top 16 bits (truncatio
 Centre spike          16       11,585 (2.8284, the gain from 1,448 rms to 4,096)
 Error e               16+16    Symbol scale, saturated
 Gradient sum S        40+40    Integer, e times input sample
+CMA radius            16       Unsigned Q.12, ``cfg.mimo_cma_radius``
 Sine and cosine       16       Q1.14, quarter-wave table, 12-bit phase
 ===================== ======== ========================================================
 
@@ -144,11 +154,21 @@ reset and after a reinit.
 ~~~~~~~~~~~
 
 Valid output words are counted in update periods of U = 16 words from reset or a reinit. Invalid
-words are not counted and contribute nothing. The gradient symbols of a word are its outputs
-g * ``GRAD_STRIDE`` (0, 16, 32, 48) on both polarizations, with their input windows
-s_p[2i + k - 7]. A reduced width takes the subset of section 2. The configuration fields of the
-update (freeze, step, force, limits) are read on the clock at which the last word of the period
-is on the output port (t_last).
+words are not counted and contribute nothing. The place j of a word (0 to 15) is the number of
+valid words that entered the equalizer before it since reset or the last reinit, modulo 16. The
+word that enters with a reinit has place 0, and an invalid word has the place that the next valid
+word takes, unless a reinit comes first. A period ends with its valid word at place 15. The
+equalizer writes j into ``grad_pos`` of the output sideband, so carrier recovery can return the
+decisions of the same symbols.
+
+The gradient symbols of the word at place j are its outputs 16 g + j (g = 0 to 3) on both
+polarizations, with their input windows s_p[2 (16 g + j) + k - 7]. Over a period every position of
+the word is used once, so symbols at a fixed position of every word, such as pilots every ``P``
+symbols, make up exactly their own share of the gradient symbols wherever they sit. With fixed
+gradient symbols, pilots at a position that is a multiple of 16 would be half of them at ``P`` = 32
+and all of them at ``P`` = 16. A reduced width takes the subset of section 2. The configuration
+fields of the update (freeze, step, force, limits) are read on the clock at which the last word of
+the period is on the output port (t_last).
 
 5.2 Errors
 ~~~~~~~~~~
@@ -159,7 +179,7 @@ modulation of the word (``side.modulation``).
 =========== ============================================================================
 Mode        Error
 =========== ============================================================================
-CMA         e = y (R2 - P), R2 = 1.0 for QPSK and 1.32 for 16QAM
+CMA         e = y (R2 - P), R2 = 1.0 for QPSK and ``cfg.mimo_cma_radius`` for 16QAM
 RDE         e = y (R2 - P), R2 the nearest 16QAM ring, or 1.0 for QPSK words
 DD          e = d exp(+j theta) - y, with d and theta of the same symbol from ``in_grad``
 =========== ============================================================================
@@ -169,10 +189,12 @@ Here P = min(\|y\|^2 / 4096^2, 8). The 16QAM rings are R2 = 0.2, 1.0 and 1.8, ch
 
 The fixed-point forms are exact and are these:
 
-* P in Q.12 is min(floor((y_re^2 + y_im^2) / 2^12), 32768). R2 in Q.12 is 4096 (QPSK), 5407
-  (CMA 16QAM), and 819, 4096 or 7373 for the rings, with the ring edges at 2145 and 5615
-  (P below the edge selects the inner ring). q = R2 - P, and
+* P in Q.12 is min(floor((y_re^2 + y_im^2) / 2^12), 32768). R2 in Q.12 is 4096 (QPSK),
+  ``cfg.mimo_cma_radius`` (CMA 16QAM, 0 to 65535), and 819, 4096 or 7373 for the rings, with the
+  ring edges at 2145 and 5615 (P below the edge selects the inner ring). q = R2 - P exactly, and
   e = sat16(floor((y * q + 2^11) / 2^12)) for each component.
+* ``cfg.mimo_cma_radius`` is read in the clock in which the word's return is sampled at
+  ``in_grad``.
 * The phase index is floor((theta + 8) / 16) mod 4096. Cosine and sine come from the quarter-wave
   table round(2^14 cos(2 pi a / 4096)) and round(2^14 sin(2 pi a / 4096)), a = 0 to 1023, folded
   by the top two index bits. The target is sat16(floor((d * (cos + j sin) + 2^13) / 2^14)) per
@@ -183,7 +205,7 @@ The fixed-point forms are exact and are these:
 
 For each path op and tap k the period sum is
 
-    S_op[k] = sum over the words of the period and g = 0..3 of e_o[g] * conj(s_p[32g + k - 7])
+    S_op[k] = sum over the words j of the period and g = 0..3 of e_o[g] * conj(s_p[32 g + 2 j + k - 7])
 
 and the update is h <- h + 2^-(mu + 25) S_op[k], where mu is ``cfg.mimo_mu_cma``,
 ``mimo_mu_rde`` or ``mimo_mu_dd`` for the mode of the period. On the 29-bit tap registers this is
@@ -193,12 +215,45 @@ about 2^-(mu+4) per gradient symbol.
 5.4 Update delay
 ~~~~~~~~~~~~~~~~
 
-The new taps are first used by the output word that leaves D_UPD = 60 clocks after the last word
-of the period left (t_last + 60), and ``out_updates`` counts the update from that word on.
-D_UPD is one build constant for all three modes, because the CMA and RDE errors are formed in the
-same pipeline slot as the DD error. It is the return latency (44), ten update stages, the tap
-write and the five filter stages behind the taps. With U = 16 an update is one period old plus
-about 3.75 periods of delay when it lands.
+The new taps are first used by the output word that leaves D_UPD = 84 clocks after the last word
+of the period left (t_last + 84), and ``out_updates`` counts the update from that word on. The tap
+registers change at t_last + 79. D_UPD is one build constant for all three modes, because the CMA
+and RDE errors are formed in the same pipeline slot as the DD error. It is the return latency
+(68, which includes the 24 clocks of the pilot unit), ten update stages, the tap write and the
+five filter stages behind the taps. With U = 16 an update is one period old plus about 5.25
+periods of delay when it lands.
+
+5.5 CMA radius
+~~~~~~~~~~~~~~
+
+The constant modulus of a probabilistically shaped signal differs from that of uniform 16QAM, and
+pilots on the corners raise it, so the CMA radius of 16QAM words is a setting (``CMA_RADIUS``).
+Its reset value of 5407 is the radius of uniform 16QAM. QPSK words keep 4096, pilots included,
+because every QPSK point and every pilot of a QPSK signal has the same modulus. The rings of the
+radius-directed mode are fixed, because shaping keeps the 16QAM grid.
+
+The radius that makes the equalizer settle with the grid at the symbol scale is
+R2 = E[\|s\|^4] / E[\|s\|^2] over the transmitted stream, data and pilots, with s on the uniform
+16QAM grid of unit mean power. The data follow Maxwell-Boltzmann weights proportional to
+exp(-nu * 10 * \|s\|^2) for the entropy in bits per symbol, and a 1 / ``P`` share of the symbols
+are corner pilots with \|s\|^2 = 1.8. The following table gives the setting round(4096 * R2),
+computed by ``dv/model/pilot_tables.py`` (section shaping).
+
+=======  ======  ===========  ========  ========  ========
+Entropy  nu      No pilots    P = 16    P = 32    P = 64
+=======  ======  ===========  ========  ========  ========
+3.2      0.2207  3285         4171      3767      3537
+3.3      0.2012  3472         4270      3903      3697
+3.4      0.1818  3660         4375      4044      3859
+3.5      0.1623  3851         4488      4191      4027
+3.6      0.1420  4050         4612      4348      4204
+3.7      0.1205  4261         4751      4519      4394
+3.8      0.0965  4496         4914      4715      4608
+3.9      0.0670  4783         5124      4960      4873
+4.0      0       5407         5617      5515      5461
+=======  ======  ===========  ========  ========  ========
+
+At 4 bits the signal is uniform 16QAM, and the reset value is the entry without pilots.
 
 6. Mode sequencing
 ------------------
@@ -219,7 +274,35 @@ applied at the end of a period, the first period after a reinit is always CMA an
 behaves as 1. Releasing the force continues the sequence from the forced mode and its count.
 
 A frozen period (``cfg.mimo_freeze`` set at t_last) writes no taps and does not count, so taps
-hold from t_last + 60 of the first frozen period. Updates of earlier periods still land.
+hold from t_last + 84 of the first frozen period. Updates of earlier periods still land.
+
+6.1 Start on shaped 16QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Blind CMA separates the polarizations by the constant-modulus cost, which weakens as the signal
+approaches a Gaussian one. The normalized kurtosis E[\|s\|^4] / E[\|s\|^2]^2 is 1.32 for uniform
+16QAM, 1.68 at 3.6 bits and 1.85 at 3.2 bits, against 2 for a Gaussian signal. On some rotations
+CMA then leaves both outputs mixed, and the decision-directed mode cannot recover them. The
+following table gives the SNR over words 4,000 to 5,990 of 16QAM at Es/N0 = 18 dB with eight
+random rotations (seeds 2101 to 2108), the CMA radius of the symbols that CMA sees, ring select in
+the frequency-offset unit and ``AVG_LOG2`` = 10, computed by ``dv/model/pilot_figures.py``
+(section equalizer). A dash marks outputs that are not separated or an SNR below 10 dB.
+
+=======  ============  =====  =====  =====  =====  =====  =====  =====  =====
+Entropy  Start         2101   2102   2103   2104   2105   2106   2107   2108
+=======  ============  =====  =====  =====  =====  =====  =====  =====  =====
+3.2      Shaped        -      16.48  16.63  -      16.33  16.41  -      16.55
+3.6      Shaped        -      16.92  16.96  14.44  16.97  16.95  16.89  16.91
+4.0      Uniform       17.32  17.32  17.37  17.38  17.36  17.33  17.34  17.35
+3.2      Uniform to    14.74  14.75  14.75  14.80  14.77  14.77  14.78  14.74
+         word 3,000
+=======  ============  =====  =====  =====  =====  =====  =====  =====  =====
+
+The blind start of the equalizer is therefore specified for QPSK and uniform 16QAM only. A link
+with shaped 16QAM starts with uniform 16QAM and shapes its symbols once ``STATUS.MIMO_MODE`` reads
+decision directed, which the last row does at word 3,000. The decision-directed mode then follows
+the shaped signal on every rotation of the table. Pilots do not help here, because the pilot unit
+needs separated outputs to find them.
 
 7. Polarization guard
 ---------------------
@@ -239,7 +322,7 @@ row. Y therefore starts from the polarization orthogonal to X. Negation saturate
 ``in_reinit`` asserted for one clock at clock r acts on the input word that enters at r. The
 output word that leaves at r + 6 is the first built with centre spikes, ``out_mode`` is CMA and
 ``out_updates`` is 0 from that clock, and the period count restarts with the first valid word
-that leaves at r + 6 or later. Every update of a period whose last word left before r + 6 that
+that leaves at r + 6 or later. The word that enters at r has place 0. Every update of a period whose last word left before r + 6 that
 has not taken effect by r + 6 is dropped, and so is the partial period. A reinit during the 6
 clocks after another one simply restarts from the later one.
 
@@ -250,6 +333,12 @@ clocks after a reset ends, whatever the length of the reset.
 
 9. Verification
 ---------------
+
+The results of this section were measured before the places of section 5.1, the CMA radius
+setting of section 5.5 and the return latency of 68 clocks, on a design with fixed gradient
+symbols and a return at 44 clocks. The testbench and model described here are of that design.
+On the present design the testbench stops at its first check of ``out_side``, which does not
+expect ``grad_pos``, so none of the scenarios below has been run on it.
 
 The unit testbench (``dv/unit/mimo``) drives the design in Verilator from stimulus files and
 a behavioural carrier return that answers every valid output word, 44 clocks later, with the
