@@ -7,7 +7,9 @@ rtl/foe/bmj_foe_tables_pkg.sv
 rtl/est/bmj_est_pkg.sv
 rtl/dbp/bmj_dbp_pkg.sv
 rtl/top/bmj_build_pkg.sv
+rtl/regs/bmj_apb_regs_pkg.sv
 rtl/regs/bmj_apb_regs_counter.sv
+rtl/regs/bmj_apb_regs_shadow.sv
 rtl/regs/bmj_apb_regs_page.sv
 rtl/regs/bmj_apb_regs.sv
 rtl/common/bmj_delay.sv

@@ -45,7 +45,7 @@ module bmj_apb_regs #(
   localparam int LOG2_POINTS = $clog2(FFT_POINTS);
   localparam int IRQ_STRIDE = 8;
   localparam int IRQ_EVENTS = 8;
-  localparam int IRQ2_EVENTS = 1;
+  localparam int IRQ2_EVENTS = 3;
 
   // ----------------------------------------------------------------------------
   // Global page

@@ -3,7 +3,9 @@
 // Channel register page, shadow and active sets
 // ============================================================================
 
-module bmj_apb_regs_page #(
+module bmj_apb_regs_page
+  import bmj_apb_regs_pkg::*;
+#(
     parameter int LOG2_POINTS = 10,
     parameter int DISP_MAX    = 50000
 ) (
@@ -43,70 +45,22 @@ module bmj_apb_regs_page #(
   import bmj_pkg::SAT_CNT_W;
   import bmj_pkg::DBP_XI_W;
   import bmj_pkg::DBP_TAP_W;
+  import bmj_pkg::PILOT_SEQ_W;
   import bmj_pkg::ch_cfg_t;
   import bmj_pkg::cfg_reset;
-  import bmj_pkg::mod_e;
-  import bmj_pkg::eq_mode_e;
 
   localparam int DATA_W = 32;
   localparam int STRB_W = DATA_W / 8;
-  localparam int OFFSET_W = 8;
-  localparam int NUM_COUNTERS = 8;
+  localparam int NUM_COUNTERS = 10;
   localparam int COUNT_INDEX_W = 3;
   localparam int INC_W = SAT_CNT_W;
+  localparam int SEQ_INDEX_W = $clog2(2 * PILOT_SEQ_W / DATA_W);
   localparam int IRQ_EVENTS = 8;
 
   localparam ch_cfg_t CFG_RESET = cfg_reset(LOG2_POINTS);
 
   localparam logic signed [DISP_W-1:0] DISP_HIGH = DISP_W'(DISP_MAX);
   localparam logic signed [DISP_W-1:0] DISP_LOW = DISP_W'(-DISP_MAX);
-
-  // ----------------------------------------------------------------------------
-  // Register offsets
-  // ----------------------------------------------------------------------------
-  localparam logic [OFFSET_W-1:0] OFS_CTRL = 8'h00;
-  localparam logic [OFFSET_W-1:0] OFS_CMD = 8'h04;
-  localparam logic [OFFSET_W-1:0] OFS_DISP = 8'h08;
-  localparam logic [OFFSET_W-1:0] OFS_MODE = 8'h0C;
-  localparam logic [OFFSET_W-1:0] OFS_DESKEW = 8'h10;
-  localparam logic [OFFSET_W-1:0] OFS_ADC_LOOP = 8'h14;
-  localparam logic [OFFSET_W-1:0] OFS_GAIN_TARGET = 8'h18;
-  localparam logic [OFFSET_W-1:0] OFS_FFT_SCALE = 8'h1C;
-  localparam logic [OFFSET_W-1:0] OFS_TED_CTRL = 8'h20;
-  localparam logic [OFFSET_W-1:0] OFS_FARROW_CTRL = 8'h24;
-  localparam logic [OFFSET_W-1:0] OFS_MIMO_CTRL = 8'h28;
-  localparam logic [OFFSET_W-1:0] OFS_MIMO_UPDATES = 8'h2C;
-  localparam logic [OFFSET_W-1:0] OFS_FOE_CTRL = 8'h30;
-  localparam logic [OFFSET_W-1:0] OFS_BPS_CTRL = 8'h34;
-  localparam logic [OFFSET_W-1:0] OFS_FEC_SCALE = 8'h38;
-  localparam logic [OFFSET_W-1:0] OFS_CD_BAND = 8'h3C;
-  localparam logic [OFFSET_W-1:0] OFS_STATUS = 8'h40;
-  localparam logic [OFFSET_W-1:0] OFS_DISP_ACTIVE = 8'h44;
-  localparam logic [OFFSET_W-1:0] OFS_TED_TAU = 8'h48;
-  localparam logic [OFFSET_W-1:0] OFS_SYNTH = 8'h4C;
-  localparam logic [OFFSET_W-1:0] OFS_FOE_STEP = 8'h50;
-  localparam logic [OFFSET_W-1:0] OFS_MIMO_COUNT = 8'h54;
-  localparam logic [OFFSET_W-1:0] OFS_BANK_SWAPS = 8'h60;
-  localparam logic [OFFSET_W-1:0] OFS_FFT_OVF = 8'h64;
-  localparam logic [OFFSET_W-1:0] OFS_IFFT_OVF = 8'h68;
-  localparam logic [OFFSET_W-1:0] OFS_FARROW_CLAMPS = 8'h6C;
-  localparam logic [OFFSET_W-1:0] OFS_WORDS_INVALID = 8'h70;
-  localparam logic [OFFSET_W-1:0] OFS_CYCLE_SLIPS = 8'h74;
-  localparam logic [OFFSET_W-1:0] OFS_FEC_SATS = 8'h78;
-  localparam logic [OFFSET_W-1:0] OFS_DBP_SATS = 8'h7C;
-  localparam logic [OFFSET_W-1:0] OFS_EST_STATUS = 8'h80;
-  localparam logic [OFFSET_W-1:0] OFS_EST_DISP = 8'h84;
-  localparam logic [OFFSET_W-1:0] OFS_EST_COST = 8'h88;
-  localparam logic [OFFSET_W-1:0] OFS_EST_FREQ = 8'h8C;
-  localparam logic [OFFSET_W-1:0] OFS_EST_CYCLES = 8'h90;
-  localparam logic [OFFSET_W-1:0] OFS_EST_OVF = 8'h94;
-  localparam logic [OFFSET_W-1:0] OFS_DBP_CTRL = 8'h98;
-  localparam logic [OFFSET_W-1:0] OFS_DBP_XI = 8'h9C;
-  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP01 = 8'hA0;
-  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP23 = 8'hA4;
-  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP45 = 8'hA8;
-  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP67 = 8'hAC;
-  localparam logic [OFFSET_W-1:0] OFS_DBP_TAP8 = 8'hB0;
 
   // Command bits
   localparam int CMD_APPLY = 0;
@@ -133,46 +87,48 @@ module bmj_apb_regs_page #(
   localparam int CNT_CYCLE_SLIPS = 5;
   localparam int CNT_FEC_SATS = 6;
   localparam int CNT_DBP_SATS = 7;
+  localparam int CNT_PILOT_ERRORS = 8;
+  localparam int CNT_LOCK_LOSSES = 9;
 
   // ----------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------
-  logic                                      ctrl_reset_soft_q;
-  logic signed [      DISP_W-1:0]            disp_value_q;
-  ch_cfg_t                                   shadow_cfg_q;
-  ch_cfg_t                                   shadow_cfg_next;
-  ch_cfg_t                                   pending_cfg_q;
-  logic                                      pending_valid_q;
-  ch_cfg_t                                   active_cfg_q;
-  logic                                      cmd_apply_q;
-  logic                                      cmd_reinit_q;
-  logic                                      cmd_sweep_q;
-  logic                                      est_error_q;
-  logic                                      est_error_set;
-  logic                                      est_error_clear;
-  logic        [      DATA_W-1:0]            est_status_image;
-  logic signed [      DISP_W-1:0]            apply_disp_q;
+  logic                                       ctrl_reset_soft_q;
+  logic signed [       DISP_W-1:0]            disp_value_q;
+  ch_cfg_t                                    shadow_cfg_q;
+  ch_cfg_t                                    pending_cfg_q;
+  logic                                       pending_valid_q;
+  ch_cfg_t                                    active_cfg_q;
+  logic                                       cmd_apply_q;
+  logic                                       cmd_reinit_q;
+  logic                                       cmd_sweep_q;
+  logic                                       est_error_q;
+  logic                                       est_error_set;
+  logic                                       est_error_clear;
+  logic        [       DATA_W-1:0]            est_status_image;
+  logic signed [       DISP_W-1:0]            apply_disp_q;
 
-  logic        [      DATA_W-1:0]            reg_image;
-  logic        [      DATA_W-1:0]            reg_merged;
-  logic                                      reg_mapped;
-  logic                                      reg_read_only;
-  logic                                      reg_status;
-  logic                                      reg_command;
-  logic                                      reg_error;
-  logic                                      reg_write;
-  logic                                      shadow_write;
+  logic        [       DATA_W-1:0]            reg_image;
+  logic        [       DATA_W-1:0]            reg_merged;
+  logic                                       reg_mapped;
+  logic                                       reg_read_only;
+  logic                                       reg_status;
+  logic                                       reg_command;
+  logic                                       reg_error;
+  logic                                       reg_write;
 
-  logic        [       CMD_W-1:0]            cmd_bits;
-  logic                                      cmd_issue;
-  logic                                      cmd_commit;
-  logic                                      pending_apply;
-  logic signed [      DISP_W-1:0]            disp_clamped;
+  logic        [        CMD_W-1:0]            cmd_bits;
+  logic                                       cmd_issue;
+  logic                                       cmd_commit;
+  logic                                       pending_apply;
+  logic signed [       DISP_W-1:0]            disp_clamped;
+  logic        [  SEQ_INDEX_W-1:0]            pilot_seq_index;
+  logic        [2*PILOT_SEQ_W-1:0]            pilot_seq_image;
 
-  logic        [NUM_COUNTERS-1:0][INC_W-1:0] evt_count_increment;
-  logic        [NUM_COUNTERS-1:0][CNT_W-1:0] count_snapshot;
-  logic                                      cmd_snapshot;
-  logic                                      cmd_clear;
+  logic        [ NUM_COUNTERS-1:0][INC_W-1:0] evt_count_increment;
+  logic        [ NUM_COUNTERS-1:0][CNT_W-1:0] count_snapshot;
+  logic                                       cmd_snapshot;
+  logic                                       cmd_clear;
 
   // ----------------------------------------------------------------------------
   // Read image and decode
@@ -238,7 +194,15 @@ module bmj_apb_regs_page #(
         shadow_cfg_q.mimo_force_mode
       };
       OFS_MIMO_UPDATES: reg_image = {shadow_cfg_q.mimo_rde_updates, shadow_cfg_q.mimo_cma_updates};
-      OFS_FOE_CTRL: reg_image = {23'd0, shadow_cfg_q.foe_en, 4'd0, shadow_cfg_q.foe_avg_log2};
+      OFS_FOE_CTRL:
+      reg_image = {
+        19'd0,
+        shadow_cfg_q.foe_ring_select,
+        3'd0,
+        shadow_cfg_q.foe_en,
+        4'd0,
+        shadow_cfg_q.foe_avg_log2
+      };
       OFS_BPS_CTRL:
       reg_image = {16'd0, shadow_cfg_q.bps_slip_threshold, 4'd0, shadow_cfg_q.bps_half_window};
       OFS_FEC_SCALE: reg_image = {16'd0, shadow_cfg_q.fec_scale};
@@ -251,6 +215,23 @@ module bmj_apb_regs_page #(
       OFS_DBP_TAP45: reg_image = {shadow_cfg_q.dbp.taps[5], shadow_cfg_q.dbp.taps[4]};
       OFS_DBP_TAP67: reg_image = {shadow_cfg_q.dbp.taps[7], shadow_cfg_q.dbp.taps[6]};
       OFS_DBP_TAP8: reg_image = {{(DATA_W - DBP_TAP_W) {1'b0}}, shadow_cfg_q.dbp.taps[8]};
+      OFS_PILOT_CTRL:
+      reg_image = {
+        12'd0,
+        shadow_cfg_q.pilot.threshold,
+        1'b0,
+        shadow_cfg_q.pilot.half_window,
+        1'b0,
+        shadow_cfg_q.pilot.dwell,
+        2'd0,
+        shadow_cfg_q.pilot.spacing,
+        3'd0,
+        shadow_cfg_q.pilot.en
+      };
+      OFS_CMA_RADIUS: reg_image = {16'd0, shadow_cfg_q.mimo_cma_radius};
+      OFS_PILOT_SEQ_X0, OFS_PILOT_SEQ_X1, OFS_PILOT_SEQ_X2, OFS_PILOT_SEQ_X3,
+      OFS_PILOT_SEQ_Y0, OFS_PILOT_SEQ_Y1, OFS_PILOT_SEQ_Y2, OFS_PILOT_SEQ_Y3:
+      reg_image = pilot_seq_image[DATA_W*pilot_seq_index+:DATA_W];
       OFS_STATUS: begin
         reg_image = {
           26'd0, in_stat.mimo_mode, 1'b0, pending_valid_q, in_stat.apply_busy, in_stat.bank_valid
@@ -312,9 +293,24 @@ module bmj_apb_regs_page #(
         reg_read_only = 1'b1;
         reg_status = 1'b1;
       end
+      OFS_PILOT_STATUS: begin
+        reg_image = in_stat.pilot;
+        reg_read_only = 1'b1;
+        reg_status = 1'b1;
+      end
       OFS_BANK_SWAPS, OFS_FFT_OVF, OFS_IFFT_OVF, OFS_FARROW_CLAMPS,
       OFS_WORDS_INVALID, OFS_CYCLE_SLIPS, OFS_FEC_SATS, OFS_DBP_SATS: begin
         reg_image = count_snapshot[in_offset[COUNT_INDEX_W+1:2]];
+        reg_read_only = 1'b1;
+        reg_status = 1'b1;
+      end
+      OFS_PILOT_ERRORS: begin
+        reg_image = count_snapshot[CNT_PILOT_ERRORS];
+        reg_read_only = 1'b1;
+        reg_status = 1'b1;
+      end
+      OFS_LOCK_LOSSES: begin
+        reg_image = count_snapshot[CNT_LOCK_LOSSES];
         reg_read_only = 1'b1;
         reg_status = 1'b1;
       end
@@ -343,94 +339,20 @@ module bmj_apb_regs_page #(
   // ----------------------------------------------------------------------------
   // Shadow set
   // ----------------------------------------------------------------------------
-  always_comb begin
-    shadow_cfg_next = shadow_cfg_q;
-    shadow_write    = reg_write;
-    case (in_offset)
-      OFS_MODE:        shadow_cfg_next.modulation = mod_e'(reg_merged[0]);
-      OFS_DESKEW: begin
-        shadow_cfg_next.deskew[0] = reg_merged[6:0];
-        shadow_cfg_next.deskew[1] = reg_merged[14:8];
-        shadow_cfg_next.deskew[2] = reg_merged[22:16];
-        shadow_cfg_next.deskew[3] = reg_merged[30:24];
-      end
-      OFS_ADC_LOOP: begin
-        shadow_cfg_next.dc_shift   = reg_merged[3:0];
-        shadow_cfg_next.gain_shift = reg_merged[7:4];
-        shadow_cfg_next.iq_shift   = reg_merged[11:8];
-        shadow_cfg_next.dc_en      = reg_merged[16];
-        shadow_cfg_next.gain_en    = reg_merged[17];
-        shadow_cfg_next.iq_en      = reg_merged[18];
-      end
-      OFS_GAIN_TARGET: shadow_cfg_next.gain_target = reg_merged[15:0];
-      OFS_FFT_SCALE: begin
-        shadow_cfg_next.fft_shift  = reg_merged[9:0];
-        shadow_cfg_next.ifft_shift = reg_merged[25:16];
-      end
-      OFS_TED_CTRL: begin
-        shadow_cfg_next.ted_window   = reg_merged[7:0];
-        shadow_cfg_next.ted_avg_log2 = reg_merged[11:8];
-        shadow_cfg_next.ted_kp_shift = reg_merged[15:12];
-        shadow_cfg_next.ted_ki_shift = reg_merged[19:16];
-        shadow_cfg_next.ted_ff_en    = reg_merged[24];
-        shadow_cfg_next.ted_loop_en  = reg_merged[25];
-      end
-      OFS_FARROW_CTRL: begin
-        shadow_cfg_next.farrow_force_mu = reg_merged[11:0];
-        shadow_cfg_next.farrow_force_en = reg_merged[16];
-      end
-      OFS_MIMO_CTRL: begin
-        shadow_cfg_next.mimo_force_mode = eq_mode_e'(reg_merged[1:0]);
-        shadow_cfg_next.mimo_force_en   = reg_merged[4];
-        shadow_cfg_next.mimo_freeze     = reg_merged[5];
-        shadow_cfg_next.mimo_mu_cma     = reg_merged[11:8];
-        shadow_cfg_next.mimo_mu_rde     = reg_merged[15:12];
-        shadow_cfg_next.mimo_mu_dd      = reg_merged[19:16];
-      end
-      OFS_MIMO_UPDATES: begin
-        shadow_cfg_next.mimo_cma_updates = reg_merged[15:0];
-        shadow_cfg_next.mimo_rde_updates = reg_merged[31:16];
-      end
-      OFS_FOE_CTRL: begin
-        shadow_cfg_next.foe_avg_log2 = reg_merged[3:0];
-        shadow_cfg_next.foe_en       = reg_merged[8];
-      end
-      OFS_BPS_CTRL: begin
-        shadow_cfg_next.bps_half_window    = reg_merged[3:0];
-        shadow_cfg_next.bps_slip_threshold = reg_merged[15:8];
-      end
-      OFS_FEC_SCALE:   shadow_cfg_next.fec_scale = reg_merged[15:0];
-      OFS_CD_BAND:     shadow_cfg_next.cd_edge = reg_merged[CD_EDGE_W-1:0];
-      OFS_DBP_CTRL:    shadow_cfg_next.dbp.en = reg_merged[0];
-      OFS_DBP_XI:      shadow_cfg_next.dbp.xi = reg_merged[DBP_XI_W-1:0];
-      OFS_DBP_TAP01: begin
-        shadow_cfg_next.dbp.taps[0] = reg_merged[15:0];
-        shadow_cfg_next.dbp.taps[1] = reg_merged[31:16];
-      end
-      OFS_DBP_TAP23: begin
-        shadow_cfg_next.dbp.taps[2] = reg_merged[15:0];
-        shadow_cfg_next.dbp.taps[3] = reg_merged[31:16];
-      end
-      OFS_DBP_TAP45: begin
-        shadow_cfg_next.dbp.taps[4] = reg_merged[15:0];
-        shadow_cfg_next.dbp.taps[5] = reg_merged[31:16];
-      end
-      OFS_DBP_TAP67: begin
-        shadow_cfg_next.dbp.taps[6] = reg_merged[15:0];
-        shadow_cfg_next.dbp.taps[7] = reg_merged[31:16];
-      end
-      OFS_DBP_TAP8:    shadow_cfg_next.dbp.taps[8] = reg_merged[15:0];
-      default:         shadow_write = 1'b0;
-    endcase
-  end
+  // Pilot sequence words are X0 to X3 then Y0 to Y3
+  assign pilot_seq_index = SEQ_INDEX_W'((in_offset - OFS_PILOT_SEQ_X0) >> 2);
+  assign pilot_seq_image = {shadow_cfg_q.pilot.seq_y, shadow_cfg_q.pilot.seq_x};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_cfg_q <= CFG_RESET;
-    end else if (shadow_write) begin
-      shadow_cfg_q <= shadow_cfg_next;
-    end
-  end
+  bmj_apb_regs_shadow #(
+      .LOG2_POINTS(LOG2_POINTS)
+  ) u_shadow (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_write (reg_write),
+      .in_offset(in_offset),
+      .in_merged(reg_merged),
+      .out_cfg  (shadow_cfg_q)
+  );
 
   // ----------------------------------------------------------------------------
   // Control and dispersion
@@ -531,6 +453,8 @@ module bmj_apb_regs_page #(
   assign evt_count_increment[CNT_CYCLE_SLIPS] = INC_W'(in_evt.slips);
   assign evt_count_increment[CNT_FEC_SATS] = INC_W'(in_evt.fec_sats);
   assign evt_count_increment[CNT_DBP_SATS] = INC_W'(in_evt.dbp_sat);
+  assign evt_count_increment[CNT_PILOT_ERRORS] = INC_W'(in_evt.pilot_errors);
+  assign evt_count_increment[CNT_LOCK_LOSSES] = INC_W'(in_evt.pilot_losses);
 
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
     bmj_apb_regs_counter #(
@@ -585,7 +509,12 @@ module bmj_apb_regs_page #(
     in_evt.bank_swap
   };
 
-  assign out_irq2_event = in_channel_reset ? '0 : {{(IRQ_EVENTS - 1) {1'b0}}, in_evt.dbp_sat};
+  assign out_irq2_event = in_channel_reset ? '0 : {
+    {(IRQ_EVENTS - 3) {1'b0}},
+    (in_evt.pilot_losses != '0),
+    in_evt.pilot_lock,
+    in_evt.dbp_sat
+  };
 
   // ----------------------------------------------------------------------------
   // Outputs

@@ -24,7 +24,9 @@ echo "check_ready: PASS"
 
 sources=(
   rtl/pkg/bmj_pkg.sv
+  rtl/regs/bmj_apb_regs_pkg.sv
   rtl/regs/bmj_apb_regs_counter.sv
+  rtl/regs/bmj_apb_regs_shadow.sv
   rtl/regs/bmj_apb_regs_page.sv
   rtl/regs/bmj_apb_regs.sv
   rtl/chk/bmj_apb_regs_chk.sv
