@@ -454,13 +454,16 @@ clock it happens, whether enabled or not. ``irq`` is high while any enabled bit 
 7      Dispersion sweep result written
 =====  =============================================================
 
-The following table lists the events of the second pair. The bits of events 1 to 7 of each
-channel in ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` read zero and ignore writes.
+The following table lists the events of the second pair. The bits of events 3 to 7 of each
+channel in ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` read zero and ignore writes, so the writable bits
+are ``0x07070707`` in the large build and ``0x00000707`` in the small build.
 
 =====  =============================================================
 ``e``  Event
 =====  =============================================================
 0      Backpropagation intensity saturated in a block
+1      Pilot lock, a polarization entered LOCKED in the word at the soft-symbol ports
+2      Pilot lock loss, a polarization lost lock in the word at the soft-symbol ports
 =====  =============================================================
 
 The following table lists a channel page. Reset values are those after ``rst_n``. A channel reset
@@ -486,7 +489,7 @@ Offset      Name               Type    Reset         Fields
 ``0x28``    ``MIMO_CTRL``      RW      0x000AAA00    [1:0] ``FORCE_MODE``, [4] ``FORCE_EN``, [5] ``FREEZE``,
                                                      [11:8] ``MU_CMA``, [15:12] ``MU_RDE``, [19:16] ``MU_DD``
 ``0x2C``    ``MIMO_UPDATES``   RW      0x01000100    [15:0] ``CMA_UPDATES``, [31:16] ``RDE_UPDATES``
-``0x30``    ``FOE_CTRL``       RW      0x00000106    [3:0] ``AVG_LOG2``, [8] ``EN``
+``0x30``    ``FOE_CTRL``       RW      0x00000106    [3:0] ``AVG_LOG2``, [8] ``EN``, [12] ``RING_SELECT``
 ``0x34``    ``BPS_CTRL``       RW      0x00001C07    [3:0] ``HALF_WINDOW``, [15:8] ``SLIP_THRESHOLD``
 ``0x38``    ``FEC_SCALE``      RW      0x00000060    [15:0] soft-symbol scale
 ``0x3C``    ``CD_BAND``        RW      0x00000134    [9:0] ``EDGE``, dispersion band edge in units of ``Fs/1024``
@@ -521,6 +524,26 @@ Offset      Name               Type    Reset         Fields
 ``0xA8``    ``DBP_TAP45``      RW      0             [15:0] ``TAP4``, [31:16] ``TAP5``, signed
 ``0xAC``    ``DBP_TAP67``      RW      0             [15:0] ``TAP6``, [31:16] ``TAP7``, signed
 ``0xB0``    ``DBP_TAP8``       RW      0             [15:0] ``TAP8``, signed
+``0xB4``    ``PILOT_CTRL``     RW      0x00081110    [0] ``EN``, [5:4] ``SPACING`` (0 P16, 1 P32, 2 P64),
+                                                     [10:8] ``DWELL``, [14:12] ``HALF_WINDOW``,
+                                                     [19:16] ``THRESHOLD``
+``0xB8``    ``CMA_RADIUS``     RW      0x0000151F    [15:0] ``RADIUS``, CMA radius of 16QAM words, Q.12
+``0xBC``    ``PILOT_STATUS``   RO      0             [1:0] ``X_STATE`` (0 OFF, 1 SEARCH, 2 VERIFY, 3 LOCKED),
+                                                     [2] ``X_SEQUENCE``, [3] ``X_EXCHANGED``,
+                                                     [9:4] ``X_POSITION``, [15:10] ``X_SHIFT``,
+                                                     [17:16] ``Y_STATE``, [18] ``Y_SEQUENCE``,
+                                                     [19] ``Y_EXCHANGED``, [25:20] ``Y_POSITION``,
+                                                     [31:26] ``Y_SHIFT``
+``0xC0``    ``PILOT_ERRORS``   RO      0             Snapshot of pilot errors in locked words
+``0xC4``    ``LOCK_LOSSES``    RO      0             Snapshot of pilot lock losses
+``0xC8``    ``PILOT_SEQ_X0``   RW      0x8E889CE8    Symbols 0 to 15 of the X sequence
+``0xCC``    ``PILOT_SEQ_X1``   RW      0x7AE60C8B    Symbols 16 to 31 of the X sequence
+``0xD0``    ``PILOT_SEQ_X2``   RW      0x5DF5A324    Symbols 32 to 47 of the X sequence
+``0xD4``    ``PILOT_SEQ_X3``   RW      0xCB5AA493    Symbols 48 to 63 of the X sequence
+``0xD8``    ``PILOT_SEQ_Y0``   RW      0x846E45A8    Symbols 0 to 15 of the Y sequence
+``0xDC``    ``PILOT_SEQ_Y1``   RW      0x71FDDEB8    Symbols 16 to 31 of the Y sequence
+``0xE0``    ``PILOT_SEQ_Y2``   RW      0x26044573    Symbols 32 to 47 of the Y sequence
+``0xE4``    ``PILOT_SEQ_Y3``   RW      0xEAF558AC    Symbols 48 to 63 of the Y sequence
 ==========  =================  ======  ============  ============================================================
 
 The reset value of ``FFT_SCALE`` puts a shift on the even stages of the forward transform and the
