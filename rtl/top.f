@@ -1,4 +1,5 @@
 rtl/pkg/bmj_pkg.sv
+rtl/pilot/bmj_pilot_pkg.sv
 rtl/fft/bmj_fft_twiddle_pkg.sv
 rtl/fft/bmj_fft_pkg.sv
 rtl/cd/bmj_cd_pkg.sv
@@ -53,6 +54,12 @@ rtl/foe/bmj_foe_sincos.sv
 rtl/foe/bmj_foe_rotate.sv
 rtl/foe/bmj_foe_est.sv
 rtl/foe/bmj_foe.sv
+rtl/pilot/bmj_pilot_scan.sv
+rtl/pilot/bmj_pilot_track.sv
+rtl/pilot/bmj_pilot_ctrl.sv
+rtl/pilot/bmj_pilot_phase.sv
+rtl/pilot/bmj_pilot_rotate.sv
+rtl/pilot/bmj_pilot.sv
 rtl/bps/bmj_bps_dist.sv
 rtl/bps/bmj_bps_window_phase.sv
 rtl/bps/bmj_bps_window.sv
@@ -64,6 +71,7 @@ rtl/fec/bmj_fec_framer.sv
 rtl/common/bmj_ram_out.sv
 rtl/common/bmj_ram_sp.sv
 rtl/common/bmj_ram_1r1w.sv
+rtl/common/bmj_delay_ram.sv
 rtl/est/bmj_est_capture.sv
 rtl/est/bmj_est_sched.sv
 rtl/est/bmj_est_coef.sv

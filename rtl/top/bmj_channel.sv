@@ -20,6 +20,10 @@ module bmj_channel
     output soft_t       [SYMS-1:0]                            out_fec_x,
     output soft_t       [SYMS-1:0]                            out_fec_y,
     output logic                                              out_frame_valid,
+    output logic        [SYMS-1:0]                            out_pilot_x,
+    output logic        [SYMS-1:0]                            out_pilot_y,
+    output logic        [SYMS-1:0]                            out_pilot_start_x,
+    output logic        [SYMS-1:0]                            out_pilot_start_y,
     output logic        [SYNTH_W-1:0]                         out_synth_word,
     output logic                                              out_boundary,
     output cpx_t        [LANES-1:0]                           out_tap_x,
@@ -38,6 +42,11 @@ module bmj_channel
   localparam int LAT_DISCARD  = bmj_fft_pkg::discard_latency(FFT_POINTS);
   localparam int LAT_TO_DBP   = LAT_ADC_IF + LAT_FRAMER + LAT_FFT + LAT_CD_MULT + LAT_IFFT + LAT_DISCARD;
   localparam int DBP_DATA_W   = $bits(dbp_cfg_t) - 1;
+  localparam int LAT_TO_PILOT = LAT_TO_DBP + LAT_DBP + LAT_FARROW + LAT_MIMO + LAT_FOE;
+  localparam int PILOT_DATA_W = $bits(pilot_cfg_t) - 1;
+  localparam int PILOT_STATUS_W = $bits(out_stat.pilot) / 2;
+  localparam int PILOT_ERRORS_W = $bits(out_evt.pilot_errors);
+  localparam int PILOT_LOSSES_W = $bits(out_evt.pilot_losses);
 
   // --------------------------------------------------------------------------
   // Block counter and input sideband
@@ -453,10 +462,10 @@ module bmj_channel
   // --------------------------------------------------------------------------
   // Frequency-offset recovery
   // --------------------------------------------------------------------------
-  cpx_t   [SYMS-1:0]         foe_bps_x_s0;
-  cpx_t   [SYMS-1:0]         foe_bps_y_s0;
-  side_t                     foe_bps_side_s0;
-  theta_t [SYMS-1:0]         foe_bps_phase_s0;
+  cpx_t   [SYMS-1:0]         foe_pilot_x_s0;
+  cpx_t   [SYMS-1:0]         foe_pilot_y_s0;
+  side_t                     foe_pilot_side_s0;
+  theta_t [SYMS-1:0]         foe_pilot_phase_s0;
   logic signed [PHASE_W-1:0] foe_stat_step;
 
   bmj_foe u_foe (
@@ -466,67 +475,157 @@ module bmj_channel
       .in_x     (mimo_foe_x_s0),
       .in_y     (mimo_foe_y_s0),
       .in_side  (mimo_foe_side_s0),
-      .out_x    (foe_bps_x_s0),
-      .out_y    (foe_bps_y_s0),
-      .out_side (foe_bps_side_s0),
-      .out_phase(foe_bps_phase_s0),
+      .out_x    (foe_pilot_x_s0),
+      .out_y    (foe_pilot_y_s0),
+      .out_side (foe_pilot_side_s0),
+      .out_phase(foe_pilot_phase_s0),
       .out_step (foe_stat_step)
+  );
+
+  // --------------------------------------------------------------------------
+  // Pilot settings beside the words
+  // --------------------------------------------------------------------------
+  // Tagged like the backpropagation settings and delayed to the pilot unit
+  // input. The enable is control state, so every word in flight at a reset
+  // reaches the unit with pilot mode off. The other fields, below the enable
+  // in the packed settings, are too wide for flops and travel in a RAM.
+  pilot_cfg_t foe_pilot_cfg_s0;
+
+  bmj_delay_ctl #(
+      .WIDTH (1),
+      .STAGES(LAT_TO_PILOT)
+  ) u_pilot_en_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (cfg.pilot.en),
+      .out_data(foe_pilot_cfg_s0.en)
+  );
+
+  bmj_delay_ram #(
+      .WIDTH (PILOT_DATA_W),
+      .STAGES(LAT_TO_PILOT)
+  ) u_pilot_cfg_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (cfg.pilot[PILOT_DATA_W-1:0]),
+      .out_data(foe_pilot_cfg_s0[PILOT_DATA_W-1:0])
+  );
+
+  // --------------------------------------------------------------------------
+  // Pilot-aided carrier recovery
+  // --------------------------------------------------------------------------
+  cpx_t        [SYMS-1:0]           pilot_bps_x_s0;
+  cpx_t        [SYMS-1:0]           pilot_bps_y_s0;
+  side_t                            pilot_bps_side_s0;
+  theta_t      [     1:0][SYMS-1:0] pilot_bps_phase_s0;
+  pilot_info_t [     1:0]           pilot_bps_info_s0;
+
+  bmj_pilot u_pilot (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_x     (foe_pilot_x_s0),
+      .in_y     (foe_pilot_y_s0),
+      .in_side  (foe_pilot_side_s0),
+      .in_phase (foe_pilot_phase_s0),
+      .in_cfg   (foe_pilot_cfg_s0),
+      .out_x    (pilot_bps_x_s0),
+      .out_y    (pilot_bps_y_s0),
+      .out_side (pilot_bps_side_s0),
+      .out_phase(pilot_bps_phase_s0),
+      .out_info (pilot_bps_info_s0)
   );
 
   // --------------------------------------------------------------------------
   // Blind phase search
   // --------------------------------------------------------------------------
-  cpx_t  [SYMS-1:0]       bps_fec_x_s0;
-  cpx_t  [SYMS-1:0]       bps_fec_y_s0;
-  side_t                  bps_fec_side_s0;
-  logic  [SLIP_CNT_W-1:0] bps_evt_slips;
+  cpx_t        [      SYMS-1:0] bps_fec_x_s0;
+  cpx_t        [      SYMS-1:0] bps_fec_y_s0;
+  side_t                        bps_fec_side_s0;
+  pilot_info_t [           1:0] bps_fec_info_s0;
+  logic        [SLIP_CNT_W-1:0] bps_evt_slips;
 
   bmj_bps u_bps (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .in_x     (foe_bps_x_s0),
-      .in_y     (foe_bps_y_s0),
-      .in_side  (foe_bps_side_s0),
-      .in_phase (foe_bps_phase_s0),
-      .out_x    (bps_fec_x_s0),
-      .out_y    (bps_fec_y_s0),
-      .out_side (bps_fec_side_s0),
-      .out_grad (bps_mimo_grad),
-      .out_slips(bps_evt_slips)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .in_x          (pilot_bps_x_s0),
+      .in_y          (pilot_bps_y_s0),
+      .in_side       (pilot_bps_side_s0),
+      .in_phase      (pilot_bps_phase_s0),
+      .in_pilot_info (pilot_bps_info_s0),
+      .out_x         (bps_fec_x_s0),
+      .out_y         (bps_fec_y_s0),
+      .out_side      (bps_fec_side_s0),
+      .out_pilot_info(bps_fec_info_s0),
+      .out_grad      (bps_mimo_grad),
+      .out_slips     (bps_evt_slips)
   );
 
   // --------------------------------------------------------------------------
   // FEC output framer
   // --------------------------------------------------------------------------
-  logic [SAT_CNT_W-1:0] fec_evt_sats;
+  logic        [SAT_CNT_W-1:0] fec_evt_sats;
+  pilot_info_t [          1:0] fec_stat_info;
 
   bmj_fec_framer u_fec_framer (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .in_x           (bps_fec_x_s0),
-      .in_y           (bps_fec_y_s0),
-      .in_side        (bps_fec_side_s0),
-      .out_x          (out_fec_x),
-      .out_y          (out_fec_y),
-      .out_frame_valid(out_frame_valid),
-      .out_sats       (fec_evt_sats)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .in_x             (bps_fec_x_s0),
+      .in_y             (bps_fec_y_s0),
+      .in_side          (bps_fec_side_s0),
+      .in_pilot_info    (bps_fec_info_s0),
+      .out_x            (out_fec_x),
+      .out_y            (out_fec_y),
+      .out_frame_valid  (out_frame_valid),
+      .out_pilot_x      (out_pilot_x),
+      .out_pilot_y      (out_pilot_y),
+      .out_pilot_start_x(out_pilot_start_x),
+      .out_pilot_start_y(out_pilot_start_y),
+      .out_pilot_info   (fec_stat_info),
+      .out_sats         (fec_evt_sats)
   );
+
+  // --------------------------------------------------------------------------
+  // Pilot status and events of the word at the ports
+  // --------------------------------------------------------------------------
+  // Read from the framer's register of the description, so status, counts
+  // and events belong to the word that the soft-symbol ports carry
+  logic [1:0][PILOT_STATUS_W-1:0] fec_stat_pilot;
+  logic [1:0]                     fec_evt_lock;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      fec_stat_pilot[p] = {
+        fec_stat_info[p].shift,
+        fec_stat_info[p].position,
+        (fec_stat_info[p].state inside {PILOT_VERIFY, PILOT_LOCKED})
+            && (fec_stat_info[p].sequence_id != 1'(p)),
+        fec_stat_info[p].sequence_id,
+        fec_stat_info[p].state
+      };
+      fec_evt_lock[p] = (fec_stat_info[p].state == PILOT_LOCKED) && fec_stat_info[p].change;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Events and status
   // --------------------------------------------------------------------------
   always_comb begin
-    out_evt              = '0;
-    out_evt.bank_swap    = mult_evt_swap;
-    out_evt.fft_ovf      = fft_mult_ovf_x | fft_mult_ovf_y;
-    out_evt.ifft_ovf     = ifft_discard_ovf_x | ifft_discard_ovf_y;
+    out_evt = '0;
+    out_evt.bank_swap = mult_evt_swap;
+    out_evt.fft_ovf = fft_mult_ovf_x | fft_mult_ovf_y;
+    out_evt.ifft_ovf = ifft_discard_ovf_x | ifft_discard_ovf_y;
     out_evt.farrow_clamp = farrow_evt_clamp;
     out_evt.word_invalid = !pin_adcif_side.valid;
-    out_evt.slips        = bps_evt_slips;
-    out_evt.fec_sats     = fec_evt_sats;
-    out_evt.dbp_sat      = dbp_evt_sat;
+    out_evt.slips = bps_evt_slips;
+    out_evt.fec_sats = fec_evt_sats;
+    out_evt.dbp_sat = dbp_evt_sat;
+    out_evt.pilot_errors = PILOT_ERRORS_W'(fec_stat_info[0].errors)
+        + PILOT_ERRORS_W'(fec_stat_info[1].errors);
+    out_evt.pilot_lock = |fec_evt_lock;
+    out_evt.pilot_losses = PILOT_LOSSES_W'(fec_stat_info[0].loss)
+        + PILOT_LOSSES_W'(fec_stat_info[1].loss);
   end
 
   always_comb begin
@@ -539,6 +638,7 @@ module bmj_channel
     out_stat.mimo_mode    = mimo_stat_mode;
     out_stat.mimo_updates = mimo_stat_updates;
     out_stat.foe_step     = foe_stat_step;
+    out_stat.pilot        = fec_stat_pilot;
   end
 
 endmodule
