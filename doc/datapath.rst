@@ -34,15 +34,17 @@ Backpropagation unit                                   ``bmj_dbp``              
 Front end: ADC interface, timing recovery and Farrow   ``bmj_ted`` (beside the path), ``bmj_farrow``           8
 interpolator
 MIMO equalizer                                         ``bmj_mimo``                                            6
-Carrier recovery and FEC output units                  ``bmj_foe``, ``bmj_bps``, ``bmj_fec_framer``            12, 32, 3
+Carrier recovery and FEC output units                  ``bmj_foe``                                             12
+Pilot-aided carrier recovery unit                      ``bmj_pilot``                                           24
+Carrier recovery and FEC output units                  ``bmj_bps``, ``bmj_fec_framer``                         32, 3
 Register block                                         ``bmj_apb_regs``                                        none
 =====================================================  ======================================================  ============
 
 The frequency-domain path (framer, forward FFT, dispersion multiplier, inverse FFT and discard)
 takes 36 clocks in the small build and 52 in the large build, from the functions of
 ``bmj_fft_pkg``. The channel latency ``L`` is the sum, given by ``bmj_build_pkg::latency``.
-With the backpropagation unit's 14 clocks, ``L`` is 121 clocks in the small build and 137 in the
-large build.
+With the backpropagation unit's 14 clocks and the pilot unit's 24, ``L`` is 145 clocks in the
+small build and 161 in the large build.
 
 Channel rules
 =============
@@ -68,5 +70,23 @@ build. Its enable bit is control state and is cleared by the channel reset, so e
 flight at a reset reaches the unit disabled. The unit's saturation event goes to the channel's
 ``dbp_sat`` event.
 
+The pilot settings (``pilot_cfg_t``: enable, spacing, dwell, half-window, error threshold and
+both sequences) are tagged to the block in the same way and delayed beside the data, as long as
+the path from the ADC interface input to the pilot unit input. That is ``LAT_ADC_IF``, the
+frequency-domain path, ``LAT_DBP``, ``LAT_FARROW``, ``LAT_MIMO`` and ``LAT_FOE``, 86 clocks in the
+small build and 102 in the large build. The enable travels in a flop delay line that the channel
+reset clears, so every word in flight at a reset reaches the unit with pilot mode disabled. The
+other 268 bits travel in a 1R1W memory behind the RAM wrapper (``bmj_delay_ram``), which holds a
+word for one clock in a write register, one in the RAM read and one in a read register, and the
+rest in the RAM. The RAM therefore holds 83 words in flight in the small build and 99 in the large
+build. It is 128 words deep in both, so that its pointers wrap freely, which is ten 64-word
+register files per channel. The ring select of the
+frequency-offset unit and the equalizer's CMA radius are read live from the active set, like the
+other settings of those units.
+
 The phase search returns decisions and the total carrier phase of the MIMO's gradient symbols
-``LAT_FOE + LAT_BPS`` clocks after those symbols leave the MIMO.
+``LAT_FOE + LAT_PILOT + LAT_BPS`` (68) clocks after those symbols leave the MIMO. The pilot unit's
+description of each word (``pilot_info_t``) travels through the phase search beside the word to
+the FEC output framer, which registers it with the soft symbols. The channel takes the pilot
+status, the pilot error and lock-loss counts and the pilot events from that register, so they
+belong to the word at the soft-symbol ports, like the cycle slips.

@@ -23,7 +23,7 @@ Parameter                     Large build      Small build
 ``DISP_MAX`` (ps/nm)          50000            12000
 Clocks per FFT block          4                1
 Latency target (clocks)       200 or fewer     150 or fewer
-Latency ``L`` (clocks)        137              121
+Latency ``L`` (clocks)        161              145
 ============================  ===============  ===============
 
 The achieved latency ``L`` is exported by the top level as the localparam ``LATENCY`` and by the
@@ -50,6 +50,10 @@ Port                   Dir    Type                                              
 ``fec_x``              out    ``soft_t [NUM_CHANNELS-1:0][63:0]``                   Soft symbols, X polarization
 ``fec_y``              out    ``soft_t [NUM_CHANNELS-1:0][63:0]``                   Soft symbols, Y polarization
 ``fec_frame_valid``    out    ``logic [NUM_CHANNELS-1:0]``                          Soft symbols valid
+``fec_pilot_x``        out    ``logic [NUM_CHANNELS-1:0][63:0]``                    Pilot mask, X polarization
+``fec_pilot_y``        out    ``logic [NUM_CHANNELS-1:0][63:0]``                    Pilot mask, Y polarization
+``fec_pilot_start_x``  out    ``logic [NUM_CHANNELS-1:0][63:0]``                    Sequence-start mark, X polarization
+``fec_pilot_start_y``  out    ``logic [NUM_CHANNELS-1:0][63:0]``                    Sequence-start mark, Y polarization
 ``synth_word``         out    ``logic [NUM_CHANNELS-1:0][15:0]``                    Clock synthesizer word, unsigned
 ``psel``               in     ``logic``                                             APB4 select
 ``penable``            in     ``logic``                                             APB4 enable
@@ -82,6 +86,13 @@ Soft symbols
 I and Q (``soft_t``, I in the upper byte). ``fec_frame_valid[c]`` is high for exactly the clock
 words that come from accepted input words. The soft symbols of a word with ``fec_frame_valid[c]``
 low are undefined.
+
+``fec_pilot_x[c][i]`` is one when symbol ``i`` of the word on ``fec_x[c]`` is a pilot of a locked
+X polarization (section Pilot mode), and ``fec_pilot_start_x[c][i]`` is one when that pilot
+carries symbol 0 of the sequence that the polarization tracks, which opens the pilot frame. The
+same holds for Y. Both marks of a polarization are zero in every word in which it is not locked
+and in every word with ``fec_frame_valid[c]`` low. They leave with the soft symbols of their word,
+so the FEC can drop the pilots and find the pilot frame from the ports alone.
 
 Synthesizer word
 ----------------
@@ -173,6 +184,74 @@ Software rescales ``DBP_XI`` when it changes ``FFT_SCALE`` or ``GAIN_TARGET``.
 A block in which the filtered intensity saturates, with the unit enabled, is counted in
 ``DBP_SATS`` and sets the channel's bit of ``IRQ2_STATUS``.
 
+Pilot mode
+----------
+
+Each channel can take an absolute carrier phase from pilot symbols that the transmitter inserts
+into both polarizations. A polarization carries one pilot every ``P`` symbols, with ``P`` of 16,
+32 or 64, on a corner of the 16QAM grid (or the QPSK point of the same phase), and its pilots
+repeat a sequence of 64 QPSK symbols, so a pilot frame is ``P`` clock words. The pilot unit between
+the frequency-offset unit and the phase search finds the pilots of each output polarization of the
+equalizer on its own, checks them for one pilot frame and then turns every symbol by the phase
+that the pilots give. While a polarization is locked, its phase search runs with the quadrant
+unwrap off and counts no slip, so the soft symbols keep the transmitted phase with no quarter-turn
+ambiguity. The pilot format, the states, the arithmetic and the acquisition time are given in the
+unit's own document (Pilot-aided carrier recovery unit).
+
+The settings are ``PILOT_CTRL`` and the eight ``PILOT_SEQ`` registers. They are shadows, reach
+the channel through COMMIT and are tagged to blocks like the backpropagation settings. A block's
+settings take effect at the point where its words leave the pilot unit, and the two words before
+the block are still turned with the old settings and with phases from the old pilot grid. A
+committed change of any pilot field restarts both polarizations at the first word of the block,
+with no event and phase zero until they lock again. With ``PILOT_CTRL.EN`` clear the unit passes
+both polarizations bit for bit. After ``EN`` is set, after a channel reset and after a committed
+change, it also passes a polarization bit for bit until that polarization first locks.
+
+A polarization that has locked and then sees a pilot frame with more than
+``PILOT_CTRL.THRESHOLD`` pilot errors loses lock. The loss is counted in ``LOCK_LOSSES`` and is
+event 2 of ``IRQ2_STATUS``, and each lock is event 1. After a loss the polarization keeps turning
+its symbols by the last phase of its locked words until it locks again, and the phase search
+continues blind from there and counts no slip at the change. When the pilots themselves change
+under a lock, that held phase comes from pilots that no longer match, so from the change to the
+next lock the soft symbols carry no absolute phase, and the loss event marks this. An output that
+finds the other polarization's sequence is tracked with it and reported as exchanged in
+``PILOT_STATUS``. The outputs are not swapped.
+
+The pilot errors reach a residual frequency offset of ``Rs / (2 K)``, with the window span
+``K = max(M + 1, 2) * P``, and the unit is specified for a residual within ``Rs / (4 K)``.
+Software sets ``FOE_CTRL.AVG_LOG2`` from the averaging table of the frequency-offset unit
+(Carrier recovery and FEC output units, section Frequency-offset unit) for the signal and ``K`` in
+use, and for probabilistically shaped 16QAM, where the blind fourth-power estimate does not reach
+the bound, also ``FOE_CTRL.RING_SELECT``. Software also sets ``CMA_RADIUS`` to the value that the
+equalizer's document gives for the shaping and ``P`` in use (MIMO equalizer, section CMA radius).
+The reset value suits uniform 16QAM without pilots.
+
+Software sets ``PILOT_CTRL.EN`` only once ``STATUS.MIMO_MODE`` reads decision directed and the
+frequency-offset unit has since averaged a whole period with those settings, and on a shaped link
+only after a start with uniform symbols. Before that a residual at a multiple of ``Rs / P`` can
+look like still pilots and give a false lock (Pilot-aided carrier recovery unit, section
+Conditions of use). A channel reset keeps ``EN``, so software that resets a channel in pilot mode
+clears ``EN`` first and sets it again under these conditions.
+
+The equalizer's gradient symbols advance by one position per word, so that pilots are a
+``1 / P`` share of them wherever they sit, and their decisions return 68 clocks after the symbols
+leave the equalizer. A tap update therefore lands 84 clocks after the last word of its period.
+
+``PILOT_ERRORS`` counts the pilot errors of locked words and ``LOCK_LOSSES`` the lock losses, both
+polarizations together. A word's pilot errors and lock losses are counted, and its lock and loss
+events are flagged, at the edge that samples the word at the soft-symbol ports, as cycle slips
+are. ``PILOT_STATUS`` shows the state of both polarizations for the word at the soft-symbol ports.
+Its ``SHIFT`` says that the pilot in slot ``m`` carries symbol ``(m + SHIFT) mod 64`` of the
+tracked sequence, where pilot ``j`` of channel word ``n`` has the slot
+``((n + U) * 64 / P + j) mod 64``, with ``U`` of 86 in the small build and 102 in the large
+build. Channel words are counted from the same origin as the block counter, so word 0 is the word
+at the ADC interface input in the first clock out of reset, and every word counts, valid or not.
+The description, the counts and the events are taken from every word in the same way.
+
+A channel reset returns both polarizations to OFF with the zero phase and drops their scans,
+candidates, frames and held phases with no event. After the release the first word of block 0
+carries the active settings, and with ``EN`` set acquisition starts over from that word.
+
 Probe points
 ------------
 
@@ -208,10 +287,21 @@ Signal                            Type                                   Meaning
 ``farrow_mimo_x_s0``              ``cpx_t [127:0]``                      Farrow output, X
 ``farrow_mimo_y_s0``              ``cpx_t [127:0]``                      Farrow output, Y
 ``farrow_mimo_side_s0``           ``side_t``                             Its sideband
+``foe_pilot_x_s0``                ``cpx_t [63:0]``                       Frequency-offset output, pilot unit input, X
+``foe_pilot_y_s0``                ``cpx_t [63:0]``                       Frequency-offset output, pilot unit input, Y
+``foe_pilot_side_s0``             ``side_t``                             Its sideband
+``foe_pilot_phase_s0``            ``theta_t [63:0]``                     Phase removed from each symbol so far
+``foe_pilot_cfg_s0``              ``pilot_cfg_t``                        Pilot settings of the word
+``pilot_bps_x_s0``                ``cpx_t [63:0]``                       Pilot unit output, X
+``pilot_bps_y_s0``                ``cpx_t [63:0]``                       Pilot unit output, Y
+``pilot_bps_side_s0``             ``side_t``                             Its sideband
+``pilot_bps_phase_s0``            ``theta_t [1:0][63:0]``                Phase removed from each symbol so far, X and Y
+``pilot_bps_info_s0``             ``pilot_info_t [1:0]``                 Pilot description of the word, X and Y
 ================================  =====================================  ==========================================
 
 The sideband ``side_t`` holds the word's valid mark, a first-word-of-block flag, the block's
-forward and inverse scaling schedules, the modulation and the Farrow delay. In digit order, clock
+forward and inverse scaling schedules, the modulation, the Farrow delay and the word's place in the
+equalizer's update period. In digit order, clock
 ``c`` of a block, lane ``l`` holds bin ``bmj_pkg::perm_bin(c*256 + l, log2(FFT_POINTS))``. The FFT
 input of block ``b`` holds input samples ``(N/2)b - N/4`` to ``(N/2)b + 3N/4 - 1``.
 
@@ -565,6 +655,26 @@ offset, is not compensated correctly. Values below 128 act as 128 and values abo
 which gives the quadratic phase over the full band. The field reads back as written. The
 coefficient of each bin is given in the dispersion unit's specification.
 
+``SPACING`` is ``log2(P) - 4``, and a written 3 is stored as 2. ``DWELL`` is ``D - 1``, the
+dwell of each position of a scan in pilot frames, 1 to 8. ``HALF_WINDOW`` is ``M``, the pilots on
+each side of a pilot that its phase is averaged over. A write to ``PILOT_CTRL`` stores ``M``
+clamped to ``128 / P - 1`` (7, 3 or 1) for the ``SPACING`` that the register holds after the
+write, byte strobes included, so a write of ``SPACING`` alone can lower the stored ``M``, and the
+register always reads back the value that a COMMIT applies. ``THRESHOLD`` is the number of pilot
+errors that a pilot frame may have and pass, 0 to 15, a limit that a frame of a false candidate
+does not pass (Pilot-aided carrier recovery unit, section Pilot errors). Symbol ``16 r + k`` of a
+sequence is held in bits ``2k + 1`` (sign of the imaginary part, 1 for negative) and ``2k`` (sign
+of the real part) of ``PILOT_SEQ_Xr`` or ``PILOT_SEQ_Yr``. The reset values are the pair of the
+pilot unit's document (Pilot-aided carrier recovery unit, section Reset sequence pair).
+``RADIUS`` is ``E|s|^4 / E|s|^2`` of the transmitted 16QAM stream in Q.12, and QPSK words always
+use 1.0. ``RING_SELECT`` lets only the inner-ring and corner symbols of 16QAM words into the
+frequency estimate.
+
+``X_SEQUENCE`` is 0 when X tracks the X sequence and 1 when it tracks the Y sequence, and
+``X_EXCHANGED`` is one in the second case. For Y, ``Y_EXCHANGED`` is one when ``Y_SEQUENCE`` is 0.
+The ``SEQUENCE``, ``EXCHANGED``, ``POSITION`` and ``SHIFT`` fields of a polarization read zero in
+OFF and SEARCH.
+
 Commands
 --------
 
@@ -593,7 +703,8 @@ the soft-symbol ports, which is the edge that ends the clock in which ``fec_x`` 
 the word. A ``SNAPSHOT`` whose write completes at edge ``E`` therefore holds the slips
 of every word sampled before ``E`` and of no word sampled at ``E`` or later. With ``CLEAR``, the
 word sampled at ``E`` is the first word of the new count. A channel reset discards the slips of
-the words still in the channel's pipeline, together with the counter.
+the words still in the channel's pipeline, together with the counter. ``PILOT_ERRORS`` and
+``LOCK_LOSSES`` follow the same rule, adding up to 8 and up to 2 per word.
 
 Field encodings: ``MIMO_CTRL.FORCE_MODE`` and ``STATUS.MIMO_MODE`` are 0 for CMA, 1 for radius
 directed and 2 for decision directed (3 is stored as written and runs as decision directed). ``FORCE_MU`` reads
@@ -643,10 +754,34 @@ channel's reset. Their outcomes are fixed as follows.
     command. Every tap update gathered from words that left before that clock is discarded,
     whether its period had ended or not. The first update after the command is gathered from the
     first 16 valid words that leave from that clock on, and ``MIMO_COUNT`` reads zero until it
-    lands 60 clocks after the last of them leaves (MIMO equalizer document, section 5.3). The
+    lands 84 clocks after the last of them leaves (MIMO equalizer document, section 5.3). The
     mode restarts in CMA whatever ``MIMO_CTRL`` holds. A forced mode, including one committed by
     the same write or in the same block, takes over at the end of that first update period, so
     ``STATUS.MIMO_MODE`` reads CMA for its 16 words.
+12. COMMIT of pilot settings while a polarization scans, verifies or is locked. The set is
+    applied at the next boundary like any other, and the first word of that block restarts both
+    polarizations where it leaves the pilot unit. The scan, candidate, frame and held phase are
+    dropped with no lock, loss or error counted, and the word and those after it are turned by
+    phase zero until a new lock. The two words before it leave as if no COMMIT had been made.
+    ``PILOT_STATUS`` shows SEARCH (or OFF with ``EN`` clear) from the clock in which that first
+    word is at the soft-symbol ports. A COMMIT that leaves every field of ``PILOT_CTRL`` and the
+    ``PILOT_SEQ`` registers as it was restarts nothing, and ``CMA_RADIUS`` and
+    ``FOE_CTRL.RING_SELECT`` take effect without a restart.
+13. Channel reset while a polarization scans, verifies or is locked. Everything of item 12 is
+    dropped, the counters and snapshots are cleared and no event is flagged. A read of
+    ``PILOT_STATUS`` in the first clock after the release is accepted and reads zero, and it reads
+    zero until the first word of block 0 reaches the soft-symbol ports, ``L`` clocks after the
+    release. With ``EN`` set that word shows SEARCH for both polarizations.
+14. A read of ``PILOT_STATUS`` in the clock in which the state changes. The register is read
+    live from the flops that hold the pilot description of the word on the soft-symbol ports,
+    which are loaded with the soft symbols, so a read returns all fields of both polarizations of
+    the word that the ports carry in the clock in which the read completes. A read never mixes a
+    new state with an old position or shift.
+15. Both polarizations lock or lose lock in the same word. ``LOCK_LOSSES`` adds both losses, and
+    each event sets its one bit of ``IRQ2_STATUS`` once.
+16. A write to ``PILOT_CTRL`` that leaves ``HALF_WINDOW`` above ``128 / P - 1``. The field is
+    clamped in the same write, so a read straight after it returns the clamped value, which the
+    next COMMIT applies.
 
 Dispersion estimator
 --------------------
@@ -704,4 +839,6 @@ Field             Meaning
 ``ifft_shift``    Inverse scaling schedule of the block
 ``modulation``    Modulation of the block (QPSK or 16QAM)
 ``mu``            Farrow delay applied to the block, signed, 2^11 per sample
+``grad_pos``      Place of the word in the equalizer's update period, 0 to 15, written by the
+                  equalizer and zero before it
 ================  ============================================================================

@@ -24,6 +24,11 @@ Check                                  Issue and reason
                                        top level no scenario with noise produced a slip at a channel step, because the pulse
                                        and the equalizer smooth the step. The directed 15-phase steps of ``slip_pattern`` do
                                        produce them.
+``unit-regs``                          The register block has the pilot registers (``PILOT_CTRL``, ``CMA_RADIUS``,
+                                       ``PILOT_STATUS``, ``PILOT_ERRORS``, ``LOCK_LOSSES`` and the eight ``PILOT_SEQ``
+                                       registers), ``FOE_CTRL.RING_SELECT`` and events 1 and 2 of the second interrupt pair,
+                                       which the unit testbench's model does not have yet. The model takes their addresses as
+                                       unmapped and fails every seed of both builds.
 ``cd-band``                            In the small build, tones above 0.26 of the sample rate leave the overlap-save filter at
                                        ±12,000 ps/nm below the unity round trip's 47 dB, at worst 40.1 dB (20.8 dB without the
                                        band edge). At the reset band edge (0.3008 of the sample rate) the group delay is 52.7

@@ -12,16 +12,18 @@ register map, reset values, access types, error rules, commands and the outcomes
 meet are those of the interface specification, section Registers. This document gives only the
 internal timing and the choices that the specification leaves to the design.
 
-The block is split into three modules, listed below.
+The block is split into four modules and a package, listed below.
 
 ============================  ================================================================
 Module                        Contents
 ============================  ================================================================
 ``bmj_apb_regs``              Transfer capture, global page, both interrupt pairs, response,
                               page select
-``bmj_apb_regs_page``         One channel page: ``CTRL``, ``DISP``, shadow, pending and active
-                              sets, commands, status read, counters, estimator status
+``bmj_apb_regs_page``         One channel page: ``CTRL``, ``DISP``, read image, pending and
+                              active sets, commands, status read, counters, estimator status
+``bmj_apb_regs_shadow``       The shadow set of one channel page and its write rules
 ``bmj_apb_regs_counter``      One 32-bit saturating counter with its snapshot register
+``bmj_apb_regs_pkg``          Offsets of the channel page registers
 ============================  ================================================================
 
 The ports of ``bmj_apb_regs`` are listed below. The parameters are ``NUM_CHANNELS``,
@@ -114,6 +116,18 @@ at the boundary that applies their COMMIT. Like the other shadows they are reset
 kept through a channel reset. ``DBP_XI`` reads sign-extended from its 18 bits. Each tap is a 16-bit
 field that reads back as written, so the upper half of ``DBP_TAP8`` reads zero.
 
+The pilot settings (``PILOT_CTRL`` and the eight ``PILOT_SEQ`` registers), ``CMA_RADIUS`` and
+``FOE_CTRL.RING_SELECT`` are the fields ``pilot``, ``mimo_cma_radius`` and ``foe_ring_select`` of
+the same shadow set and take the same path to ``ch_cfg``. The rules of ``PILOT_CTRL`` are applied
+in the shadow write. A written ``SPACING`` of 3 is stored as 2, and the stored ``HALF_WINDOW`` is
+the smaller of the merged field and ``128 / P - 1`` for the spacing that is stored by the same
+write. The merged field is the written byte where ``pstrb`` selects it and the stored byte
+elsewhere, so a write of byte 0 alone can lower the stored ``HALF_WINDOW``. ``THRESHOLD`` takes
+every value of its four bits. The pending and active sets copy the shadow unchanged, so COMMIT has
+no clamp of its own, and a read of ``PILOT_CTRL`` always returns the value that the next COMMIT
+applies. Symbol word ``r`` of a sequence is bits ``32 r + 31`` to ``32 r`` of ``seq_x`` or
+``seq_y``.
+
 A COMMIT written while a set is pending is held with ``pready`` low until a clock in which
 ``ch_boundary`` is high, and it completes in that clock. At the same edge the old pending set
 becomes active and the shadows become the new pending set. With one boundary every ``P`` clocks the
@@ -156,6 +170,14 @@ registers.
 ``ch_evt.dbp_sat`` is high, and its snapshot sits at ``0x7C``, the last slot of the snapshot range,
 so the eight snapshots are read by one 3-bit index.
 
+``PILOT_ERRORS`` and ``LOCK_LOSSES`` are the ninth and tenth counters, with increments of up to 8
+from ``ch_evt.pilot_errors`` and up to 2 from ``ch_evt.pilot_losses``. Their snapshots at ``0xC0``
+and ``0xC4`` lie outside the range of the 3-bit index and are decoded on their own. SNAPSHOT and
+CLEAR act on all ten counters in the same clock, and a channel reset holds all ten at zero.
+
+``PILOT_STATUS`` is read live from ``ch_stat.pilot``, like the other status registers, and a read
+while the channel is in reset completes with ``pslverr``.
+
 Interrupt
 =========
 
@@ -170,8 +192,9 @@ build therefore has ``IRQ_ENABLE`` bits ``0x0000FFFF`` and the large build ``0xF
 is the estimator's ``est_done`` pulse.
 
 ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` are a second pair built the same way, with the same set, clear
-and strobe rules, and with only event 0 (``ch_evt.dbp_sat``) defined. Their writable bits are
-``0x00000101`` in the small build and ``0x01010101`` in the large build. ``irq`` is the OR of the
+and strobe rules, and with events 0 to 2 defined. Event 0 is ``ch_evt.dbp_sat``, event 1
+``ch_evt.pilot_lock`` and event 2 a nonzero ``ch_evt.pilot_losses``. Their writable bits are
+``0x00000707`` in the small build and ``0x07070707`` in the large build. ``irq`` is the OR of the
 two enabled pairs, each formed from its own flops.
 
 Estimator status
@@ -331,6 +354,11 @@ settings registers and both interrupt pairs.
 The command, band-edge, ``rst_n`` and settings COMMIT tests run at both block periods. Three planted faults that
 these tests catch are listed in the top-level verification plan (Bermejo-CDE top-level
 verification plan, section Planted faults).
+
+The pilot registers, ``CMA_RADIUS``, ``FOE_CTRL.RING_SELECT``, the two pilot counters and
+events 1 and 2 of the second pair were added after the runs, faults and implementation figures
+below. The testbench model does not know them yet and fails on every seed, taking their addresses
+as unmapped, and none of the figures below covers them.
 
 The following table gives the results of one run of ``dv/unit/regs/run.sh``, which
 ``make unit-regs`` runs as part of ``make test``. The header check runs there too, as the check
