@@ -37,17 +37,17 @@ module bmj_channel_chk
     input ch_stat_t              out_stat
 );
 
-  localparam int LATENCY = bmj_build_pkg::latency(FFT_POINTS);
-  localparam int BLOCK_CLOCKS = block_clocks(FFT_POINTS);
-  localparam int LAT_TO_PILOT = LATENCY - LAT_PILOT - LAT_BPS - LAT_FEC;
+  localparam int LATENCY        = bmj_build_pkg::latency(FFT_POINTS);
+  localparam int BLOCK_CLOCKS   = block_clocks(FFT_POINTS);
+  localparam int LAT_TO_PILOT   = LATENCY - LAT_PILOT - LAT_BPS - LAT_FEC;
   localparam int PILOT_STATUS_W = $bits(out_stat.pilot) / 2;
-  localparam int PILOT_STATE_W = $bits(pilot_state_e);
+  localparam int PILOT_STATE_W  = $bits(pilot_state_e);
 
   // ----------------------------------------------------------------------------
   // Input marks delayed by the channel latency
   // ----------------------------------------------------------------------------
-  logic        [LATENCY-1:0] chk_valid_line_q;
-  int unsigned               chk_filled_q;
+  logic [LATENCY-1:0] chk_valid_line_q;
+  int unsigned        chk_filled_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,12 +60,14 @@ module bmj_channel_chk
   end
 
   // ----------------------------------------------------------------------------
-  // Pilot settings delayed by the path to the pilot unit
+  // Pilot settings and sideband delayed to the pilot unit and through it
   // ----------------------------------------------------------------------------
   pilot_cfg_t [LAT_TO_PILOT-1:0] chk_pilot_cfg_line_q;
+  side_t      [   LAT_PILOT-1:0] chk_pilot_side_line_q;
 
   always_ff @(posedge clk) begin
-    chk_pilot_cfg_line_q <= {chk_pilot_cfg_line_q[LAT_TO_PILOT-2:0], cfg.pilot};
+    chk_pilot_cfg_line_q  <= {chk_pilot_cfg_line_q[LAT_TO_PILOT-2:0], cfg.pilot};
+    chk_pilot_side_line_q <= {chk_pilot_side_line_q[LAT_PILOT-2:0], foe_pilot_side_s0};
   end
 
   // ----------------------------------------------------------------------------
@@ -101,9 +103,7 @@ module bmj_channel_chk
   a_mu_per_block :
   assert property (@(posedge clk) disable iff (!rst_n)
     (chk_filled_q >= LATENCY && !farrow_mimo_side_s0.first && BLOCK_CLOCKS > 1)
-    |-> farrow_mimo_side_s0.mu == $past(
-      farrow_mimo_side_s0.mu
-  ))
+    |-> farrow_mimo_side_s0.mu == $past(farrow_mimo_side_s0.mu))
   else $error("Farrow delay changed inside a block");
 
   // Every word reaches the pilot unit with the settings of its block, and the
@@ -121,9 +121,7 @@ module bmj_channel_chk
   // The pilot unit passes the sideband unchanged
   a_pilot_side :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_filled_q >= LAT_PILOT |-> pilot_bps_side_s0 == $past(
-      foe_pilot_side_s0, LAT_PILOT
-  ))
+    chk_filled_q >= LAT_PILOT |-> pilot_bps_side_s0 == chk_pilot_side_line_q[LAT_PILOT-1])
   else $error("pilot unit sideband differs from its input %0d clocks earlier", LAT_PILOT);
 
   // Pilot marks only on valid words, and sequence starts only on pilots

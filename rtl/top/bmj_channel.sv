@@ -591,16 +591,21 @@ module bmj_channel
   // --------------------------------------------------------------------------
   // Read from the framer's register of the description, so status, counts
   // and events belong to the word that the soft-symbol ports carry
-  logic [1:0][PILOT_STATUS_W-1:0] fec_stat_pilot;
-  logic [1:0]                     fec_evt_lock;
+  logic [               1:0][PILOT_STATUS_W-1:0] fec_stat_pilot;
+  logic [               1:0]                     fec_stat_exchanged;
+  logic [               1:0]                     fec_evt_lock;
+  logic [PILOT_ERRORS_W-1:0]                     fec_evt_pilot_errors;
+  logic [PILOT_LOSSES_W-1:0]                     fec_evt_pilot_losses;
 
+  // An output is exchanged while it tracks the other polarization's sequence
   always_comb begin
     for (int p = 0; p < 2; p++) begin
+      fec_stat_exchanged[p] = (fec_stat_info[p].state inside {PILOT_VERIFY, PILOT_LOCKED})
+          && (fec_stat_info[p].sequence_id != 1'(p));
       fec_stat_pilot[p] = {
         fec_stat_info[p].shift,
         fec_stat_info[p].position,
-        (fec_stat_info[p].state inside {PILOT_VERIFY, PILOT_LOCKED})
-            && (fec_stat_info[p].sequence_id != 1'(p)),
+        fec_stat_exchanged[p],
         fec_stat_info[p].sequence_id,
         fec_stat_info[p].state
       };
@@ -608,24 +613,27 @@ module bmj_channel
     end
   end
 
+  assign fec_evt_pilot_errors = PILOT_ERRORS_W'(fec_stat_info[0].errors)
+      + PILOT_ERRORS_W'(fec_stat_info[1].errors);
+  assign fec_evt_pilot_losses = PILOT_LOSSES_W'(fec_stat_info[0].loss)
+      + PILOT_LOSSES_W'(fec_stat_info[1].loss);
+
   // --------------------------------------------------------------------------
   // Events and status
   // --------------------------------------------------------------------------
   always_comb begin
-    out_evt = '0;
-    out_evt.bank_swap = mult_evt_swap;
-    out_evt.fft_ovf = fft_mult_ovf_x | fft_mult_ovf_y;
-    out_evt.ifft_ovf = ifft_discard_ovf_x | ifft_discard_ovf_y;
+    out_evt              = '0;
+    out_evt.bank_swap    = mult_evt_swap;
+    out_evt.fft_ovf      = fft_mult_ovf_x | fft_mult_ovf_y;
+    out_evt.ifft_ovf     = ifft_discard_ovf_x | ifft_discard_ovf_y;
     out_evt.farrow_clamp = farrow_evt_clamp;
     out_evt.word_invalid = !pin_adcif_side.valid;
-    out_evt.slips = bps_evt_slips;
-    out_evt.fec_sats = fec_evt_sats;
-    out_evt.dbp_sat = dbp_evt_sat;
-    out_evt.pilot_errors = PILOT_ERRORS_W'(fec_stat_info[0].errors)
-        + PILOT_ERRORS_W'(fec_stat_info[1].errors);
-    out_evt.pilot_lock = |fec_evt_lock;
-    out_evt.pilot_losses = PILOT_LOSSES_W'(fec_stat_info[0].loss)
-        + PILOT_LOSSES_W'(fec_stat_info[1].loss);
+    out_evt.slips        = bps_evt_slips;
+    out_evt.fec_sats     = fec_evt_sats;
+    out_evt.dbp_sat      = dbp_evt_sat;
+    out_evt.pilot_errors = fec_evt_pilot_errors;
+    out_evt.pilot_lock   = |fec_evt_lock;
+    out_evt.pilot_losses = fec_evt_pilot_losses;
   end
 
   always_comb begin
