@@ -1,4 +1,5 @@
 rtl/pkg/bmj_pkg.sv
+rtl/pilot/bmj_pilot_pkg.sv
 rtl/fft/bmj_fft_twiddle_pkg.sv
 rtl/fft/bmj_fft_pkg.sv
 rtl/cd/bmj_cd_pkg.sv
@@ -7,7 +8,9 @@ rtl/foe/bmj_foe_tables_pkg.sv
 rtl/est/bmj_est_pkg.sv
 rtl/dbp/bmj_dbp_pkg.sv
 rtl/top/bmj_build_pkg.sv
+rtl/regs/bmj_apb_regs_pkg.sv
 rtl/regs/bmj_apb_regs_counter.sv
+rtl/regs/bmj_apb_regs_shadow.sv
 rtl/regs/bmj_apb_regs_page.sv
 rtl/regs/bmj_apb_regs.sv
 rtl/common/bmj_delay.sv
@@ -51,6 +54,12 @@ rtl/foe/bmj_foe_sincos.sv
 rtl/foe/bmj_foe_rotate.sv
 rtl/foe/bmj_foe_est.sv
 rtl/foe/bmj_foe.sv
+rtl/pilot/bmj_pilot_scan.sv
+rtl/pilot/bmj_pilot_track.sv
+rtl/pilot/bmj_pilot_ctrl.sv
+rtl/pilot/bmj_pilot_phase.sv
+rtl/pilot/bmj_pilot_rotate.sv
+rtl/pilot/bmj_pilot.sv
 rtl/bps/bmj_bps_dist.sv
 rtl/bps/bmj_bps_window_phase.sv
 rtl/bps/bmj_bps_window.sv
@@ -62,6 +71,7 @@ rtl/fec/bmj_fec_framer.sv
 rtl/common/bmj_ram_out.sv
 rtl/common/bmj_ram_sp.sv
 rtl/common/bmj_ram_1r1w.sv
+rtl/common/bmj_delay_ram.sv
 rtl/est/bmj_est_capture.sv
 rtl/est/bmj_est_sched.sv
 rtl/est/bmj_est_coef.sv
