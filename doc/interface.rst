@@ -291,7 +291,7 @@ Signal                            Type                                   Meaning
 ``foe_pilot_y_s0``                ``cpx_t [63:0]``                       Frequency-offset output, pilot unit input, Y
 ``foe_pilot_side_s0``             ``side_t``                             Its sideband
 ``foe_pilot_phase_s0``            ``theta_t [63:0]``                     Phase removed from each symbol so far
-``foe_pilot_cfg_s0``              ``pilot_cfg_t``                        Pilot settings of the word
+``foe_pilot_cfg_s0``              ``pilot_cfg_t``                        Pilot settings of the word, all zero while ``EN`` is clear
 ``pilot_bps_x_s0``                ``cpx_t [63:0]``                       Pilot unit output, X
 ``pilot_bps_y_s0``                ``cpx_t [63:0]``                       Pilot unit output, Y
 ``pilot_bps_side_s0``             ``side_t``                             Its sideband

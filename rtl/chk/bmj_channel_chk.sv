@@ -110,8 +110,14 @@ module bmj_channel_chk
   // words in flight at a reset with pilot mode off
   a_pilot_cfg :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_filled_q >= LAT_TO_PILOT |-> foe_pilot_cfg_s0 == chk_pilot_cfg_line_q[LAT_TO_PILOT-1])
+    chk_filled_q >= LAT_TO_PILOT |->
+      foe_pilot_cfg_s0 == (chk_pilot_cfg_line_q[LAT_TO_PILOT-1].en ?
+                           chk_pilot_cfg_line_q[LAT_TO_PILOT-1] : '0))
   else $error("pilot settings differ from the settings %0d clocks earlier", LAT_TO_PILOT);
+
+  a_pilot_cfg_off_zero :
+  assert property (@(posedge clk) !foe_pilot_cfg_s0.en |-> foe_pilot_cfg_s0 == '0)
+  else $error("pilot settings not zero with pilot mode off");
 
   a_pilot_off_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n)

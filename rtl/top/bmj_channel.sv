@@ -489,7 +489,11 @@ module bmj_channel
   // input. The enable is control state, so every word in flight at a reset
   // reaches the unit with pilot mode off. The other fields, below the enable
   // in the packed settings, are too wide for flops and travel in a RAM.
-  pilot_cfg_t foe_pilot_cfg_s0;
+  // They are zeroed while the enable is clear: the RAM holds unknown data
+  // after power-on, and the unit's restart test compares every field.
+  pilot_cfg_t                    foe_pilot_cfg_s0;
+  logic                          pilot_en_s0;
+  logic       [PILOT_DATA_W-1:0] pilot_data_s0;
 
   bmj_delay_ctl #(
       .WIDTH (1),
@@ -498,7 +502,7 @@ module bmj_channel
       .clk     (clk),
       .rst_n   (rst_n),
       .in_data (cfg.pilot.en),
-      .out_data(foe_pilot_cfg_s0.en)
+      .out_data(pilot_en_s0)
   );
 
   bmj_delay_ram #(
@@ -508,8 +512,10 @@ module bmj_channel
       .clk     (clk),
       .rst_n   (rst_n),
       .in_data (cfg.pilot[PILOT_DATA_W-1:0]),
-      .out_data(foe_pilot_cfg_s0[PILOT_DATA_W-1:0])
+      .out_data(pilot_data_s0)
   );
+
+  assign foe_pilot_cfg_s0 = pilot_en_s0 ? {1'b1, pilot_data_s0} : '0;
 
   // --------------------------------------------------------------------------
   // Pilot-aided carrier recovery

@@ -12,7 +12,7 @@ module tb_mimo_grad_delay
 
   localparam int CLOCKS = 4000;
   localparam int RESET_CLOCKS = 5;
-  localparam int CLEAR_PERCENT = 3;
+  localparam int CLEAR_PERCENT = 1;  // a tag must live through the 66-word line
   localparam int MIN_DATA_CHECKS = CLOCKS - 5 * WIN_STAGES;
 
   logic                                     clk;
