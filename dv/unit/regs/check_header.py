@@ -20,9 +20,6 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 DOC = ROOT / "doc" / "interface.rst"
-PILOT_DOC = ROOT / "doc" / "units" / "pilot.rst"
-PILOT_SECTION = "Changes to the interface"
-PILOT_END = "Changes to other units"
 HEADER = ROOT / "include" / "bmj_cde_regs.h"
 PREFIX = "BMJ_CDE_"
 CH_PREFIX = PREFIX + "CH_"
@@ -179,47 +176,6 @@ def read_spec(path):
         raise CheckError("specification gives no interrupt bit layout")
     spec["irq_stride"] = int(m.group(1))
     return spec
-
-
-def read_pilot_changes(path):
-    """Register and event rows of the pilot unit's changes to the interface,
-    or None once that section has left the document."""
-    lines = path.read_text().splitlines()
-    starts = [i for i, line in enumerate(lines)
-              if line == PILOT_SECTION and i + 1 < len(lines) and lines[i + 1].startswith("=")]
-    if not starts:
-        return None
-    ends = [i for i, line in enumerate(lines) if line == PILOT_END and i > starts[0]]
-    section = lines[starts[0]:ends[0] if ends else len(lines)]
-    changes = {"channel": None, "events2": None}
-    for header, rows in simple_tables(section):
-        key = [untick(h) for h in header]
-        slot = {("Offset", "Name", "Type", "Reset", "Fields"): "channel",
-                ("e", "Event"): "events2"}.get(tuple(key))
-        if slot is None:
-            continue
-        if changes[slot] is not None:
-            raise CheckError(f"pilot changes hold two {slot} tables")
-        changes[slot] = rows
-    for name, value in changes.items():
-        if value is None:
-            raise CheckError(f"pilot changes to the interface have no {name} table")
-    return changes
-
-
-def merge_changes(spec, changes):
-    """A changed register replaces the row of the same name, and a new event
-    the row of the same number."""
-    for slot, key in (("channel", lambda cells: untick(cells[1])),
-                      ("events2", lambda cells: untick(cells[0]).strip())):
-        rows = list(spec[slot])
-        for cells in changes[slot]:
-            names = [key(row) for row in rows]
-            if key(cells) in names:
-                rows[names.index(key(cells))] = cells
-            else:
-                rows.append(cells)
-        spec[slot] = rows
 
 
 def build_parameters(rows):
@@ -461,17 +417,11 @@ def write_svh(path, objects):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--doc", type=pathlib.Path, default=DOC)
-    parser.add_argument("--pilot-doc", type=pathlib.Path, default=PILOT_DOC)
     parser.add_argument("--header", type=pathlib.Path, default=HEADER)
     parser.add_argument("--svh", type=pathlib.Path, help="write constants here when they match")
     args = parser.parse_args()
     try:
         spec = read_spec(args.doc)
-        changes = read_pilot_changes(args.pilot_doc)
-        if changes is not None:
-            merge_changes(spec, changes)
-        elif not any(untick(cells[1]) == "PILOT_CTRL" for cells in spec["channel"]):
-            raise CheckError("neither document gives the pilot registers")
         objects, functions = read_header(args.header)
         errors = compare(spec, objects, functions)
     except (CheckError, OSError) as exc:
