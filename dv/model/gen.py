@@ -78,12 +78,13 @@ def build(definition, folder, write_vectors=True, record=None):
     s = scn.model_settings(p, rx.decode_registers(p["regs"]))
     step = {} if record is None else record
 
-    def receive(nonlinear):
+    def receive(nonlinear, settings=None):
+        settings = settings or s
         if p["adc_source"]:
             adc = ch.AdcModel(wave, p["phi_init_q30"], skew)
-            return rx.run(s, p["fft_points"], clocks, adc_model=adc, mod_change_clock=p["mod_change_clock"],
-                          mod_after=p["mod_after"], nonlinear=nonlinear)
-        return rx.run(s, p["fft_points"], clocks, adc_words=codes, mod_change_clock=p["mod_change_clock"],
+            return rx.run(settings, p["fft_points"], clocks, adc_model=adc,
+                          mod_change_clock=p["mod_change_clock"], mod_after=p["mod_after"], nonlinear=nonlinear)
+        return rx.run(settings, p["fft_points"], clocks, adc_words=codes, mod_change_clock=p["mod_change_clock"],
                       mod_after=p["mod_after"], nonlinear=nonlinear)
 
     res = receive(nonlinear_step(p, step) if p["dbp_used"] else None)
@@ -112,6 +113,13 @@ def build(definition, folder, write_vectors=True, record=None):
                 w["gain_db"] = w["snr_db"] - float(snr)
     if p.get("pilot_schedule") and not p["pattern"]:
         results["pilot"] = pilot_results(p, res, chan)
+    if p.get("blind_reference"):
+        # The same receiver without the pilot unit must slip where the scenario is scored,
+        # or the scenario shows nothing of pilot mode
+        blind = receive(None, dict(s, pilot_schedule=None))
+        results["blind_slips"] = slips_in_windows(blind, p["score_windows"])
+        if sum(results["blind_slips"]) == 0:
+            raise RuntimeError("the receiver without pilots counts no slip in the scoring windows")
     if p["link"]:
         results["link"] = chan["link"]
     if step:
@@ -148,6 +156,8 @@ def build(definition, folder, write_vectors=True, record=None):
         extra = {}
         if plain is not None:
             extra = {"z_plain": plain["z"], "slip_symbols_plain": np.array(plain["slip_symbols"], dtype=np.int64)}
+        if res.get("pilot") is not None:
+            extra["pilot_locked"] = np.asarray(res["pilot"].locked, dtype=bool)
         np.savez_compressed(os.path.join(folder, "model.npz"), z=res["z"], tau=res["tau"],
                             mu=res["mu"], synth=res["synth"], foe_step=res["foe_step"],
                             slip_symbols=np.array(res["slip_symbols"], dtype=np.int64), **extra)
@@ -166,6 +176,7 @@ def build(definition, folder, write_vectors=True, record=None):
         rows.append("snr_theory_mdb %d" % int(round(theory * 1000)))
         rows += dbp_result_rows(p, results)
         rows += pilot_result_rows(results)
+        rows += ["blind_slips_%d %d" % (k, n) for k, n in enumerate(results.get("blind_slips", []))]
         with open(os.path.join(folder, "model.txt"), "w") as f:
             f.write("\n".join(rows) + "\n")
         resolved = {k: v for k, v in p.items() if k not in ("jones", "regs")}

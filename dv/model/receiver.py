@@ -29,17 +29,21 @@ FARROW_C31 = -5073 / 16384.0
 FARROW_C32 = 3040 / 16384.0
 # Frequency estimator: last word of a period to the first word derotated with its step
 FOE_DELAY = 38
-# MIMO block update: gradient symbols per word, words per update, update delay
+# MIMO block update: gradient symbols per word, words per update, update delay.
+# The delay counts the pilot unit's 24 clocks on the decision return path.
 GRAD_SYMS = 4
 GRAD_STRIDE = SYMS // GRAD_SYMS
 UPDATE_WORDS = 16
-UPDATE_DELAY = 60
+UPDATE_DELAY = 84
 GUARD_UPDATES = 32
 # Normalized step 2^-(mu + STEP_OFFSET) per gradient symbol, unit-power input and output
 STEP_OFFSET = 4
 POWER_LIMIT = 8.0
 RING_EDGES = (0.5236, 1.3708)
-CMA_RADIUS = {MOD_QPSK: 1.0, MOD_16QAM: 1.32}
+# CMA radius of QPSK, and the reset value of CMA_RADIUS (Q.12) for 16QAM
+CMA_RADIUS_QPSK = 1.0
+CMA_RADIUS_RESET = 5407
+CMA_RADIUS_UNIT = 4096
 # Ring select of the frequency estimator: corner terms shifted down to the inner ring's weight
 FOE_CORNER_SHIFT = 5
 # Words between the filtering of a word and its phase search: the pilot unit's look-ahead
@@ -105,13 +109,17 @@ def decode_registers(regs):
     s["bps_slip_threshold"] = field(regs["BPS_CTRL"], 8, 8)
     s["fec_scale"] = field(regs["FEC_SCALE"], 0, 16)
     s.update(OPTION_DEFAULTS)
+    s["mimo_cma_radius"] = field(regs.get("CMA_RADIUS", CMA_RADIUS_RESET), 0, 16) / CMA_RADIUS_UNIT
+    s["foe_ring_select"] = field(regs.get("FOE_CTRL", 0), 12, 1)
     return s
 
 
-# Settings of the pilot feature, in the model's units rather than register fields
+# Settings of the pilot feature, in the model's units rather than register fields.
+# The gradient positions and the update delay are the design's. Other values serve
+# model studies only, and no scenario folder is written with them.
 OPTION_DEFAULTS = {
-    "mimo_cma_radius": None,
-    "mimo_grad_advance": 0,
+    "mimo_cma_radius": CMA_RADIUS_RESET / CMA_RADIUS_UNIT,
+    "mimo_grad_advance": 1,
     "mimo_update_delay": UPDATE_DELAY,
     "foe_ring_select": 0,
     "foe_corner_shift": FOE_CORNER_SHIFT,
@@ -451,16 +459,17 @@ class BackEnd:
         s = self.s
         mode = self.mode
         mod = self.mod_word[c]
+        # Word j of the update period, counting valid words, takes outputs 16 g + j
         pos = np.arange(GRAD_SYMS) * GRAD_STRIDE
         if s["mimo_grad_advance"]:
-            pos = pos + c % GRAD_STRIDE
+            pos = pos + self.grad_words % GRAD_STRIDE
         k = SYMS * c + pos
         err = np.empty((2, GRAD_SYMS), dtype=complex)
         for pol in range(2):
             yk = self.y[pol, k]
             power = np.minimum(np.abs(yk) ** 2, POWER_LIMIT)
             if mode == EQ_CMA:
-                r2 = s["mimo_cma_radius"] or CMA_RADIUS[mod]
+                r2 = s["mimo_cma_radius"] if mod == MOD_16QAM else CMA_RADIUS_QPSK
                 err[pol] = yk * (r2 - power)
             elif mode == EQ_RDE:
                 if mod == MOD_16QAM:

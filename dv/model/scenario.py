@@ -35,8 +35,14 @@ REGISTER_RESET = {
     "BPS_CTRL":     0x00001C07,
     "FEC_SCALE":    0x00000060,
     "CD_BAND":      0x00000134,
+    "CMA_RADIUS":   0x0000151F,
 }
 REGISTER_RESET.update(dbp.REGISTER_RESET)
+
+# Registers of the pilot feature, written after the others where a definition uses it
+PILOT_REGISTER_ORDER = ["CMA_RADIUS"]
+FOE_RING_SELECT = 1 << 12
+CMA_RADIUS_UNIT = 4096
 
 # Registers that the testbench leaves at their reset value
 REGISTER_FIXED = ("CD_BAND",)
@@ -136,13 +142,20 @@ PILOT_RECEIVER_FIELDS = ("enable", "period", "half_window", "dwell", "threshold"
                          "step_limit", "sequences", "bps_pilot_mode")
 PILOT_CHANGE_FIELDS = ("enable", "period", "half_window", "dwell", "threshold")
 
-# Receiver options of the pilot feature, definition field to model setting
+# Receiver options of the pilot feature, definition field to model setting. The CMA
+# radius and the ring select become register values. The others are model studies
+# that the design does not offer, so a folder is written only at the design's values.
 RECEIVER_OPTIONS = {
     "cma_radius":       "mimo_cma_radius",
     "grad_advance":     "mimo_grad_advance",
     "update_delay":     "mimo_update_delay",
     "foe_ring_select":  "foe_ring_select",
     "foe_corner_shift": "foe_corner_shift",
+}
+DESIGN_OPTIONS = {
+    "mimo_grad_advance": 1,
+    "mimo_update_delay": 84,
+    "foe_corner_shift":  5,
 }
 
 
@@ -332,8 +345,14 @@ def resolve_pilot(p, rng):
         sent = p["pilot_period"] if entry and p["pilot_send"] else None
         # The equalizer's CMA sees the uniform start where shaping starts later
         entropy = p["entropy"] if p["entropy"] and p.get("shaping_from_clock") is None else pilot.ENTROPY_MAX
-        options["mimo_cma_radius"] = pilot.cma_radius(p["modulation"], entropy, sent)
+        options["mimo_cma_radius"] = pilot.cma_radius(ch.MOD_16QAM, entropy, sent)
+    radius = options.pop("mimo_cma_radius", None)
+    if radius is not None:
+        p["regs"]["CMA_RADIUS"] = int(round(float(radius) * CMA_RADIUS_UNIT))
+    if options.pop("foe_ring_select", 0):
+        p["regs"]["FOE_CTRL"] |= FOE_RING_SELECT
     p["model_options"] = options
+    p["pilot_registers"] = True
 
 
 def model_settings(p, s):
@@ -366,18 +385,12 @@ def pilot_keys(p):
     return rows
 
 
-def option_keys(p):
-    """config.txt keys of the receiver options, where the definition sets any."""
-    if not p.get("receiver_options"):
-        return []
-    o = p["model_options"]
-    radius = o.get("mimo_cma_radius")
-    return [
-        ("cma_radius_e4", -1 if radius is None else int(round(float(radius) * 1e4))),
-        ("grad_advance", int(o.get("mimo_grad_advance", 0))),
-        ("update_delay", int(o.get("mimo_update_delay", -1))),
-        ("foe_ring_select", int(o.get("foe_ring_select", 0))),
-    ]
+def check_design_options(p):
+    """A folder for the testbench needs the receiver options that the design has."""
+    for key, value in p.get("model_options", {}).items():
+        if key in DESIGN_OPTIONS and int(value) != DESIGN_OPTIONS[key]:
+            raise ValueError("receiver option %s = %s is a model study, the design has %d"
+                             % (key, value, DESIGN_OPTIONS[key]))
 
 
 def resolve_link(p, definition):
@@ -526,8 +539,9 @@ def config_lines(p, wave_points, expect_slips, run_slips):
     rows += p.get("lock_keys", [])
     rows += p.get("drift_keys", [])
     rows += pilot_keys(p)
-    rows += option_keys(p)
-    rows += [("reg_" + name, to_signed32(p["regs"][name])) for name in REGISTER_ORDER]
+    check_design_options(p)
+    order = REGISTER_ORDER + (PILOT_REGISTER_ORDER if p.get("pilot_registers") else [])
+    rows += [("reg_" + name, to_signed32(p["regs"][name])) for name in order]
     return ["%s %d" % (k, v) for k, v in rows]
 
 

@@ -4,6 +4,7 @@
 # Soft-symbol SNR against the model, penalty check
 # ============================================================================
 
+import json
 import os
 import re
 import sys
@@ -19,6 +20,9 @@ from channel import SYMS  # noqa: E402
 PENALTY_LIMIT_DB = 0.3
 DELAY_SEARCH = 512
 LINE_RE = re.compile(r"^[0-9a-fA-F]{256} [0-9a-fA-F]{256}$")
+MARK_RE = re.compile(r"^[0-9a-fA-F]{16} [0-9a-fA-F]{16} [0-9a-fA-F]{16} [0-9a-fA-F]{16}$")
+PILOT_GAP = 24
+SEQUENCE_LENGTH = 64
 
 
 class ScoreError(Exception):
@@ -325,8 +329,178 @@ def main_gain(plain_dump, dumps, folder):
     return 1 if failed else 0
 
 
+# ----------------------------------------------------------------------------
+# Pilot marks
+# ----------------------------------------------------------------------------
+def read_marks_dump(path, clocks):
+    """Pilot dump: per output word the masks and starts of X and Y, [2, 2, clocks, 64] bits."""
+    if not os.path.isfile(path):
+        raise ScoreError("pilot dump %s is missing" % path)
+    rows = []
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            text = line.rstrip("\n")
+            if not MARK_RE.match(text):
+                raise ScoreError("pilot dump line %d does not parse" % number)
+            rows.append([int(v, 16) for v in text.split(" ")])
+    if len(rows) != clocks:
+        raise ScoreError("pilot dump has %d lines, scenario has %d words" % (len(rows), clocks))
+    bits = np.array([[(v >> i) & 1 for i in range(SYMS)] for row in rows for v in row], dtype=bool)
+    return bits.reshape(clocks, 2, 2, SYMS).transpose(1, 2, 0, 3)
+
+
+def pilot_settings(cfg):
+    """Restart words of the pilot settings with their enable, spacing and dwell."""
+    keys = ("enable", "period", "dwell", "threshold", "half_window")
+    rows = [(0, tuple(cfg["pilot_" + k] for k in keys))]
+    for i in range(cfg["pilot_changes"]):
+        rows.append((cfg["pilot_change_%d_clock" % i], tuple(cfg["pilot_change_%d_%s" % (i, k)] for k in keys)))
+    restarts = []
+    previous = None
+    for word, fields in rows:
+        if fields != previous:
+            restarts.append((word, fields[0], fields[1], fields[2]))
+        previous = fields
+    return restarts
+
+
+def expected_marks(segments, tx_pol, delay, words, period):
+    """Mask and start bits where the output's aligned transmitted symbols are pilots."""
+    n = np.arange(words * SYMS)
+    k = n - delay
+    mask = np.zeros(n.size, dtype=bool)
+    start = np.zeros(n.size, dtype=bool)
+    for index, (first, starts, _) in enumerate(segments):
+        last = segments[index + 1][0] if index + 1 < len(segments) else 1 << 62
+        inside = (k >= first) & (k < last)
+        offset = k - int(starts[tx_pol])
+        pilot = inside & (offset % period == 0)
+        mask |= pilot
+        start |= pilot & ((offset // period) % SEQUENCE_LENGTH == 0)
+    return mask.reshape(words, SYMS), start.reshape(words, SYMS)
+
+
+def aligned_quadrant(z, word, tx_pol, delay, tx, tx_k0):
+    """Quadrant of one word against its transmitted symbols at a known alignment."""
+    lo = SYMS * word
+    start = lo - delay - tx_k0
+    if start < 0 or start + SYMS > tx.shape[1]:
+        raise ScoreError("word %d has no transmitted symbols at delay %d" % (word, delay))
+    corr = np.sum(tx[tx_pol, start:start + SYMS] * np.conj(z[lo:lo + SYMS]))
+    return int(np.round(np.angle(corr) / (np.pi / 2))) % 4
+
+
+def main_pilot(marks_dump, dump, folder):
+    """Pilot masks and starts of a locked output against the transmitter, the phase of
+    the locked words, and the first lock against the model and the specified bound."""
+    try:
+        cfg, tx, model, windows = load_scenario(folder)
+        results = scn.read_keys(os.path.join(folder, "model.txt"))
+        with open(os.path.join(folder, "scenario.json")) as f:
+            resolved = json.load(f)
+        segments = [(int(a), [int(v) for v in b], c) for a, b, c in resolved["pilot_segments"]]
+        period = int(resolved["pilot_period"])
+        send = bool(resolved["pilot_send"])
+        clocks = cfg["clocks"]
+        marks = read_marks_dump(marks_dump, clocks)
+        z = read_dump(dump, clocks).astype(complex)
+        restarts = pilot_settings(cfg)
+    except (ScoreError, OSError, KeyError, ValueError) as exc:
+        print("score: FAIL: %s" % exc)
+        return 1
+
+    failed = False
+    first, last = windows[-1]
+    enabled = [r for r in restarts if r[1]]
+    for pol in range(2):
+        mask = marks[pol, 0]
+        start = marks[pol, 1]
+        locked = np.nonzero(mask.any(axis=1))[0]
+        model_lock = results["pilot_lock_word_%d" % pol]
+        name = "XY"[pol]
+        if locked.size == 0:
+            verdict = "pass" if model_lock < 0 else "FAIL"
+            failed |= model_lock >= 0
+            print("pilot %s: never locked, model lock word %d %s" % (name, model_lock, verdict))
+            continue
+        if not send:
+            print("pilot %s: locked at word %d on a link without pilots FAIL" % (name, locked[0]))
+            failed = True
+            continue
+        tx_pol, delay, quadrants = word_quadrants(z[pol], first, last, tx["tx"], int(tx["tx_k0"]))
+        expect_mask, expect_start = expected_marks(segments, tx_pol, delay, clocks, period)
+
+        # Where the transmitter changes its pilots under a lock, the lock holds until the
+        # frame that fails, so its words up to the loss are left out of every check
+        stale = np.zeros(clocks, dtype=bool)
+        for first_symbol, _, _ in segments[1:]:
+            w = max((first_symbol + delay) // SYMS - 1, 0)
+            while w < clocks and (mask[w].any() or w <= (first_symbol + delay) // SYMS):
+                stale[w] = True
+                w += 1
+        if stale.any():
+            print("pilot %s: %d words from the pilot change to the loss left out" % (name, np.count_nonzero(stale)))
+        locked = locked[~stale[locked]]
+        wrong_mask = [int(w) for w in locked if not np.array_equal(mask[w], expect_mask[w])]
+        wrong_start = [int(w) for w in locked if not np.array_equal(start[w], expect_start[w])]
+        print("pilot %s: tx pol %d, delay %d, %d locked words, masks wrong in %d, starts wrong in %d"
+              % (name, tx_pol, delay, locked.size, len(wrong_mask), len(wrong_start)))
+        if wrong_mask or wrong_start:
+            failed = True
+            print("  first wrong words: mask %s, start %s FAIL" % (wrong_mask[:5], wrong_start[:5]))
+
+        # Locked words of the last window keep the transmitted phase
+        inside = locked[(locked >= first) & (locked <= last)]
+        turned = int(np.count_nonzero(quadrants[inside - first] != 0))
+        model_turned = results["pilot_turned_words_%d" % pol]
+        verdict = "pass" if turned == 0 else "FAIL"
+        failed |= verdict == "FAIL"
+        print("  locked words of words %d-%d turned off the transmitted phase: design %d, model %d %s"
+              % (first, last, turned, model_turned, verdict))
+
+        # The two words before each restart leave as if no COMMIT had been made, so
+        # their lock and phase follow the model's receiver and the transmitter
+        if "pilot_locked" in model:
+            model_locked = np.asarray(model["pilot_locked"])[pol]
+            for word, _, _, _ in restarts[1:]:
+                for w in (word - 2, word - 1):
+                    design_locked = bool(mask[w].any())
+                    if design_locked != bool(model_locked[w]):
+                        print("  word %d before the restart at %d: design locked %d, model %d FAIL"
+                              % (w, word, design_locked, model_locked[w]))
+                        failed = True
+                    elif design_locked:
+                        q = aligned_quadrant(z[pol], w, tx_pol, delay, tx["tx"], int(tx["tx_k0"]))
+                        if q != 0:
+                            print("  word %d before the restart at %d: turned by %d quarters FAIL" % (w, word, q))
+                            failed = True
+            both = np.count_nonzero(mask.any(axis=1) == model_locked)
+            print("  locked flag of %d of %d words as the model's" % (both, clocks))
+
+        # First lock after the last enabling restart before it
+        before = [r for r in enabled if r[0] <= locked[0]]
+        if not before:
+            print("  locked at word %d before pilot mode was enabled FAIL" % locked[0])
+            failed = True
+            continue
+        word, _, spacing, dwell = before[-1]
+        first_scan = word + 2 * PILOT_GAP + dwell * spacing ** 2 + spacing - 1
+        bound = word + 2 * dwell * spacing ** 2 + 2 * spacing + 3 * PILOT_GAP
+        verdict = "pass" if locked[0] <= bound else "FAIL"
+        failed |= verdict == "FAIL"
+        print("  first lock at word %d, %d words after the restart at %d; first-scan figure %d, bound %d, "
+              "model %d %s" % (locked[0], locked[0] - word, word, first_scan, bound, model_lock, verdict))
+    print("pilot check %s" % ("FAIL" if failed else "pass"))
+    return 1 if failed else 0
+
+
 def main(argv):
     args = argv[1:]
+    if args and args[0] == "--pilot":
+        if len(args) != 4:
+            print("usage: score.py --pilot PILOT_DUMP DUMP SCENARIO_FOLDER")
+            return 1
+        return main_pilot(args[1], args[2], args[3])
     if args and args[0] == "--gain":
         if len(args) < 4:
             print("usage: score.py --gain PLAIN_DUMP DUMP [DUMP ...] SCENARIO_FOLDER")

@@ -4,6 +4,7 @@
 # Self-tests of the channel and receiver model
 # ============================================================================
 
+import json
 import os
 import sys
 import tempfile
@@ -902,13 +903,55 @@ def test_foe_ring_select():
               % (offset / 1e9, np.max(ring) / 1e6, limit / 1e6, np.max(every) / 1e6))
 
 
+def write_marks(path, masks, starts):
+    """Pilot dump lines from [2, words, 64] masks and starts."""
+    def hex64(bits):
+        return "%016x" % sum(1 << i for i in range(ch.SYMS) if bits[i])
+    with open(path, "w") as f:
+        for w in range(masks.shape[1]):
+            f.write("%s %s %s %s\n" % (hex64(masks[0, w]), hex64(starts[0, w]), hex64(masks[1, w]),
+                                         hex64(starts[1, w])))
+
+
+def marks_check(folder, res, tmp):
+    # The pilot check of score.py passes the model's own soft symbols with the marks of its
+    # locked words, and fails them with a mask one symbol off or a start one pilot late
+    with open(os.path.join(folder, "scenario.json")) as f:
+        resolved = json.load(f)
+    segments = [(int(a), [int(v) for v in b], c) for a, b, c in resolved["pilot_segments"]]
+    tx = np.load(os.path.join(folder, "tx.npz"))
+    words = res["z"].shape[1] // ch.SYMS
+    cfg = scn.read_keys(os.path.join(folder, "config.txt"))
+    first, last = cfg["score_first_0"], cfg["score_last_0"]
+    soft = os.path.join(folder, "model_soft.txt")
+    z = score.read_dump(soft, words).astype(complex)
+    masks = np.zeros((2, words, ch.SYMS), dtype=bool)
+    starts = np.zeros_like(masks)
+    for q in range(2):
+        tx_pol, delay, _ = score.word_quadrants(z[q], first, last, tx["tx"], int(tx["tx_k0"]))
+        m, st = score.expected_marks(segments, tx_pol, delay, words, resolved["pilot_period"])
+        locked = res["pilot"].locked[q]
+        masks[q, locked] = m[locked]
+        starts[q, locked] = st[locked]
+    path = os.path.join(tmp, "marks.txt")
+    write_marks(path, masks, starts)
+    assert score.main_pilot(path, soft, folder) == 0
+    shifted = np.roll(masks, 1, axis=2)
+    write_marks(path, shifted, starts & shifted)
+    assert score.main_pilot(path, soft, folder) == 1
+    late = np.roll(starts, resolved["pilot_period"], axis=2)
+    write_marks(path, masks, late)
+    assert score.main_pilot(path, soft, folder) == 1
+
+
 def test_pilot_scenario_end_to_end():
-    # A definition asks for shaping, pilots and the receiver options. Pilot mode is switched on
-    # at word 1300, after the equalizer has entered DD mode and the frequency estimator has
-    # averaged a whole period since, and both outputs lock where the transmitter put their pilots
+    # A definition asks for shaping, pilots and the receiver options. The symbols are uniform
+    # until word 1100, after the equalizer has entered DD mode. Pilot mode is switched on at word
+    # 1300, once the frequency estimator has averaged a whole period since, and both outputs
+    # lock where the transmitter put their pilots
     definition = {"name": "ps", "seed": 99, "clocks": 1900, "modulation": "16qam", "esn0_db": 18.0,
                   "disp_ps_nm": 2000, "rotation": "identity", "freq_offset_hz": 3e8,
-                  "shaping": {"entropy": 3.2},
+                  "shaping": {"entropy": 3.2, "from_clock": 1100},
                   "pilot": {"period": 16, "receiver": {"enable": 0, "half_window": 7},
                             "receiver_changes": [{"clock": 1300, "enable": 1}]},
                   "receiver_options": {"cma_radius": "auto", "grad_advance": 1, "foe_ring_select": 1},
@@ -920,10 +963,12 @@ def test_pilot_scenario_end_to_end():
         results, res = gen.build(definition, folder)
         config = scn.read_keys(os.path.join(folder, "config.txt"))
         model = scn.read_keys(os.path.join(folder, "model.txt"))
+        marks_check(folder, res, tmp)
     assert config["pilot_period"] == 16 and config["pilot_enable"] == 0 and config["pilot_changes"] == 1
     assert config["pilot_change_0_clock"] == 1300 and config["pilot_change_0_enable"] == 1
-    assert config["foe_ring_select"] == 1 and config["grad_advance"] == 1
-    assert abs(config["cma_radius_e4"] - 1e4 * pilot.cma_radius(ch.MOD_16QAM, 3.2, 16)) < 1
+    assert config["reg_FOE_CTRL"] & scn.FOE_RING_SELECT
+    # The equalizer starts on uniform symbols, so its radius is that of uniform 16QAM with pilots
+    assert config["reg_CMA_RADIUS"] == int(round(4096 * pilot.cma_radius(ch.MOD_16QAM, 4.0, 16))) == 5617
     seq = [(config["pilot_seq_x_%d" % i] & 0xFFFFFFFF) << (32 * i) for i in range(4)]
     assert sum(seq) == pilot.DEFAULT_SEQUENCES[0]
     unit = res["pilot"]
@@ -973,7 +1018,7 @@ def test_pilot_shaped_uniform_start():
                                     MIMO_UPDATES=0x00400060)}
     p = scn.resolve(definition)
     assert p["shaping_from_clock"] == 3000
-    assert abs(p["model_options"]["mimo_cma_radius"] - pilot.cma_radius(ch.MOD_16QAM)) < 1e-12
+    assert p["regs"]["CMA_RADIUS"] == 5407 and p["regs"]["FOE_CTRL"] & scn.FOE_RING_SELECT
     with tempfile.TemporaryDirectory() as tmp:
         results, res = gen.build(definition, os.path.join(tmp, "start"), write_vectors=False)
     # The mode trace has one entry per update period
