@@ -36,7 +36,7 @@ include dv/tb/tests.mk
 
 .PHONY: all ci ci-checks ci-check-names ci-targets lint test elab formal coverage coverage-lines cover-points \
         mutants clean lint-small lint-large lint-slang lint-slang-small lint-slang-large \
-        test-units test-top test-long test-long-extra test-header trials carrier-quarter-step \
+        test-units test-top test-long test-long-extra test-long-pilot test-header trials carrier-quarter-step \
         test-est-large cd-band
 
 all: lint test elab
@@ -166,6 +166,21 @@ test-long-extra: $(addprefix long-,$(LONG_EXTRA_TESTS))
 $(LONG_TARGETS): long-%: test-top
 	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
 	  $(CHECK) top-$* bash dv/tb/run.sh $(BUILD)/top long $* && rm -rf $(BUILD)/top/scenarios/$* || true
+
+# Pilot-aided carrier recovery scenarios, outside CI: a shaped link with a
+# random rotation, a link without pilots, pilot COMMITs under traffic,
+# exchanged outputs, a sequence change under a lock, laser phase noise, a
+# quarter-turn carrier step, P = 64 and shaped 16QAM with P = 16 at position 0
+PILOT_TESTS   ?= ps_pilot_rot pilot_no_pilots pilot_commit pilot_exchanged pilot_seq_change \
+                 pilot_phase_noise pilot_phase_step pilot_p64 ps_pilot_p16
+PILOT_TARGETS := $(addprefix pilot-,$(PILOT_TESTS))
+.PHONY: test-long-pilot $(PILOT_TARGETS)
+
+test-long-pilot: $(PILOT_TARGETS)
+
+$(PILOT_TARGETS): pilot-%: test-top
+	@BMJ_TB_REUSE=1 BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
+	  $(CHECK) top-$* bash dv/tb/run.sh $(BUILD)/top pilot $* && rm -rf $(BUILD)/top/scenarios/$* || true
 
 # Outside CI: the estimator's 200 trials in each build, its accuracy corners
 # and sweep time in the large build, and one small-build case with a narrower

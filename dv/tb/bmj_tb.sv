@@ -31,44 +31,60 @@ module bmj_tb;
   soft_t [NUM_CHANNELS-1:0][SYMS-1:0] fec_y;
   logic  [NUM_CHANNELS-1:0]           fec_frame_valid;
   logic  [NUM_CHANNELS-1:0][    15:0] synth_word;
+  logic  [NUM_CHANNELS-1:0][SYMS-1:0] fec_pilot_x;
+  logic  [NUM_CHANNELS-1:0][SYMS-1:0] fec_pilot_y;
+  logic  [NUM_CHANNELS-1:0][SYMS-1:0] fec_pilot_start_x;
+  logic  [NUM_CHANNELS-1:0][SYMS-1:0] fec_pilot_start_y;
 
   bmj_cde_top #(
       .FFT_POINTS  (FFT_POINTS),
       .NUM_CHANNELS(NUM_CHANNELS),
       .DISP_MAX    (DISP_MAX)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (port_if.rst_n),
-      .ch_rst_n       (port_if.ch_rst_n[NUM_CHANNELS-1:0]),
-      .adc_data       (port_if.adc_data[NUM_CHANNELS-1:0]),
-      .adc_valid      (port_if.adc_valid[NUM_CHANNELS-1:0]),
-      .fec_x          (fec_x),
-      .fec_y          (fec_y),
-      .fec_frame_valid(fec_frame_valid),
-      .synth_word     (synth_word),
-      .psel           (apb_if.psel),
-      .penable        (apb_if.penable),
-      .pwrite         (apb_if.pwrite),
-      .paddr          (apb_if.paddr),
-      .pwdata         (apb_if.pwdata),
-      .pstrb          (apb_if.pstrb),
-      .pprot          (apb_if.pprot),
-      .prdata         (apb_if.prdata),
-      .pready         (apb_if.pready),
-      .pslverr        (apb_if.pslverr),
-      .irq            (port_if.irq)
+      .clk              (clk),
+      .rst_n            (port_if.rst_n),
+      .ch_rst_n         (port_if.ch_rst_n[NUM_CHANNELS-1:0]),
+      .adc_data         (port_if.adc_data[NUM_CHANNELS-1:0]),
+      .adc_valid        (port_if.adc_valid[NUM_CHANNELS-1:0]),
+      .fec_x            (fec_x),
+      .fec_y            (fec_y),
+      .fec_frame_valid  (fec_frame_valid),
+      .fec_pilot_x      (fec_pilot_x),
+      .fec_pilot_y      (fec_pilot_y),
+      .fec_pilot_start_x(fec_pilot_start_x),
+      .fec_pilot_start_y(fec_pilot_start_y),
+      .synth_word       (synth_word),
+      .psel             (apb_if.psel),
+      .penable          (apb_if.penable),
+      .pwrite           (apb_if.pwrite),
+      .paddr            (apb_if.paddr),
+      .pwdata           (apb_if.pwdata),
+      .pstrb            (apb_if.pstrb),
+      .pprot            (apb_if.pprot),
+      .prdata           (apb_if.prdata),
+      .pready           (apb_if.pready),
+      .pslverr          (apb_if.pslverr),
+      .irq              (port_if.irq)
   );
 
   // Channels absent from the build read as idle
   always_comb begin
-    port_if.fec_x                             = '0;
-    port_if.fec_y                             = '0;
-    port_if.fec_frame_valid                   = '0;
-    port_if.synth_word                        = '0;
-    port_if.fec_x[NUM_CHANNELS-1:0]           = fec_x;
-    port_if.fec_y[NUM_CHANNELS-1:0]           = fec_y;
-    port_if.fec_frame_valid[NUM_CHANNELS-1:0] = fec_frame_valid;
-    port_if.synth_word[NUM_CHANNELS-1:0]      = synth_word;
+    port_if.fec_x                               = '0;
+    port_if.fec_y                               = '0;
+    port_if.fec_frame_valid                     = '0;
+    port_if.synth_word                          = '0;
+    port_if.fec_pilot_x                         = '0;
+    port_if.fec_pilot_y                         = '0;
+    port_if.fec_pilot_start_x                   = '0;
+    port_if.fec_pilot_start_y                   = '0;
+    port_if.fec_x[NUM_CHANNELS-1:0]             = fec_x;
+    port_if.fec_y[NUM_CHANNELS-1:0]             = fec_y;
+    port_if.fec_frame_valid[NUM_CHANNELS-1:0]   = fec_frame_valid;
+    port_if.synth_word[NUM_CHANNELS-1:0]        = synth_word;
+    port_if.fec_pilot_x[NUM_CHANNELS-1:0]       = fec_pilot_x;
+    port_if.fec_pilot_y[NUM_CHANNELS-1:0]       = fec_pilot_y;
+    port_if.fec_pilot_start_x[NUM_CHANNELS-1:0] = fec_pilot_start_x;
+    port_if.fec_pilot_start_y[NUM_CHANNELS-1:0] = fec_pilot_start_y;
   end
 
   // --------------------------------------------------------------------------
@@ -128,6 +144,7 @@ module bmj_tb;
     if (test == null) test = create_review_test(cfg.test_name, env);
     if (test == null) test = create_gaps_test(cfg.test_name, env);
     if (test == null) test = create_dbp_test(cfg.test_name, env);
+    if (test == null) test = create_pilot_test(cfg.test_name, env);
     if (test == null) begin
       tb_error($sformatf("no test named %s", cfg.test_name));
     end else begin

@@ -30,7 +30,7 @@ class bmj_tb_cfg;
     this.block_clocks = bmj_pkg::block_clocks(fft_points);
     this.log2_points = log2_int(fft_points);
     this.latency_target = (fft_points == LARGE_FFT_POINTS) ? 200 : 150;
-    this.latency_stated = (fft_points == LARGE_FFT_POINTS) ? 137 : 121;
+    this.latency_stated = (fft_points == LARGE_FFT_POINTS) ? 161 : 145;
     test_name = "latency";
     scenario = "";
     root = ".";

@@ -12,6 +12,12 @@ typedef struct {
   dbp_cfg_t             dbp;
 } commit_t;
 
+// A read of PILOT_STATUS and the edge at which it completed
+typedef struct {
+  longint    at;
+  bit [31:0] value;
+} pilot_read_t;
+
 class bmj_tb_env;
   bmj_tb_cfg             cfg;
   virtual bmj_tb_port_if port_vif;
@@ -38,6 +44,7 @@ class bmj_tb_env;
   bit                    last_dbp_valid      [NUM_CHANNELS_MAX];
   int                    modulation_expect   [NUM_CHANNELS_MAX][longint];
   int                    modulation_checked;
+  pilot_read_t           pilot_status        [NUM_CHANNELS_MAX]          [$];
 
   longint                sample;
   bit                    running;
@@ -62,7 +69,7 @@ class bmj_tb_env;
       adc[c]        = new(c, cfg);
       scoreboard[c] = new(c, cfg);
     end
-    farrow_offset = cfg.latency - LAT_MIMO - LAT_FOE - LAT_BPS - LAT_FEC;
+    farrow_offset = cfg.latency - LAT_MIMO - LAT_FOE - LAT_PILOT - LAT_BPS - LAT_FEC;
     dbp_offset    = farrow_offset - LAT_FARROW - DBP_LATENCY;
     bmj_tb_probe_hub::start(cfg.fft_points);
     for (int c = 0; c < NUM_CHANNELS_MAX; c++) bmj_tb_probe_hub::dbp[c].coverage = coverage;
@@ -156,6 +163,11 @@ class bmj_tb_env;
       coverage.word_cg.sample(valid, resets.in_reset[c]);
       scoreboard[c].step(sample, accepted, resets.in_reset[c], port_vif.cb.fec_frame_valid[c],
                          port_vif.cb.fec_x[c], port_vif.cb.fec_y[c], adc[c].presented_word);
+      scoreboard[c].pilot_allowed = regs.pilot_committed[c];
+      scoreboard[c].pilot_marks(sample, resets.in_reset[c], port_vif.cb.fec_frame_valid[c], {
+                                port_vif.cb.fec_pilot_y[c], port_vif.cb.fec_pilot_x[c]}, {
+                                port_vif.cb.fec_pilot_start_y[c], port_vif.cb.fec_pilot_start_x[c]
+                                });
       if (adc[c].presented_word >= 0) adc[c].synth.advance(port_vif.cb.synth_word[c]);
       check_probes(c, sample - 1);
       check_dbp_input(c, sample - 1);
@@ -239,6 +251,8 @@ class bmj_tb_env;
       for (int c = 0; c < cfg.num_channels; c++)
       if (apb_vif.cb.prdata[8*c]) coverage.irq_cg.sample(9);
     end
+    if (!write && !error && page >= 0 && address[7:0] == CH_PILOT_STATUS)
+      pilot_status[page].push_back('{sample, apb_vif.cb.prdata});
 
     // Commands
     if (page >= 0 && write && address[7:0] == CH_CMD && strobe[0]) begin
@@ -259,6 +273,7 @@ class bmj_tb_env;
         set.modulation = regs.channel_regs[page][CH_MODE][0];
         set.dbp        = dbp_shadows(page);
         commits[page].push_back(set);
+        if (regs.channel_regs[page][CH_PILOT_CTRL][0]) regs.pilot_committed[page] = 1;
       end
     end
   endfunction

@@ -33,4 +33,5 @@ package bmj_tb_pkg;
   `include "bmj_tb_tests_review.svh"
   `include "bmj_tb_tests_gaps.svh"
   `include "bmj_tb_tests_dbp.svh"
+  `include "bmj_tb_tests_pilot.svh"
 endpackage

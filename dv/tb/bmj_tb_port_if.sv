@@ -19,6 +19,10 @@ interface bmj_tb_port_if
   soft_t [NUM_CHANNELS_MAX-1:0][   SYMS-1:0]             fec_y;
   logic  [NUM_CHANNELS_MAX-1:0]                          fec_frame_valid;
   logic  [NUM_CHANNELS_MAX-1:0][SYNTH_W-1:0]             synth_word;
+  logic  [NUM_CHANNELS_MAX-1:0][   SYMS-1:0]             fec_pilot_x;
+  logic  [NUM_CHANNELS_MAX-1:0][   SYMS-1:0]             fec_pilot_y;
+  logic  [NUM_CHANNELS_MAX-1:0][   SYMS-1:0]             fec_pilot_start_x;
+  logic  [NUM_CHANNELS_MAX-1:0][   SYMS-1:0]             fec_pilot_start_y;
   logic                                                  irq;
 
   // Monitor copies of the driven inputs
@@ -40,6 +44,10 @@ interface bmj_tb_port_if
     input fec_y;
     input fec_frame_valid;
     input synth_word;
+    input fec_pilot_x;
+    input fec_pilot_y;
+    input fec_pilot_start_x;
+    input fec_pilot_start_y;
     input irq;
     input rst_n_mon;
     input ch_rst_n_mon;

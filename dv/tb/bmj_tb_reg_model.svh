@@ -5,11 +5,16 @@
 
 class bmj_tb_reg_model;
   bmj_tb_cfg        cfg;
-  bit        [31:0] channel_regs      [NUM_CHANNELS_MAX][bit [7:0]];
+  bit        [31:0] channel_regs       [NUM_CHANNELS_MAX][bit [7:0]];
   bit        [31:0] scratch;
   bit        [31:0] irq_enable;
   bit        [31:0] irq2_enable;
   int               transfers_checked;
+
+  // Set by a COMMIT of PILOT_CTRL.EN. Until then the pilot status, counters
+  // and events of the channel read zero.
+  bit               pilot_committed    [NUM_CHANNELS_MAX];
+  int               pilot_status_reads;
 
   function new(bmj_tb_cfg cfg);
     this.cfg = cfg;
@@ -21,6 +26,7 @@ class bmj_tb_reg_model;
     irq_enable = 0;
     irq2_enable = 0;
     for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
+      pilot_committed[c] = 0;
       channel_regs[c].delete();
       channel_regs[c][CH_CTRL] = 0;
       foreach (CH_CFG_OFFSETS[i])
@@ -36,12 +42,53 @@ class bmj_tb_reg_model;
     return mask;
   endfunction
 
-  // The second pair holds event 0 of each channel only
+  // The second pair holds events 0 to 2 of each channel
   function bit [31:0] irq2_mask();
     bit [31:0] mask;
     mask = 0;
-    for (int c = 0; c < cfg.num_channels; c++) mask[8*c] = 1'b1;
+    for (int c = 0; c < cfg.num_channels; c++) mask[8*c+:3] = 3'h7;
     return mask;
+  endfunction
+
+  // Pilot events of channels that never had pilot mode committed
+  function bit [31:0] irq2_pilot_quiet_mask();
+    bit [31:0] mask;
+    mask = 0;
+    for (int c = 0; c < cfg.num_channels; c++) if (!pilot_committed[c]) mask[8*c+1+:2] = 2'h3;
+    return mask;
+  endfunction
+
+  // Field rules of PILOT_STATUS; empty when the value can be right
+  function string pilot_status_error(int page, bit [31:0] value);
+    bit [31:0] ctrl;
+    int        spacing;
+    ctrl    = channel_regs[page][CH_PILOT_CTRL];
+    spacing = pilot_spacing(ctrl);
+    pilot_status_reads++;
+    if (!pilot_committed[page] && value != 0)
+      return $sformatf("PILOT_STATUS 0x%08h with pilot mode never committed", value);
+    for (int p = 0; p < 2; p++) begin
+      bit [15:0] half;
+      int        state;
+      half  = value[16*p+:16];
+      state = int'(half[1:0]);
+      if (state inside {PILOT_STATE_OFF, PILOT_STATE_SEARCH} && half[15:2] != 0)
+        return $sformatf(
+            "PILOT_STATUS 0x%08h: %s in state %0d with candidate fields set",
+            value,
+            p == 0 ? "X" : "Y",
+            state
+        );
+      if (state inside {PILOT_STATE_VERIFY, PILOT_STATE_LOCKED} && half[3] != (half[2] ^ 1'(p)))
+        return $sformatf(
+            "PILOT_STATUS 0x%08h: %s exchanged flag against its sequence", value, p == 0 ? "X" : "Y"
+        );
+      // The spacing of a verified candidate is that of its word, which may
+      // follow a later COMMIT, so only the largest spacing bounds the position
+      if (int'(half[9:4]) >= 64) return "PILOT_STATUS position out of range";
+      if (spacing == 0) return "PILOT_CTRL spacing decode";
+    end
+    return "";
   endfunction
 
   static function bit [31:0] byte_mask(bit [3:0] strobe);
@@ -132,6 +179,8 @@ class bmj_tb_reg_model;
       if (page >= 0 && access == ACC_RW) begin
         channel_regs[page][offset] = (channel_regs[page][offset] & ~mask) |
             (wdata & mask & ch_mask(offset));
+        if (offset == CH_PILOT_CTRL)
+          channel_regs[page][offset] = pilot_ctrl_store(channel_regs[page][offset]);
       end
       return "";
     end
@@ -155,6 +204,10 @@ class bmj_tb_reg_model;
         REG_IRQ2_STATUS: begin
           if ((rdata & ~irq2_mask()) != 0)
             return $sformatf("IRQ2_STATUS 0x%08h sets undefined bits", rdata);
+          if ((rdata & irq2_pilot_quiet_mask()) != 0)
+            return $sformatf(
+                "IRQ2_STATUS 0x%08h flags a pilot event with pilot mode never committed", rdata
+            );
           return "";
         end
         default:         return "";
@@ -190,6 +243,10 @@ class bmj_tb_reg_model;
       end
       CH_SYNTH, CH_MIMO_COUNT:
       if (rdata[31:16] != 0) return $sformatf("0x%03h 0x%08h sets undefined bits", address, rdata);
+      CH_PILOT_STATUS: return pilot_status_error(page, rdata);
+      CH_PILOT_ERRORS, CH_LOCK_LOSSES:
+      if (!pilot_committed[page] && rdata != 0)
+        return $sformatf("0x%03h 0x%08h counts with pilot mode never committed", address, rdata);
       default: ;
     endcase
     return "";

@@ -66,6 +66,19 @@ localparam bit [7:0] CH_DBP_TAP23 = 8'hA4;
 localparam bit [7:0] CH_DBP_TAP45 = 8'hA8;
 localparam bit [7:0] CH_DBP_TAP67 = 8'hAC;
 localparam bit [7:0] CH_DBP_TAP8 = 8'hB0;
+localparam bit [7:0] CH_PILOT_CTRL = 8'hB4;
+localparam bit [7:0] CH_CMA_RADIUS = 8'hB8;
+localparam bit [7:0] CH_PILOT_STATUS = 8'hBC;
+localparam bit [7:0] CH_PILOT_ERRORS = 8'hC0;
+localparam bit [7:0] CH_LOCK_LOSSES = 8'hC4;
+localparam bit [7:0] CH_PILOT_SEQ_X0 = 8'hC8;
+localparam bit [7:0] CH_PILOT_SEQ_X1 = 8'hCC;
+localparam bit [7:0] CH_PILOT_SEQ_X2 = 8'hD0;
+localparam bit [7:0] CH_PILOT_SEQ_X3 = 8'hD4;
+localparam bit [7:0] CH_PILOT_SEQ_Y0 = 8'hD8;
+localparam bit [7:0] CH_PILOT_SEQ_Y1 = 8'hDC;
+localparam bit [7:0] CH_PILOT_SEQ_Y2 = 8'hE0;
+localparam bit [7:0] CH_PILOT_SEQ_Y3 = 8'hE4;
 
 localparam bit [31:0] CMD_APPLY = 32'h01;
 localparam bit [31:0] CMD_COMMIT = 32'h02;
@@ -78,6 +91,29 @@ localparam bit [31:0] STATUS_BANK_VALID = 32'h01;
 localparam bit [31:0] STATUS_APPLY_BUSY = 32'h02;
 localparam bit [31:0] STATUS_COMMIT_PENDING = 32'h04;
 
+// Pilot fields
+localparam bit [31:0] PILOT_CTRL_RESET = 32'h0008_1110;
+localparam bit [31:0] CMA_RADIUS_RESET = 32'h0000_151F;
+localparam bit [31:0] FOE_RING_SELECT = 32'h0000_1000;
+localparam int PILOT_STATE_OFF = 0;
+localparam int PILOT_STATE_SEARCH = 1;
+localparam int PILOT_STATE_VERIFY = 2;
+localparam int PILOT_STATE_LOCKED = 3;
+localparam int PILOT_EVENT_LOCK = 1;
+localparam int PILOT_EVENT_LOSS = 2;
+localparam bit [31:0] PILOT_SEQ_X_RESET[4] = '{
+    32'h8E88_9CE8,
+    32'h7AE6_0C8B,
+    32'h5DF5_A324,
+    32'hCB5A_A493
+};
+localparam bit [31:0] PILOT_SEQ_Y_RESET[4] = '{
+    32'h846E_45A8,
+    32'h71FD_DEB8,
+    32'h2604_4573,
+    32'hEAF5_58AC
+};
+
 typedef enum int {
   ACC_NONE,
   ACC_RW,
@@ -87,9 +123,12 @@ typedef enum int {
 } acc_e;
 
 // Configuration shadows, in map order, for random writes. The first 14 are
-// those of the scenario format's first register keys.
+// those of the scenario format's first register keys. The pilot registers
+// come last, so that the random tests that draw from the first 13 leave pilot
+// mode off.
 localparam int CH_CFG_BASE = 14;
-localparam bit [7:0] CH_CFG_OFFSETS[21] = '{
+localparam int CH_CFG_PILOT_FIRST = 21;
+localparam bit [7:0] CH_CFG_OFFSETS[31] = '{
     CH_DISP,
     CH_MODE,
     CH_DESKEW,
@@ -110,7 +149,29 @@ localparam bit [7:0] CH_CFG_OFFSETS[21] = '{
     CH_DBP_TAP23,
     CH_DBP_TAP45,
     CH_DBP_TAP67,
-    CH_DBP_TAP8
+    CH_DBP_TAP8,
+    CH_PILOT_CTRL,
+    CH_CMA_RADIUS,
+    CH_PILOT_SEQ_X0,
+    CH_PILOT_SEQ_X1,
+    CH_PILOT_SEQ_X2,
+    CH_PILOT_SEQ_X3,
+    CH_PILOT_SEQ_Y0,
+    CH_PILOT_SEQ_Y1,
+    CH_PILOT_SEQ_Y2,
+    CH_PILOT_SEQ_Y3
+};
+
+// Pilot sequence shadows, X0 to X3 then Y0 to Y3
+localparam bit [7:0] CH_PILOT_SEQ_OFFSETS[8] = '{
+    CH_PILOT_SEQ_X0,
+    CH_PILOT_SEQ_X1,
+    CH_PILOT_SEQ_X2,
+    CH_PILOT_SEQ_X3,
+    CH_PILOT_SEQ_Y0,
+    CH_PILOT_SEQ_Y1,
+    CH_PILOT_SEQ_Y2,
+    CH_PILOT_SEQ_Y3
 };
 
 // Backpropagation shadows
@@ -125,7 +186,7 @@ localparam bit [7:0] CH_DBP_OFFSETS[7] = '{
 };
 
 // Read-only registers of a channel page
-localparam bit [7:0] CH_STATUS_OFFSETS[19] = '{
+localparam bit [7:0] CH_STATUS_OFFSETS[22] = '{
     CH_STATUS,
     CH_DISP_ACTIVE,
     CH_TED_TAU,
@@ -144,7 +205,10 @@ localparam bit [7:0] CH_STATUS_OFFSETS[19] = '{
     CH_EST_COST,
     CH_EST_FREQ,
     CH_EST_CYCLES,
-    CH_EST_OVF
+    CH_EST_OVF,
+    CH_PILOT_STATUS,
+    CH_PILOT_ERRORS,
+    CH_LOCK_LOSSES
 };
 
 function automatic acc_e ch_access(bit [7:0] offset);
@@ -152,12 +216,14 @@ function automatic acc_e ch_access(bit [7:0] offset);
     CH_CTRL, CH_DISP, CH_MODE, CH_DESKEW, CH_ADC_LOOP, CH_GAIN_TARGET, CH_FFT_SCALE, CH_TED_CTRL,
     CH_FARROW_CTRL, CH_MIMO_CTRL, CH_MIMO_UPDATES, CH_FOE_CTRL, CH_BPS_CTRL, CH_FEC_SCALE,
     CH_CD_BAND, CH_DBP_CTRL, CH_DBP_XI, CH_DBP_TAP01, CH_DBP_TAP23, CH_DBP_TAP45, CH_DBP_TAP67,
-    CH_DBP_TAP8:
+    CH_DBP_TAP8, CH_PILOT_CTRL, CH_CMA_RADIUS, CH_PILOT_SEQ_X0, CH_PILOT_SEQ_X1, CH_PILOT_SEQ_X2,
+    CH_PILOT_SEQ_X3, CH_PILOT_SEQ_Y0, CH_PILOT_SEQ_Y1, CH_PILOT_SEQ_Y2, CH_PILOT_SEQ_Y3:
     return ACC_RW;
     CH_CMD: return ACC_WO;
     CH_STATUS, CH_DISP_ACTIVE, CH_TED_TAU, CH_SYNTH, CH_FOE_STEP, CH_MIMO_COUNT, CH_BANK_SWAPS,
     CH_FFT_OVF, CH_IFFT_OVF, CH_FARROW_CLAMPS, CH_WORDS_INVALID, CH_CYCLE_SLIPS, CH_FEC_SATS,
-    CH_DBP_SATS, CH_EST_DISP, CH_EST_COST, CH_EST_FREQ, CH_EST_CYCLES, CH_EST_OVF:
+    CH_DBP_SATS, CH_EST_DISP, CH_EST_COST, CH_EST_FREQ, CH_EST_CYCLES, CH_EST_OVF, CH_PILOT_STATUS,
+    CH_PILOT_ERRORS, CH_LOCK_LOSSES:
     return ACC_RO;
     CH_EST_STATUS: return ACC_W1C;
     default: return ACC_NONE;
@@ -179,13 +245,15 @@ function automatic bit [31:0] ch_mask(bit [7:0] offset);
     CH_FARROW_CTRL:  return 32'h0001_0FFF;
     CH_MIMO_CTRL:    return 32'h000F_FF33;
     CH_MIMO_UPDATES: return 32'hFFFF_FFFF;
-    CH_FOE_CTRL:     return 32'h0000_010F;
+    CH_FOE_CTRL:     return 32'h0000_110F;
     CH_BPS_CTRL:     return 32'h0000_FF0F;
     CH_FEC_SCALE:    return 32'h0000_FFFF;
     CH_CD_BAND:      return 32'h0000_03FF;
     CH_DBP_CTRL:     return 32'h0000_0001;
     CH_DBP_XI:       return 32'h0003_FFFF;
     CH_DBP_TAP8:     return 32'h0000_FFFF;
+    CH_PILOT_CTRL:   return 32'h000F_7731;
+    CH_CMA_RADIUS:   return 32'h0000_FFFF;
     default:         return 32'hFFFF_FFFF;
   endcase
 endfunction
@@ -204,8 +272,40 @@ function automatic bit [31:0] ch_reset_value(bit [7:0] offset, int fft_points);
     CH_CD_BAND:      return 32'h0000_0134;
     CH_SYNTH:        return 32'h0000_8000;
     CH_DBP_TAP01:    return 32'h0000_4000;
+    CH_PILOT_CTRL:   return PILOT_CTRL_RESET;
+    CH_CMA_RADIUS:   return CMA_RADIUS_RESET;
+    CH_PILOT_SEQ_X0: return PILOT_SEQ_X_RESET[0];
+    CH_PILOT_SEQ_X1: return PILOT_SEQ_X_RESET[1];
+    CH_PILOT_SEQ_X2: return PILOT_SEQ_X_RESET[2];
+    CH_PILOT_SEQ_X3: return PILOT_SEQ_X_RESET[3];
+    CH_PILOT_SEQ_Y0: return PILOT_SEQ_Y_RESET[0];
+    CH_PILOT_SEQ_Y1: return PILOT_SEQ_Y_RESET[1];
+    CH_PILOT_SEQ_Y2: return PILOT_SEQ_Y_RESET[2];
+    CH_PILOT_SEQ_Y3: return PILOT_SEQ_Y_RESET[3];
     default:         return 32'h0;
   endcase
+endfunction
+
+// Shadow write of PILOT_CTRL: a SPACING of 3 is stored as 2, and HALF_WINDOW
+// is clamped to 128 / P - 1 for the SPACING that the write leaves
+function automatic bit [31:0] pilot_ctrl_store(bit [31:0] value);
+  bit [31:0] result;
+  int        spacing;
+  int        limit;
+  result  = value & 32'h000F_7731;
+  spacing = int'(result[5:4]);
+  if (spacing == 3) spacing = 2;
+  result[5:4] = 2'(spacing);
+  limit = (128 >> (spacing + 4)) - 1;
+  if (int'(result[14:12]) > limit) result[14:12] = 3'(limit);
+  return result;
+endfunction
+
+// Spacing P of a PILOT_CTRL value
+function automatic int pilot_spacing(bit [31:0] value);
+  int code;
+  code = int'(value[5:4]);
+  return 16 << (code == 3 ? 2 : code);
 endfunction
 
 function automatic acc_e global_access(bit [7:0] offset);

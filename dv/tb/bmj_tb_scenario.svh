@@ -6,6 +6,7 @@
 class bmj_tb_scenario;
   string folder;
   int values[string];
+  int model_values[string];  // model.txt
   string reg_keys[$];  // register keys in file order
   logic [4095:0] adc_words[int];
   logic [63:0] wave[int];
@@ -69,7 +70,39 @@ class bmj_tb_scenario;
   static function bit [7:0] reg_offset(string key);
     foreach (reg_names[i]) if (reg_names[i] == key) return CH_CFG_OFFSETS[i];
     foreach (dbp_reg_names[i]) if (dbp_reg_names[i] == key) return CH_DBP_OFFSETS[i];
+    if (key == "reg_CMA_RADIUS") return CH_CMA_RADIUS;
     return 8'hFF;
+  endfunction
+
+  // PILOT_CTRL of the pilot settings from word 0 (change -1) or of change i
+  function bit [31:0] pilot_ctrl(int change);
+    string prefix;
+    int    spacing;
+    prefix = change < 0 ? "pilot_" : $sformatf("pilot_change_%0d_", change);
+    case (get(
+        {prefix, "period"}
+    ))
+      16: spacing = 0;
+      32: spacing = 1;
+      64: spacing = 2;
+      default: begin
+        tb_error($sformatf("scenario %s: pilot period %0d", folder, get({prefix, "period"})));
+        spacing = 1;
+      end
+    endcase
+    return 32'(get(
+        {prefix, "enable"}
+    ) & 1) | (32'(spacing) << 4) | (32'(get(
+        {prefix, "dwell"}
+    ) - 1) << 8) | (32'(get(
+        {prefix, "half_window"}
+    ) & 7) << 12) | (32'(get(
+        {prefix, "threshold"}
+    )) << 16);
+  endfunction
+
+  function int pilot_changes();
+    return get_or("pilot_changes", 0);
   endfunction
 
   function bit is_known(string key);
@@ -79,9 +112,46 @@ class bmj_tb_scenario;
     if (key.len() > 13 && key.substr(0, 12) == "expect_slips_") return 1;
     if (key.len() > 5 && key.substr(0, 4) == "lock_") return 1;
     if (key.len() > 6 && key.substr(0, 5) == "drift_") return 1;
+    if (key.len() > 6 && key.substr(0, 5) == "pilot_") return 1;
+    if (key == "reg_CMA_RADIUS") return 1;
     foreach (reg_names[i]) if (reg_names[i] == key) return 1;
     foreach (dbp_reg_names[i]) if (dbp_reg_names[i] == key) return 1;
     return 0;
+  endfunction
+
+  // A result of the model, from model.txt
+  function int get_model(string key);
+    if (!model_values.exists(key)) begin
+      tb_error($sformatf("scenario %s: model result %s missing", folder, key));
+      return -1;
+    end
+    return model_values[key];
+  endfunction
+
+  function bit read_model(string folder);
+    int    fd;
+    string key;
+    int    value;
+    int    count;
+    fd = $fopen({folder, "/model.txt"}, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("scenario %s: no model.txt", folder));
+      return 0;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(fd, "%s %d\n", key, value);
+      if (count <= 0) break;
+      if (count != 2) begin
+        tb_error($sformatf("scenario %s: unparsed model.txt line after %s", folder, key));
+        $fclose(fd);
+        return 0;
+      end
+      model_values[key] = value;
+    end
+    $fclose(fd);
+    return 1;
   endfunction
 
   function bit has(string key);
@@ -138,6 +208,7 @@ class bmj_tb_scenario;
                ));
       return 0;
     end
+    if (has("pilot_enable") && !read_model(folder)) return 0;
     for (int k = 0; k < get("score_windows"); k++) begin
       score_first.push_back(get($sformatf("score_first_%0d", k)));
       score_last.push_back(get($sformatf("score_last_%0d", k)));

@@ -668,28 +668,202 @@ class bmj_tb_scoreboard;
   localparam int SETTLE_SAMPLES = 2;
 
   // Counts
-  int               accepted_words;
-  int               output_words;
-  int               discarded_words;
-  int               mismatches;
-  int               pattern_words;
-  int               pattern_errors;
+  int                          accepted_words;
+  int                          output_words;
+  int                          discarded_words;
+  int                          mismatches;
+  int                          pattern_words;
+  int                          pattern_errors;
+
+  // Pilot masks: the intervals of edges in which they must be zero, the
+  // spacing that a locked word must show (0 for any), and the run of locked
+  // words of each polarization with its last sequence start
+  bit                          pilot_allowed;
+  longint                      pilot_quiet          [$] [2];
+  int                          pilot_spacing_expect;
+  int                          pilot_words_checked;
+  int                          pilot_locked_words   [2];
+  longint                      pilot_first_locked   [2];
+  int                          pilot_run_words      [2];
+  bit               [SYMS-1:0] pilot_run_mask       [2];
+  int                          pilot_run_start_word [2];
+  int                          pilot_run_start_bit  [2];
+  int                          pilot_starts_seen    [2];
+  int                          pilot_mark_errors;
+  int                          pilot_dump_fd;
 
   // Pattern scenario, dump and lock checks
-  bmj_tb_scenario   scenario;
-  bmj_tb_lock_check lock;
-  bit               pattern_on;
-  int               dump_fd;
-  int               dump_lines;
-  int               dump_out_of_order;
+  bmj_tb_scenario              scenario;
+  bmj_tb_lock_check            lock;
+  bit                          pattern_on;
+  int                          dump_fd;
+  int                          dump_lines;
+  int                          dump_out_of_order;
 
   function new(int channel, bmj_tb_cfg cfg);
-    this.channel = channel;
-    this.cfg     = cfg;
-    this.latency = cfg.latency;
-    first_sample = -1;
-    last_reset   = -1;
-    dump_fd      = 0;
+    this.channel         = channel;
+    this.cfg             = cfg;
+    this.latency         = cfg.latency;
+    first_sample         = -1;
+    last_reset           = -1;
+    dump_fd              = 0;
+    pilot_dump_fd        = 0;
+    pilot_allowed        = 0;
+    pilot_spacing_expect = 0;
+    for (int p = 0; p < 2; p++) begin
+      pilot_first_locked[p] = -1;
+      pilot_run_words[p]    = 0;
+    end
+  endfunction
+
+  function void open_pilot_dump(string path);
+    pilot_dump_fd = $fopen(path, "w");
+    if (pilot_dump_fd == 0) tb_error($sformatf("cannot open %s", path));
+  endfunction
+
+  function void close_pilot_dump();
+    if (pilot_dump_fd != 0) $fclose(pilot_dump_fd);
+    pilot_dump_fd = 0;
+  endfunction
+
+  // Edge at which the quiet interval holding sample ends, or -1
+  function longint quiet_end(longint sample);
+    foreach (pilot_quiet[i])
+    if (sample >= pilot_quiet[i][0] && sample < pilot_quiet[i][1]) return pilot_quiet[i][1];
+    return -1;
+  endfunction
+
+  function void pilot_error(string message);
+    pilot_mark_errors++;
+    if (pilot_mark_errors <= 10) tb_error($sformatf("channel %0d: %s", channel, message));
+  endfunction
+
+  // Spacing of a pilot mask that holds one pilot every P symbols from its
+  // first, 0 when the mask is no such comb
+  static function int comb_spacing(bit [SYMS-1:0] mask);
+    int first;
+    first = -1;
+    for (int i = 0; i < SYMS; i++) begin
+      if (mask[i]) begin
+        first = i;
+        break;
+      end
+    end
+    if (first < 0) return 0;
+    for (int spacing = 16; spacing <= 64; spacing *= 2) begin
+      bit [SYMS-1:0] comb;
+      comb = '0;
+      if (first >= spacing) continue;
+      for (int i = first; i < SYMS; i += spacing) comb[i] = 1'b1;
+      if (comb == mask) return spacing;
+    end
+    return 0;
+  endfunction
+
+  // Pilot masks and sequence starts of one clock at the ports
+  function void pilot_marks(longint sample, bit in_reset, bit out_valid, bit [1:0][SYMS-1:0] mask,
+                            bit [1:0][SYMS-1:0] start);
+    if (sample < SETTLE_SAMPLES) return;
+    pilot_words_checked++;
+    if (out_valid && pilot_dump_fd != 0)
+      $fdisplay(pilot_dump_fd, "%h %h %h %h", mask[0], start[0], mask[1], start[1]);
+    for (int p = 0; p < 2; p++) begin
+      string name;
+      int    spacing;
+      int    starts;
+      int    start_bit;
+      name = p == 0 ? "X" : "Y";
+      if ((start[p] & ~mask[p]) != 0)
+        pilot_error($sformatf(
+                    "%s sequence start 0x%h outside the pilot mask 0x%h at %0d",
+                    name,
+                    start[p],
+                    mask[p],
+                    sample
+                    ));
+      if (mask[p] == 0) begin
+        pilot_run_words[p] = 0;
+        continue;
+      end
+      if (!out_valid || in_reset) begin
+        pilot_error($sformatf("%s pilot mask 0x%h without frame-valid at %0d", name, mask[p], sample
+                    ));
+        continue;
+      end
+      if (!pilot_allowed) begin
+        pilot_error(
+            $sformatf(
+            "%s pilot mask 0x%h at %0d with pilot mode never committed", name, mask[p], sample));
+        continue;
+      end
+      if (quiet_end(sample) >= 0) begin
+        pilot_error($sformatf(
+                    "%s pilot mask 0x%h at %0d, before the first possible lock at %0d",
+                    name,
+                    mask[p],
+                    sample,
+                    quiet_end(
+                        sample
+                    )
+                    ));
+        continue;
+      end
+      spacing = comb_spacing(mask[p]);
+      if (spacing == 0 || (pilot_spacing_expect != 0 && spacing != pilot_spacing_expect)) begin
+        pilot_error($sformatf(
+                    "%s pilot mask 0x%h at %0d is no comb of spacing %0d",
+                    name,
+                    mask[p],
+                    sample,
+                    pilot_spacing_expect
+                    ));
+        continue;
+      end
+      pilot_locked_words[p]++;
+      if (pilot_first_locked[p] < 0) pilot_first_locked[p] = sample;
+
+      // A lock keeps its position, and its start comes once every 64 pilots
+      if (pilot_run_words[p] > 0 && mask[p] != pilot_run_mask[p]) pilot_run_words[p] = 0;
+      if (pilot_run_words[p] == 0) begin
+        pilot_run_mask[p]       = mask[p];
+        pilot_run_start_word[p] = -1;
+      end
+      starts    = $countones(start[p]);
+      start_bit = -1;
+      for (int i = 0; i < SYMS; i++) if (start[p][i]) start_bit = i;
+      if (starts > 1)
+        pilot_error($sformatf("%s has %0d sequence starts in one word at %0d", name, starts, sample
+                    ));
+      if (starts == 1) begin
+        pilot_starts_seen[p]++;
+        if (pilot_run_start_word[p] >= 0 &&
+            (pilot_run_words[p] - pilot_run_start_word[p] != spacing ||
+             start_bit != pilot_run_start_bit[p]))
+          pilot_error($sformatf(
+                      "%s sequence start at symbol %0d, %0d words after the one at symbol %0d, spacing %0d",
+                      name,
+                      start_bit,
+                      pilot_run_words[p] - pilot_run_start_word[p],
+                      pilot_run_start_bit[p],
+                      spacing
+                      ));
+        pilot_run_start_word[p] = pilot_run_words[p];
+        pilot_run_start_bit[p]  = start_bit;
+      end else begin
+        if (pilot_run_start_word[p] >= 0 && pilot_run_words[p] - pilot_run_start_word[p] >= spacing)
+          pilot_error($sformatf(
+                      "%s no sequence start %0d words after the last, spacing %0d",
+                      name,
+                      pilot_run_words[p] - pilot_run_start_word[p],
+                      spacing
+                      ));
+        if (pilot_run_start_word[p] < 0 && pilot_run_words[p] >= spacing)
+          pilot_error(
+              $sformatf(
+              "%s no sequence start in the first %0d locked words", name, pilot_run_words[p] + 1));
+      end
+      pilot_run_words[p]++;
+    end
   endfunction
 
   function void open_dump(string path);
@@ -853,5 +1027,16 @@ class bmj_tb_scoreboard;
     if (dump_out_of_order != 0)
       tb_error($sformatf(
                "channel %0d: %0d dumped words were not expected", channel, dump_out_of_order));
+    tb_info($sformatf(
+            "channel %0d: pilot marks checked on %0d clocks, locked words X %0d Y %0d, starts X %0d Y %0d, %0d errors",
+            channel,
+            pilot_words_checked,
+            pilot_locked_words[0],
+            pilot_locked_words[1],
+            pilot_starts_seen[0],
+            pilot_starts_seen[1],
+            pilot_mark_errors
+            ));
+    close_pilot_dump();
   endfunction
 endclass

@@ -618,6 +618,13 @@ class bmj_tb_test_scenario extends bmj_tb_test;
   localparam int EVENT_SNAPSHOT = 2;
   localparam int EVENT_DBP_ON = 3;
   localparam int EVENT_DBP_SCALE = 4;
+  localparam int EVENT_PILOT = 5;
+
+  // Pilot unit: the gap of its decisions and the soft-symbol and pilot-mark
+  // dumps that score.py checks against the model
+  localparam int PILOT_GAP = 24;
+  bit    pilot_on;
+  string pilot_dump_paths[NUM_CHANNELS_MAX];
 
   // Backpropagation keys: the channel left without it, and the words from
   // which it turns on and from which XI is four times larger
@@ -631,6 +638,10 @@ class bmj_tb_test_scenario extends bmj_tb_test;
   function new(bmj_tb_env env);
     super.new(env);
   endfunction
+
+  extern task finish_pilot();
+  extern function int pilot_slot_origin(int c);
+  extern function void check_pilot_status(int c, bit [31:0] status);
 
   task body();
     longint start;
@@ -649,6 +660,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     dbp_on        = scenario.get_or("dbp_on_clock", -1);
     dbp_scale     = scenario.get_or("dbp_scale_clock", -1);
     pattern       = scenario.get("pattern") == 1;
+    pilot_on      = scenario.has("pilot_enable");
 
     // Reset every channel, program it, wait for its bank
     env.port_vif.cb.ch_rst_n <= '0;
@@ -662,6 +674,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
         if (c == plain_channel && scenario.reg_keys[i] == "reg_DBP_CTRL") value = 0;
         env.apb.write(ch_addr(c, bmj_tb_scenario::reg_offset(scenario.reg_keys[i])), value);
       end
+      if (pilot_on) program_pilot(c);
       command(c, CMD_COMMIT | CMD_APPLY);
     end
     for (int c = 0; c < cfg.num_channels; c++) begin
@@ -686,6 +699,10 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       if (!pattern) begin
         dump_paths[c] = $sformatf("%s/soft_ch%0d.txt", cfg.out_dir, c);
         env.scoreboard[c].open_dump(dump_paths[c]);
+      end
+      if (pilot_on) begin
+        pilot_dump_paths[c] = $sformatf("%s/pilot_ch%0d.txt", cfg.out_dir, c);
+        env.scoreboard[c].open_pilot_dump(pilot_dump_paths[c]);
       end
       tb_info($sformatf("channel %0d: word 0 at edge %0d", c, stream_start[c]));
     end
@@ -718,6 +735,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     end
     add_dbp_change(dbp_on, EVENT_DBP_ON);
     add_dbp_change(dbp_scale, EVENT_DBP_SCALE);
+    if (pilot_on) add_pilot_changes();
     add_window_snapshots();
     if (cfg.slip_trace > 0) add_trace_snapshots(words);
     events.sort() with (item.at);
@@ -792,6 +810,75 @@ class bmj_tb_test_scenario extends bmj_tb_test;
             events[i].at == stream_start[c] + m - 2)
         committed = 1;
       if (!committed) add_event(stream_start[c] + m - 2, c, EVENT_COMMIT);
+    end
+  endfunction
+
+  // Pilot registers of the settings from word 0
+  task program_pilot(int c);
+    env.apb.write(ch_addr(c, CH_PILOT_CTRL), scenario.pilot_ctrl(-1));
+    for (int r = 0; r < 4; r++) begin
+      env.apb.write(ch_addr(c, CH_PILOT_SEQ_OFFSETS[r]), 32'(scenario.get(
+                    $sformatf("pilot_seq_x_%0d", r))));
+      env.apb.write(ch_addr(c, CH_PILOT_SEQ_OFFSETS[4+r]), 32'(scenario.get(
+                    $sformatf("pilot_seq_y_%0d", r))));
+    end
+  endtask
+
+  // Words from a restart at which the pilot unit cannot have locked yet:
+  // two gaps, a whole scan and the verify frame of the settings
+  function int pilot_quiet_words(bit [31:0] ctrl);
+    int spacing;
+    spacing = pilot_spacing(ctrl);
+    if (!ctrl[0]) return -1;
+    return 2 * PILOT_GAP + (int'(ctrl[10:8]) + 1) * spacing * spacing + spacing - 1;
+  endfunction
+
+  // Each pilot setting change is written before word m and committed two
+  // clocks before the edge that samples it, as for the backpropagation. A
+  // restart word turns the masks off until the first possible lock.
+  function void add_pilot_changes();
+    int        spacing;
+    bit [31:0] ctrl;
+    ctrl    = scenario.pilot_ctrl(-1);
+    spacing = pilot_spacing(ctrl);
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      env.scoreboard[c].pilot_quiet.delete();
+      add_pilot_quiet(c, 0, pilot_quiet_words(ctrl));
+    end
+    for (int i = 0; i < scenario.pilot_changes(); i++) begin
+      int        m;
+      bit [31:0] next;
+      m    = scenario.get($sformatf("pilot_change_%0d_clock", i));
+      next = scenario.pilot_ctrl(i);
+      if (m % cfg.block_clocks != 0)
+        tb_error($sformatf("pilot change at word %0d is not on a block boundary", m));
+      if (pilot_spacing(next) != spacing) spacing = 0;
+      for (int c = 0; c < cfg.num_channels; c++) begin
+        bit committed;
+        add_event(stream_start[c] + m - 48, c, EVENT_PILOT, i);
+        committed = 0;
+        foreach (events[j])
+        if (events[j].kind == EVENT_COMMIT && events[j].channel == c &&
+              events[j].at == stream_start[c] + m - 2)
+          committed = 1;
+        if (!committed) add_event(stream_start[c] + m - 2, c, EVENT_COMMIT);
+        if (next != ctrl) add_pilot_quiet(c, m, pilot_quiet_words(next));
+      end
+      ctrl = next;
+    end
+    for (int c = 0; c < cfg.num_channels; c++) env.scoreboard[c].pilot_spacing_expect = spacing;
+  endfunction
+
+  // Masks zero at the ports from the edge of word first to that of the first
+  // possible lock, or to the end where pilot mode is off
+  function void add_pilot_quiet(int c, int first, int words);
+    longint from;
+    from = stream_start[c] + first + cfg.latency;
+    begin
+      longint interval[2];
+      interval[0] = from;
+      interval[1] = words < 0 ? longint'(1) << 60 : from + longint'(words);
+      env.scoreboard[c].pilot_quiet.push_back(interval);
     end
   endfunction
 
@@ -894,6 +981,10 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       EVENT_DBP_SCALE: begin
         value  = 32'(4 * int'($signed(18'(scenario.get("reg_DBP_XI")))));
         offset = CH_DBP_XI;
+      end
+      EVENT_PILOT: begin
+        value  = scenario.pilot_ctrl(item.word);
+        offset = CH_PILOT_CTRL;
       end
       EVENT_COMMIT: value = CMD_COMMIT;
       default:      value = item.clear ? (CMD_SNAPSHOT | CMD_CLEAR) : CMD_SNAPSHOT;
@@ -1034,6 +1125,8 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       end
     end
 
+    if (pilot_on) finish_pilot();
+
     // Gain of backpropagation over the plain channel, design against model
     if (plain_channel >= 0) begin
       string command_line;
@@ -1053,6 +1146,121 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     end
   endtask
 endclass
+
+// Pilot results at the end of a scenario: the status of the last word at the
+// ports and the events against the model, and the marks against the model's
+// transmitter in score.py
+task bmj_tb_test_scenario::finish_pilot();
+  bit [31:0] irq2;
+  bit [31:0] status;
+  int        losses;
+  int        locks;
+  env.apb.read(REG_IRQ2_STATUS, irq2);
+  for (int c = 0; c < cfg.num_channels; c++) begin
+    string command_line;
+    int    status_code;
+    env.scoreboard[c].close_pilot_dump();
+    losses = 0;
+    locks  = 0;
+    for (int p = 0; p < 2; p++) begin
+      losses += scenario.get_model($sformatf("pilot_losses_%0d", p));
+      if (scenario.get_model($sformatf("pilot_lock_word_%0d", p)) >= 0) locks++;
+    end
+    tb_info($sformatf(
+            "channel %0d: IRQ2 events 0x%01h, model locks %0d of 2 with %0d losses",
+            c,
+            irq2[8*c+:3],
+            locks,
+            losses
+            ));
+    if (irq2[8*c+PILOT_EVENT_LOCK] != (locks > 0))
+      tb_error($sformatf(
+               "channel %0d: pilot lock event %0d, model locks %0d outputs",
+               c,
+               irq2[8*c+PILOT_EVENT_LOCK],
+               locks
+               ));
+    if (irq2[8*c+PILOT_EVENT_LOSS] != (losses > 0))
+      tb_error($sformatf(
+               "channel %0d: pilot loss event %0d, model loses lock %0d times",
+               c,
+               irq2[8*c+PILOT_EVENT_LOSS],
+               losses
+               ));
+    env.apb.read(ch_addr(c, CH_PILOT_STATUS), status);
+    check_pilot_status(c, status);
+    command_line = $sformatf(
+        "python3 %s/dv/model/score.py --pilot %s %s %s",
+        cfg.root,
+        pilot_dump_paths[c],
+        dump_paths[c],
+        cfg.scenario
+    );
+    tb_info(command_line);
+    status_code = $system(command_line);
+    if (status_code != 0)
+      tb_error($sformatf("channel %0d: score.py --pilot exited with %0d", c, status_code));
+  end
+endtask
+
+// Channel word of stream word 0 plus the unit's word offset U, the origin of
+// the slots that PILOT_STATUS.SHIFT refers to
+function int bmj_tb_test_scenario::pilot_slot_origin(int c);
+  int unit_offset;
+  unit_offset = cfg.latency - LAT_PILOT - LAT_BPS - LAT_FEC;
+  return int'(stream_start[c] - env.resets.release_sample[c]) + unit_offset;
+endfunction
+
+// PILOT_STATUS of the last word against the model's state at the end of
+// the run: the state, and in VERIFY or LOCKED the candidate with its shift
+// moved from the model's slots to the channel's
+function void bmj_tb_test_scenario::check_pilot_status(int c, bit [31:0] status);
+  bit [31:0] ctrl;
+  int        spacing;
+  ctrl = scenario.pilot_changes() > 0 ? scenario.pilot_ctrl(scenario.pilot_changes() - 1) :
+      scenario.pilot_ctrl(-1);
+  spacing = pilot_spacing(ctrl);
+  for (int p = 0; p < 2; p++) begin
+    int        position;
+    int        shift;
+    int        sequence_id;
+    bit [15:0] half;
+    half        = status[16*p+:16];
+    position    = scenario.get_model($sformatf("pilot_position_%0d", p));
+    shift       = scenario.get_model($sformatf("pilot_shift_%0d", p));
+    sequence_id = scenario.get_model($sformatf("pilot_sequence_%0d", p));
+    tb_info($sformatf(
+            "channel %0d: %s pilot state %0d position %0d shift %0d sequence %0d, model position %0d shift %0d sequence %0d",
+            c,
+            p == 0 ? "X" : "Y",
+            half[1:0],
+            half[9:4],
+            half[15:10],
+            half[2],
+            position,
+            shift,
+            sequence_id
+            ));
+    if (position < 0) begin
+      if (half[1:0] == 2'(PILOT_STATE_LOCKED))
+        tb_error($sformatf(
+                 "channel %0d: %s locked at the end, the model is not", c, p == 0 ? "X" : "Y"));
+      continue;
+    end
+    shift = ((shift - pilot_slot_origin(c) * (64 / spacing)) % 64 + 64) % 64;
+    if (half[1:0] != 2'(PILOT_STATE_LOCKED) || int'(half[9:4]) != position ||
+        int'(half[15:10]) != shift || int'(half[2]) != sequence_id)
+      tb_error($sformatf(
+               "channel %0d: %s PILOT_STATUS 0x%04h, model locked at position %0d shift %0d sequence %0d",
+               c,
+               p == 0 ? "X" : "Y",
+               half,
+               position,
+               shift,
+               sequence_id
+               ));
+  end
+endfunction
 
 function automatic bmj_tb_test create_test(string name, bmj_tb_env env);
   bmj_tb_test_latency       latency;

@@ -20,7 +20,7 @@ class bmj_tb_test_gaps extends bmj_tb_test;
   localparam int CHANNEL_RELEASE = 5;  // edges from rst_n rising to a channel's release
   localparam int BLOCK_RELEASE = 2;  // edges from rst_n rising to the block's release
   localparam int UPDATE_WORDS = 16;
-  localparam int UPDATE_DELAY = 60;  // last word of a period to the first word using its taps
+  localparam int UPDATE_DELAY = 84;  // last word of a period to the first word using its taps
   localparam int REINIT_SHOWN = 7;  // write edge to the first read that shows a reinit
   localparam int MODE_CMA = 0;
   localparam int MODE_DD = 2;

@@ -4,7 +4,7 @@
 # Build and run the top-level testbench tests
 # ============================================================================
 #
-# Usage: dv/tb/run.sh BUILD_DIR [small|large|long|loops|sweep|large_sweep|all] [TEST_NAME ...]
+# Usage: dv/tb/run.sh BUILD_DIR [small|large|long|loops|pilot|sweep|large_sweep|all] [TEST_NAME ...]
 # Run from the repository root. Each build is compiled once into
 # BUILD_DIR/<build>, scenarios are written into BUILD_DIR/scenarios, and every
 # test leaves its log and dumps in BUILD_DIR/<build>/<test name>.
@@ -19,7 +19,7 @@
 
 set -u
 
-build_dir=${1:?usage: dv/tb/run.sh BUILD_DIR [small|large|long|loops|sweep|large_sweep|all] [TEST ...]}
+build_dir=${1:?usage: dv/tb/run.sh BUILD_DIR [small|large|long|loops|pilot|sweep|large_sweep|all] [TEST ...]}
 which_builds=${2:-small}
 shift $(( $# >= 2 ? 2 : 1 ))
 only=("$@")
@@ -46,6 +46,7 @@ tests=(
   "apply_blocks     small apply_blocks   40 -        -"
   "gaps             small gaps           40 -        -"
   "dbp              small dbp            41 -        -"
+  "pilot_regs       small pilot_regs     46 -        -"
   "latency_large    large latency        1  -        +CLOCKS=260"
   "random_large     large random         34 -        +CLOCKS=600"
   "apb_regs_large   large apb_regs       2  -        -"
@@ -86,6 +87,15 @@ tests=(
   "dbp_nl_large     large scenario       44 dbp_nl_large -"
   "dbp_long_large   large scenario       45 dbp_long_large -"
   "loops_reset      loops scenario       35 loops_reset  -"
+  "ps_pilot_rot     pilot scenario       47 ps_pilot_rot -"
+  "pilot_no_pilots  pilot scenario       48 pilot_no_pilots -"
+  "pilot_commit     pilot scenario       49 pilot_commit -"
+  "pilot_exchanged  pilot scenario       50 pilot_exchanged -"
+  "pilot_seq_change pilot scenario       51 pilot_seq_change -"
+  "pilot_phase_noise pilot scenario      52 pilot_phase_noise -"
+  "pilot_phase_step pilot scenario       53 pilot_phase_step -"
+  "pilot_p64        pilot scenario       54 pilot_p64    -"
+  "ps_pilot_p16     pilot scenario       55 ps_pilot_p16 -"
 )
 
 selected() {
@@ -101,7 +111,7 @@ wanted_build() {
 # Scenario runs of several thousand words use the small build
 build_of() {
   case "$1" in
-    long | sweep | loops) echo small ;;
+    long | sweep | loops | pilot) echo small ;;
     large_sweep) echo large ;;
     *) echo "$1" ;;
   esac

@@ -23,6 +23,13 @@ tb-test-large:
 tb-test-long:
 	bash dv/tb/run.sh $(TB_BUILD_DIR) long
 
+# Pilot-aided carrier recovery scenarios scored against the model, outside CI
+# (3,600 to 8,000 words each)
+.PHONY: tb-test-pilot
+
+tb-test-pilot:
+	bash dv/tb/run.sh $(TB_BUILD_DIR) pilot
+
 # Every loop gain at its reset value, lock times against the interface
 # specification, outside CI (32,768 words, about a quarter of an hour)
 .PHONY: tb-test-loops
