@@ -194,8 +194,14 @@ the unit's reference model were written from the specification, and rows P1, P2 
 extended then. Every check of the design that the table names is planned and does not exist yet,
 and its cell says so. The names are those under which the test plan will list them,
 ``top-small`` with the test of the small list in parentheses and ``top-`` with a model scenario
-otherwise. Only the model's self-tests of rows P6 and P9 exist, and ``make test-model`` runs them
-outside CI.
+otherwise. Only the model's self-tests of rows P6 and P9 have run, and ``make test-model`` runs
+them outside CI. The top-level scenarios ``top-ps_pilot_rot``, ``top-ps_pilot_p16``,
+``top-pilot_no_pilots``, ``top-pilot_seq_change`` and the COMMIT test, written as the scenario
+``top-pilot_commit`` of ``make test-long-pilot`` rather than a test of ``top-small``, exist with
+their model vectors, and the ``gaps`` test of ``top-small`` times the MIMO_REINIT landing at 84
+clocks, but none of them has run on a design, because the pilot unit is not built.
+``top-pilot_p64`` runs QPSK at ``P`` = 64, not shaped 16QAM. ``top-ps_pilot_fo_p2`` and
+``top-ps_pilot_fo_m2`` are not written.
 
 =====  ==============================================================  ========  ====================================================  ==============================================
 ID     Failing case                                                    Severity  Fix                                                   Covered by

@@ -87,20 +87,28 @@ valid pattern tags the words. At the end of a test the scoreboard searches every
 twice the target for the one at which every sample agrees, without using ``L``. That lag must be
 unique, equal ``L`` and the ``LATENCY`` register, and be at most the target (150 clocks small,
 200 large). The valid mark is also checked at two probe points, ``LAT_ADC_IF`` clocks after the
-port at the ADC interface output and ``L - LAT_MIMO - LAT_FOE - LAT_BPS - LAT_FEC`` clocks after
-the port at the Farrow output, with the unit latencies of the shared package.
+port at the ADC interface output and ``L - LAT_MIMO - LAT_FOE - LAT_PILOT - LAT_BPS - LAT_FEC``
+clocks after the port at the Farrow output, with the unit latencies of the shared package. With the
+pilot unit ``L`` is 145 clocks in the small build and 161 in the large build, which the latency
+test also requires of the measured lag.
 
 Registers
 ---------
 
 Every completed APB transfer is checked against a register mirror. The mirror gives the reset
 value, the defined bits of every register, the byte strobes, sign extension of ``DISP`` and
-``DBP_XI``, the bits of ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` that exist (event 0 of each channel), the
+``DBP_XI``, the bits of ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` that exist (events 0 to 2 of each
+channel), the store of ``PILOT_CTRL`` (a ``SPACING`` of 3 kept as 2 and ``HALF_WINDOW`` clamped to
+``128 / P - 1`` for the spacing that the write leaves, byte strobes included), the
 constant registers (``ID``, ``VERSION``, ``BUILD``, ``DISP_MAX``, ``LATENCY``) and
 ``pslverr`` for unmapped addresses, addresses off the word grid, absent channel pages, writes to
 read-only registers, and, while the channel is in reset, reads of status, counter and estimator
 registers and writes to ``CMD`` and ``EST_STATUS``. Status registers are checked for
-undefined bits and sign extension only. The APB agent requires zero wait states on every
+undefined bits and sign extension only. Until a COMMIT with ``PILOT_CTRL.EN`` set, ``PILOT_STATUS``,
+``PILOT_ERRORS``, ``LOCK_LOSSES`` and the pilot events of ``IRQ2_STATUS`` must read zero. After it,
+each polarization's half of ``PILOT_STATUS`` must hold zero candidate fields in OFF and SEARCH,
+and in VERIFY and LOCKED an exchanged flag that matches its sequence. The APB agent requires zero
+wait states on every
 transfer except a COMMIT, which may wait two clocks at most in the large build and never in
 the small build.
 
@@ -130,6 +138,32 @@ Dispersion coefficients
 After a storm of APPLY commands the last value written, clamped to the dispersion range, must
 be the active bank (``STATUS.BANK_VALID`` set, ``APPLY_BUSY`` and ``COMMIT_PENDING`` clear,
 ``DISP_ACTIVE`` equal to it).
+
+Pilot marks
+-----------
+
+On every clock of every test the pilot masks and sequence-start marks at the ports are checked
+against the rules of the pilot unit's specification (Pilot-aided carrier recovery unit, section
+Pilot ports). All four must be zero while ``fec_frame_valid`` is low, a start mark must lie inside
+its mask, and a nonzero mask must hold one pilot every ``P`` symbols from its first, with ``P`` the
+spacing of the scenario where it keeps one. Every mask must stay zero in a channel in which no
+COMMIT has set ``PILOT_CTRL.EN``, which holds for every test but the pilot tests. A scenario with
+pilot keys also lists, for every restart of the settings at word ``B``, the words up to
+``B + 2 G + D P^2 + P - 1`` in which no lock is possible, with ``G`` = 24 words, and the rest of the
+run where a restart turns pilot mode off, and the masks must be zero there. While a polarization
+stays locked at one position, exactly one start mark must come every ``P`` words at the same
+symbol, and the first within ``P`` words of the lock. score.py then checks the marks against the
+transmitter (section Pilot marks of the scenario format).
+
+At the end of a scenario with pilot keys the testbench reads ``IRQ2_STATUS``, whose lock event must
+be set where the model locks either output and whose loss event must be set exactly where the
+model loses a lock, and ``PILOT_STATUS`` of the last word, whose state must be LOCKED with the
+model's position and sequence and the model's shift moved to the channel's slots where the model
+ends locked, and must not be LOCKED where it does not. The shift of the model counts slots from
+stream word 0, and that of the channel from the channel word ``n0 + U`` of stream word 0, where
+``n0`` is the clocks from the channel's release to stream word 0 and ``U`` is 86 in the small build
+and 102 in the large build, so the expected ``SHIFT`` is the model's less ``(n0 + U) * 64 / P``
+modulo 64.
 
 Pattern
 -------
@@ -589,6 +623,48 @@ dbp_long_large     large   45    36 spans of 80 km (48,960 ps/nm) at -1 dBm, as 
 sweep_large        large   31    ``sweep`` in the large build with the model's ``sweep_large`` scenario
                                  (``run.sh`` group ``large_sweep``)
 sweep_all_large    large   32    ``sweep_all`` in the large build (group ``large_sweep``)
+pilot_regs         small   46    Pilot registers: ``HALF_WINDOW`` clamped at every spacing and lowered by a
+                                 write of ``SPACING`` alone, a spacing code of 3, random pilot, radius,
+                                 sequence and ``FOE_CTRL`` writes with random strobes; status, counters and
+                                 events zero before pilot mode, refused writes to the read-only registers;
+                                 pilot mode on random traffic in channel 0 (``P`` = 16, ``D`` = 2) reading
+                                 SEARCH for both polarizations, a channel reset in the scan with a read of
+                                 ``PILOT_STATUS`` in the first clock after it (zero), zero until block 0
+                                 reaches the ports and SEARCH after, no lock, loss or pilot error
+ps_pilot_rot       small   47    PS-16QAM at 3.2 bits, ``P`` = 32, Es/N0 = 18 dB, random rotation,
+                                 1.3 GHz, ring select, uniform symbols to word 3000, pilot mode enabled at
+                                 word 5200 under the conditions of use; penalty in words 6500 to 7990,
+                                 masks, starts and transmitted phase of every locked word, first lock
+                                 against the bound (group ``pilot``)
+pilot_no_pilots    small   48    QPSK at 14 dB with no pilots sent and pilot mode on from word 2000 at
+                                 ``P`` = 16: no lock, no events, masks zero, penalty against the
+                                 receiver without pilots (group ``pilot``)
+pilot_commit       small   49    QPSK at 16 dB, ``P`` = 16: pilot mode enabled, the receiver's spacing
+                                 changed to 32 (no lock can follow), pilot mode off and on again, each by
+                                 a COMMIT under traffic; every word at ``L``, masks zero from each restart
+                                 to its first possible lock, the two words before each COMMIT locked where
+                                 the model's are and at the transmitted phase, penalty in four windows
+                                 (group ``pilot``)
+pilot_exchanged    small   50    QPSK with the polarizations exchanged by the channel and the pilots of X
+                                 and Y at different positions, ``M`` = 3: each output tracks the other
+                                 sequence, ``PILOT_STATUS`` exchanged, masks against the transmitter
+                                 (group ``pilot``)
+pilot_seq_change   small   51    QPSK at 16 dB, ``P`` = 16, ``M`` = 0, the transmitter exchanging its
+                                 sequences and moving its pilots at word 3200 under a lock: loss event,
+                                 new lock, zero slips in the window across the loss, masks and phase
+                                 checked outside the words from the change to the loss (group ``pilot``)
+pilot_phase_noise  small   52    PS-16QAM at 3.2 bits and 13 dB with 200 kHz linewidths, ``P`` = 16,
+                                 ``M`` = 3: the model's receiver without pilots slips in the window
+                                 (generation fails otherwise), pilot mode must count zero slips there
+                                 (group ``pilot``)
+pilot_phase_step   small   53    QPSK at 16 dB, ``P`` = 16, locked, and a quarter-turn carrier step at word
+                                 3000, which the blind search cannot see: every locked word after it at
+                                 the transmitted phase, no slip (group ``pilot``)
+pilot_p64          small   54    QPSK at 16 dB, ``P`` = 64 at its largest ``M`` (1), first lock 4,207 words
+                                 after enabling (group ``pilot``)
+ps_pilot_p16       small   55    PS-16QAM at 3.2 bits and 18 dB, ``P`` = 16 at position 0 of both
+                                 polarizations, ``M`` = 7, random rotation (the outputs exchanged in the
+                                 model), uniform start; penalty and marks (group ``pilot``)
 loops_reset        small   35    The model's ``loops_reset`` scenario, 32,768 words with every loop gain
                                  and step at its reset value, lock checks (group ``loops``)
 timing_drift,      small   12,   The model's ``timing_drift`` (+5 ppm) and ``timing_drift_neg`` (-8 ppm)
@@ -600,7 +676,10 @@ qam16_xy_phase     small   41    16QAM through a random rotation with the equali
                                  ``long``)
 =================  ======  ====  ===========================================================================
 
-Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``.
+Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``. The ``pilot``
+group runs under ``make test-long-pilot``, outside CI, each of its scenarios as a check named
+``top-`` and the test. In the model, every one of them locks at the first-scan figure of the
+restart that enables pilot mode and passes the pilot check of ``score.py`` with its own marks.
 
 Backpropagation unit test
 =========================
