@@ -149,8 +149,8 @@ its mask, and a nonzero mask must hold one pilot every ``P`` symbols from its fi
 spacing of the scenario where it keeps one. Every mask must stay zero in a channel in which no
 COMMIT has set ``PILOT_CTRL.EN``, which holds for every test but the pilot tests. A scenario with
 pilot keys also lists, for every restart of the settings at word ``B``, the words up to
-``B + 2 G + D P^2 + P - 1`` in which no lock is possible, with ``G`` = 24 words, and the rest of the
-run where a restart turns pilot mode off, and the masks must be zero there. While a polarization
+``B + 2 G + D P^2 + P - 1`` in which no lock is possible, with ``G`` = 24 words, or the words up
+to the next restart where the restart turns pilot mode off, and the masks must be zero there. While a polarization
 stays locked at one position, exactly one start mark must come every ``P`` words at the same
 symbol, and the first within ``P`` words of the lock. score.py then checks the marks against the
 transmitter (section Pilot marks of the scenario format).

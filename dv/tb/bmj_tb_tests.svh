@@ -870,16 +870,17 @@ class bmj_tb_test_scenario extends bmj_tb_test;
   endfunction
 
   // Masks zero at the ports from the edge of word first to that of the first
-  // possible lock, or to the end where pilot mode is off
+  // possible lock, or to the next restart where pilot mode is off. A restart
+  // ends the intervals of the settings before it.
   function void add_pilot_quiet(int c, int first, int words);
     longint from;
+    longint interval[2];
     from = stream_start[c] + first + cfg.latency;
-    begin
-      longint interval[2];
-      interval[0] = from;
-      interval[1] = words < 0 ? longint'(1) << 60 : from + longint'(words);
-      env.scoreboard[c].pilot_quiet.push_back(interval);
-    end
+    foreach (env.scoreboard[c].pilot_quiet[i])
+    if (env.scoreboard[c].pilot_quiet[i][1] > from) env.scoreboard[c].pilot_quiet[i][1] = from;
+    interval[0] = from;
+    interval[1] = words < 0 ? longint'(1) << 60 : from + longint'(words);
+    env.scoreboard[c].pilot_quiet.push_back(interval);
   endfunction
 
   // First word from which the backpropagation settings change, or -1
