@@ -113,6 +113,17 @@ def build(definition, folder, write_vectors=True, record=None):
                 w["gain_db"] = w["snr_db"] - float(snr)
     if p.get("pilot_schedule") and not p["pattern"]:
         results["pilot"] = pilot_results(p, res, chan)
+    if p.get("pilot_foe_check"):
+        # The model's own frequency step must keep the specified residual in every window
+        foe_steps = np.asarray(res["foe_step"]) / (2 * np.pi) * 2 ** 16
+        expected = scn.foe_step_expected(p)
+        limit = scn.foe_step_limit(p)
+        worst = max(float(np.max(np.abs(foe_steps[first:last + 1] - expected)))
+                    for first, last in p["score_windows"])
+        results["foe_step_error"] = worst
+        if worst > limit:
+            raise RuntimeError("the model's frequency step is %.1f from %d in the windows, limit %d"
+                               % (worst, expected, limit))
     if p.get("blind_reference"):
         # The same receiver without the pilot unit must slip where the scenario is scored,
         # or the scenario shows nothing of pilot mode

@@ -137,6 +137,7 @@ PILOT_DEFAULTS = {
     "change":           None,
     "receiver":         {},
     "receiver_changes": [],
+    "foe_check":        False,
 }
 PILOT_RECEIVER_FIELDS = ("enable", "period", "half_window", "dwell", "threshold", "peak_ratio",
                          "step_limit", "sequences", "bps_pilot_mode")
@@ -335,6 +336,7 @@ def resolve_pilot(p, rng):
             receiver.update({k: v for k, v in change.items() if k != "clock"})
             schedule.append((clock, pilot.receiver_settings(**receiver)))
         p["pilot_schedule"] = schedule
+        p["pilot_foe_check"] = bool(d["foe_check"])
 
     options = {}
     for key, value in (p.get("receiver_options") or {}).items():
@@ -376,6 +378,8 @@ def pilot_keys(p):
         rows += [("pilot_seq_%s_%d" % (name, i), to_signed32(v))
                  for i, v in enumerate(pilot.sequence_words(first["sequences"][q]))]
     changes = p["pilot_schedule"][1:]
+    if p.get("pilot_foe_check"):
+        rows += [("pilot_foe_step", foe_step_expected(p)), ("pilot_foe_limit", foe_step_limit(p))]
     rows.append(("pilot_changes", len(changes)))
     for i, (clock, s) in enumerate(changes):
         rows.append(("pilot_change_%d_clock" % i, clock))
@@ -383,6 +387,18 @@ def pilot_keys(p):
                                                                            "threshold")]
         rows.append(("pilot_change_%d_half_window" % i, s["half_window_written"]))
     return rows
+
+
+def foe_step_expected(p):
+    """FOE_STEP of the channel's offset, turns per symbol times 2^16."""
+    return int(round(p["freq_offset_hz"] / ch.RS * 2 ** 16))
+
+
+def foe_step_limit(p):
+    """The residual that the pilot unit is specified for, Rs / (4 K), as a FOE_STEP distance,
+    with the window span K of the last settings."""
+    last = p["pilot_schedule"][-1][1]
+    return int(2 ** 16 * pilot.offset_reach(last["period"], last["half_window"]) / 2)
 
 
 def check_design_options(p):
