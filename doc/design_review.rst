@@ -200,8 +200,8 @@ them outside CI. The top-level scenarios ``top-ps_pilot_rot``, ``top-ps_pilot_p1
 ``top-pilot_commit`` of ``make test-long-pilot`` rather than a test of ``top-small``, exist with
 their model vectors, and the ``gaps`` test of ``top-small`` times the MIMO_REINIT landing at 84
 clocks, but none of them has run on a design, because the pilot unit is not built.
-``top-pilot_p64`` runs QPSK at ``P`` = 64, not shaped 16QAM. ``top-ps_pilot_fo_p2`` and
-``top-ps_pilot_fo_m2`` are not written.
+``top-ps_pilot_fo_p2`` and ``top-ps_pilot_fo_m2`` exist in the same way. ``top-pilot_p64`` runs
+QPSK at ``P`` = 64, not shaped 16QAM, and no planted fault with ring select off exists.
 
 =====  ==============================================================  ========  ====================================================  ==============================================
 ID     Failing case                                                    Severity  Fix                                                   Covered by

@@ -225,7 +225,7 @@ none                                   Pilot-aided carrier recovery is specified
                                        16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in the
                                        floating-point model, so a shaped link starts on uniform symbols (Pilot-aided carrier
                                        recovery unit, section Start on shaped 16QAM).
-none                                   The top-level pilot tests (``pilot_regs`` in ``top-small`` and the nine scenarios of
+none                                   The top-level pilot tests (``pilot_regs`` in ``top-small`` and the eleven scenarios of
                                        ``make test-long-pilot``, outside CI) and the pilot checks of every test (the masks at the
                                        ports, the pilot registers and events, ``L`` of 145 and 161 clocks, the MIMO_REINIT
                                        landing at 84 clocks) are written for the block with the pilot unit. They have not run
@@ -239,8 +239,7 @@ none                                   The expected ``PILOT_STATUS.SHIFT`` at th
                                        would fail this check by ``64 / P`` slots although both readings fit the text.
 none                                   The pilot scenarios compare the lock and loss events and the final ``PILOT_STATUS``
                                        with the model, but not ``PILOT_ERRORS`` or ``LOCK_LOSSES``, because the window
-                                       snapshots clear every counter. ``P`` = 16 at ``M`` = 0, ``P`` = 64 at ``M`` = 0,
-                                       pilots placed at the first and last symbol of a word with a frame start in mid-word, a
-                                       channel reset while locked, and shaped 16QAM at ±2 GHz with the ring-select residual
-                                       checked have no top-level scenario.
+                                       snapshots clear every counter. ``P`` = 64 at ``M`` = 0, pilots placed at the first
+                                       and last symbol of a word with a frame start in mid-word, and a channel reset while
+                                       locked have no top-level scenario.
 =====================================  ==========================================================================================

@@ -665,6 +665,10 @@ pilot_p64          small   54    QPSK at 16 dB, ``P`` = 64 at its largest ``M`` 
 ps_pilot_p16       small   55    PS-16QAM at 3.2 bits and 18 dB, ``P`` = 16 at position 0 of both
                                  polarizations, ``M`` = 7, random rotation (the outputs exchanged in the
                                  model), uniform start; penalty and marks (group ``pilot``)
+ps_pilot_fo_p2,    small   56,   PS-16QAM at 3.2 bits and 18 dB, ``P`` = 32, +2 GHz and -2 GHz, ring select
+ps_pilot_fo_m2             57    with ``AVG_LOG2`` 10, uniform start, pilot mode enabled at word 5200;
+                                 ``FOE_STEP`` after the window within ``Rs / (4 K)`` (83 MHz) of the
+                                 offset, penalty and marks (group ``pilot``)
 loops_reset        small   35    The model's ``loops_reset`` scenario, 32,768 words with every loop gain
                                  and step at its reset value, lock checks (group ``loops``)
 timing_drift,      small   12,   The model's ``timing_drift`` (+5 ppm) and ``timing_drift_neg`` (-8 ppm)
