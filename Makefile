@@ -170,9 +170,11 @@ $(LONG_TARGETS): long-%: test-top
 # Pilot-aided carrier recovery scenarios, outside CI: a shaped link with a
 # random rotation, a link without pilots, pilot COMMITs under traffic,
 # exchanged outputs, a sequence change under a lock, laser phase noise, a
-# quarter-turn carrier step, P = 64 and shaped 16QAM with P = 16 at position 0
+# quarter-turn carrier step, P = 64, shaped 16QAM with P = 16 at position 0
+# and shaped 16QAM at +2 and -2 GHz with the frequency residual checked
 PILOT_TESTS   ?= ps_pilot_rot pilot_no_pilots pilot_commit pilot_exchanged pilot_seq_change \
-                 pilot_phase_noise pilot_phase_step pilot_p64 ps_pilot_p16
+                 pilot_phase_noise pilot_phase_step pilot_p64 ps_pilot_p16 ps_pilot_fo_p2 \
+                 ps_pilot_fo_m2
 PILOT_TARGETS := $(addprefix pilot-,$(PILOT_TESTS))
 .PHONY: test-long-pilot $(PILOT_TARGETS)
 

@@ -640,6 +640,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
   endfunction
 
   extern task finish_pilot();
+  extern task check_foe_step(int c, int k);
   extern function int pilot_slot_origin(int c);
   extern function void check_pilot_status(int c, bit [31:0] status);
 
@@ -1000,6 +1001,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     c = item.channel;
     k = item.window;
     env.apb.read(ch_addr(c, CH_CYCLE_SLIPS), value);
+    if (k >= 0 && scenario.has("pilot_foe_limit")) check_foe_step(c, k);
     if (k >= 0) begin
       tb_info($sformatf(
               "channel %0d: window %0d (words %0d to %0d) counted %0d cycle slips, model %0d",
@@ -1202,6 +1204,47 @@ task bmj_tb_test_scenario::finish_pilot();
     if (status_code != 0)
       tb_error($sformatf("channel %0d: score.py --pilot exited with %0d", c, status_code));
   end
+endtask
+
+// FOE_STEP within the residual that the pilot unit is specified for, read
+// shortly after the end of scoring window k
+task bmj_tb_test_scenario::check_foe_step(int c, int k);
+  bit [31:0] value;
+  int        step;
+  env.apb.read(ch_addr(c, CH_FOE_STEP), value);
+  step = int'($signed(value[15:0]));
+  tb_info($sformatf(
+          "channel %0d: FOE_STEP %0d after window %0d, offset %0d, limit %0d",
+          c,
+          step,
+          k,
+          scenario.get(
+              "pilot_foe_step"
+          ),
+          scenario.get(
+              "pilot_foe_limit"
+          )
+          ));
+  if (step - scenario.get(
+          "pilot_foe_step"
+      ) > scenario.get(
+          "pilot_foe_limit"
+      ) || scenario.get(
+          "pilot_foe_step"
+      ) - step > scenario.get(
+          "pilot_foe_limit"
+      ))
+    tb_error($sformatf(
+             "channel %0d: FOE_STEP %0d, offset %0d, beyond the specified residual %0d",
+             c,
+             step,
+             scenario.get(
+                 "pilot_foe_step"
+             ),
+             scenario.get(
+                 "pilot_foe_limit"
+             )
+             ));
 endtask
 
 // Channel word of stream word 0 plus the unit's word offset U, the origin of

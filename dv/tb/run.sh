@@ -96,6 +96,8 @@ tests=(
   "pilot_phase_step pilot scenario       53 pilot_phase_step -"
   "pilot_p64        pilot scenario       54 pilot_p64    -"
   "ps_pilot_p16     pilot scenario       55 ps_pilot_p16 -"
+  "ps_pilot_fo_p2   pilot scenario       56 ps_pilot_fo_p2 -"
+  "ps_pilot_fo_m2   pilot scenario       57 ps_pilot_fo_m2 -"
 )
 
 selected() {
