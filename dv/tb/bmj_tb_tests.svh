@@ -250,7 +250,7 @@ class bmj_tb_test_apb_regs extends bmj_tb_test;
     end
     for (int c = 0; c < cfg.num_channels; c++) begin
       bit [7:0] holes[6];
-      holes = '{8'h58, 8'h5C, 8'hB4, 8'hB8, 8'hC0, 8'hFC};
+      holes = '{8'h58, 8'h5C, 8'hE8, 8'hEC, 8'hF4, 8'hFC};
       foreach (holes[i]) begin
         env.apb.expect_error(0, ch_addr(c, holes[i]));
         env.apb.expect_error(1, ch_addr(c, holes[i]), 32'(rng.next()));

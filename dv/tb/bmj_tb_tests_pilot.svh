@@ -136,6 +136,9 @@ class bmj_tb_test_pilot_regs extends bmj_tb_test;
     check(!error && rdata == 0, $sformatf(
           "PILOT_STATUS 0x%08h (error %0d) in the first clock after the channel reset", rdata, error
           ));
+
+    // The reset model takes the release at the edge that completes the read
+    env.clocks(1);
     check(env.resets.release_sample[c] == release_edge + 4, $sformatf(
           "channel released at %0d, the read completed at %0d",
           env.resets.release_sample[c],
