@@ -116,14 +116,12 @@ none                                   The netlist reset check (``make gls-units
                                        for unknown values only, so a register without reset that loads a known value in
                                        reset is caught there only where it reaches a mark.
 none                                   Dispersion sweeps run to their result only outside CI (``make tb-test-sweep``, 24 and 34
-                                       minutes on a loaded machine, and ``make tb-test-sweep-large``, 87 minutes), because a
+                                       minutes on a loaded machine, and ``make tb-test-sweep-large``, 58 minutes), because a
                                        small-build sweep takes about 102,000 clocks and a large-build one 243,107. CI checks a
-                                       sweep's start, its refusal while pending and its drop by a channel reset. ``sweep_large``
-                                       ran on the commit before the estimator checker gained its drain and waiting-clock
-                                       assertions, with the same design RTL, so those assertions have not run in a large-build
-                                       sweep. ``sweep_all_large``, which checks the grant order and the wait bound over four
-                                       channels at the top level, takes about 1,000,000 clocks, about six hours, and has not
-                                       run. The large-build cover bins (wait states, block phases 1 to 3, held COMMITs) are
+                                       sweep's start, its refusal while pending and its drop by a channel reset.
+                                       ``sweep_all_large``, which checks the grant order and the wait bound over four
+                                       channels at the top level, takes about 1,000,000 clocks, about six hours, longer than
+                                       a session on this machine, and has not run. The large-build cover bins (wait states, block phases 1 to 3, held COMMITs) are
                                        enforced only outside CI (``make tb-cover-large``), because the large build takes 20 to 30
                                        minutes to compile without the compiler cache.
 none                                   The sweep tests check ``EST_DISP``, ``BUSY`` and event 7 on every poll read, but a read
@@ -162,15 +160,6 @@ none                                   On two threads of a loaded host the equiv
                                        ran out of the budget that way (3,602 s, no answer) and the kernel's memory limit ended
                                        the first layout of ``bps_s16``. Both passed when run again on three threads with fewer
                                        jobs beside them (307 s and 457 s of equivalence check).
-none                                   Release 1.1 is not marked. Its closing runs took the design RTL of commit 1668a41, and
-                                       ``make synth``, ``make pnr``, ``make gls`` (with ``make gls-top``), ``make gls-planted``,
-                                       ``make tb-test-large``, ``make tb-cover-large``, ``make test-long-extra``,
-                                       ``make tb-test-loops``, ``make tb-test-sweep``, ``make test-large``,
-                                       ``make test-long-sim2`` and ``make trials`` passed on it. ``make tb-test-sweep-large``
-                                       (``sweep_large``, about 97 minutes on a free core) has not run on it, for want of session
-                                       time beside the other runs, and its last run is of the tree before the backpropagation
-                                       unit. ``sweep_all_large`` takes about six hours, longer than a session on this machine,
-                                       and has never run.
 none                                   Backpropagation on a long link gains little in the model: 0.11 dB on ``dbp_long`` (seven
                                        100 km spans, 11,900 ps/nm, small build) and 0.00 dB on ``dbp_long_large`` (36 spans of
                                        80 km, 48,960 ps/nm), each at its best launch power. These scenarios report the gain and

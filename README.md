@@ -68,7 +68,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
 | `make tb-test-sweep`, `make tb-cover-sweep` | Small-build dispersion sweeps to their result under traffic, and the cover points with the sweep bins (outside CI, about an hour) |
 | `make tb-test-large`, `make tb-cover-large` | The large-build top-level tests in Verilator, and the cover bins that only the large build reaches (outside CI, 35 to 45 minutes, of which 20 to 30 compile the large build) |
-| `make tb-test-sweep-large` | A large-build dispersion sweep to its result (outside CI, about 90 minutes; `sweep_all_large`, about six hours, has not run) |
+| `make tb-test-sweep-large` | A large-build dispersion sweep to its result (outside CI, about an hour after the build; `sweep_all_large`, about six hours, has not run) |
 | `make tb-test-loops` | The scenario with every loop gain at its reset value, checked against the lock times of the specification (outside CI, about 17 minutes after the build) |
 | `make trials` | The estimator's 200 seeded accuracy trials in each build (outside CI) |
 | `make test-est-large` | The estimator's accuracy corners and sweep time in the large build (outside CI) |
@@ -106,7 +106,7 @@ tree. A figure of a target outside CI is of its run on the design RTL of this tr
 | SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 13 CI scenarios and of the other seven, on both channels | `make test`, `make test-long-extra` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks, in the unit test and in top-level sweeps under traffic (result 4,260 ps/nm for 4,250 applied, the second channel after one wait in 203,620 clocks of its bound of 203,982) | `make test`, `make tb-test-sweep` |
-| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks, in the unit test and in a top-level sweep under traffic (result -31,260 ps/nm for -31,250 applied, equal to the model), both on the tree before the backpropagation unit | `make test-est-large`, `make tb-test-sweep-large` |
+| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks in a top-level sweep under traffic on four channels (result -31,260 ps/nm for -31,250 applied, equal to the model, latency 137 clocks on every word), and the same count in the unit test on the tree before the backpropagation unit | `make tb-test-sweep-large`, `make test-est-large` |
 | Estimator grant wait, four channels requesting while one resets (256 points) | no channel waits for more than three other sweeps | at most three (three reached), every grant in round-robin order; proved on the scheduler with four channels | `make test` (`unit-est-grant`), `make formal` |
 | Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks | `make test-est-lanes` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more in the unit test, 57.9 dB or more at the top level | `make test` |
@@ -171,17 +171,15 @@ backpropagation taps and `XI` for every 16 samples, a phase search whose running
 and slip count take valid words only, so that a short reset leaves nothing of earlier words in
 them, and the FEC framer's reset test with random inputs through reset.
 
-The release is not marked yet, because one of its closing runs has not run on this tree. The
-closing runs took the design RTL of commit 1668a41, the version register included, and later
-commits changed documents, the pilot models and a result-state check of the synthesis and layout
-scripts only. `make synth`, `make pnr`, `make gls` (with `make gls-top`), `make gls-planted`,
-`make tb-test-large` (all 15 tests), `make tb-cover-large`, `make test-long-extra`,
-`make tb-test-loops`, `make tb-test-sweep`, `make test-large`, `make test-long-sim2` and `make trials`
-ran on it and passed, and so did CI on this tree. `make tb-test-sweep-large` (`sweep_large`, about
-97 minutes on a free core) has not run on it, for want of session time beside the other runs, and
-its last run is of the tree before the backpropagation unit. `sweep_all_large`, about six hours,
-cannot finish within one session on this machine and is listed. The known issues hold no data
-corruption or hang.
+Release 1.1 is marked on this tree. Its closing runs took the design RTL of commit 1668a41, the
+version register included, and later commits changed documents, the pilot models and a
+result-state check of the synthesis and layout scripts only. `make synth`, `make pnr`, `make gls`
+(with `make gls-top`), `make gls-planted`, `make tb-test-large` (all 15 tests),
+`make tb-cover-large`, `make test-long-extra`, `make tb-test-loops`, `make tb-test-sweep`,
+`make tb-test-sweep-large` (`sweep_large`), `make test-large`, `make test-long-sim2` and
+`make trials` ran on it and passed, and so did CI. `sweep_all_large`, the large-build sweep of
+every channel in grant order, takes about six hours and cannot finish within one session on this
+machine, so it has not run and is listed. The known issues hold no data corruption or hang.
 
 The specification and the floating-point and reference models of the next feature, pilot-aided
 carrier recovery for shaped 16QAM, are in `doc/units/pilot.rst`, `dv/model/pilot.py` and
