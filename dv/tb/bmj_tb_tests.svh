@@ -610,6 +610,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
   int                trace_word  [NUM_CHANNELS_MAX];
   timed_event_t      events      [               $];
   timed_event_t      unread      [               $];
+  int                read_edges;
   bmj_tb_lock_check  lock;
   bmj_tb_drift_check drift;
 
@@ -751,14 +752,17 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     end
 
     // Counters are read between the timed writes, never later than the
-    // next snapshot of the same channel
+    // next snapshot of the same channel. A read of FOE_STEP follows the
+    // count in a scenario with a residual limit.
     unread.delete();
     for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
       trace_count[c] = 0;
       trace_word[c]  = 0;
     end
+    read_edges = scenario.has("pilot_foe_limit") ? 6 : 4;
     foreach (events[i]) begin
-      while (unread.size() > 0 && edge_now() + 4 <= events[i].at) read_snapshot(unread.pop_front());
+      while (unread.size() > 0 && edge_now() + read_edges <= events[i].at)
+        read_snapshot(unread.pop_front());
       if (lock != null) lock.poll_until(events[i].at - 2);
       if (drift != null) drift.poll_until(events[i].at - 2);
       if (events[i].kind == EVENT_SNAPSHOT) begin

@@ -16,8 +16,9 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
                  |                                        |    ^      +--> timing-error ---mu---------------+          |             |
                  |                                        |  coefficient    detector --------------> synth_word       |             |
                  |                                        |  generator                                               v             |
- fec_x/fec_y <---| FEC output framer <------------------------------------------------------ blind phase search <-----+             |
- fec_frame_valid |                                                         (decisions and phase returned to the MIMO)                  |
+ fec_x/fec_y <---| FEC output framer <---------------------------------- blind phase search <-- pilot-aided carrier <-+             |
+ fec_frame_valid |                                                         (decisions and phase       recovery                         |
+ fec_pilot_*     |                                                          returned to the MIMO)                                      |
                  +---------------------------------------------------------------------------------------------------------------------+
  APB4 ---------> bmj_apb_regs: configuration shadows, COMMIT and APPLY, status, statistics, interrupt
 ```
@@ -36,9 +37,18 @@ overlap-save FFT for ±50,000 ps/nm. The small build has two channels and a 256-
   samples bit for bit with the same latency.
 - Frequency-domain Godard timing detector with feed-forward Farrow correction and a type-2 loop
   driving the clock synthesizer word. The Farrow clamps and flags at ±0.5 sample and never slips.
-- 2x2 T/2 MIMO, 15 taps, with CMA, radius-directed and decision-directed block updates.
-- Fourth-power frequency-offset recovery with per-symbol derotation, and blind phase search with
-  32 test phases per polarization, parallel-prefix unwrap and cycle-slip counting.
+- 2x2 T/2 MIMO, 15 taps, with CMA, radius-directed and decision-directed block updates, a CMA
+  radius register for shaped signals and gradient symbols that move one position per word.
+- Fourth-power frequency-offset recovery with per-symbol derotation and a ring-select mode for
+  shaped 16QAM, and blind phase search with 32 test phases per polarization, parallel-prefix
+  unwrap and cycle-slip counting.
+- Pilot-aided carrier recovery for QPSK and probabilistically shaped 16QAM, with a pilot every 16,
+  32 or 64 symbols. Each polarization scans the pilot positions with 128 correlators, verifies
+  its best candidate for one pilot frame and then turns every symbol by the phase of a window of
+  pilots, interpolated between pilots, so the soft symbols keep the transmitted phase with no
+  cycle slip. It reports lock and lock loss as events, holds its last phase after a loss, marks
+  the pilots and the sequence start at the FEC ports and passes the symbols bit for bit until it
+  first locks.
 - APB4 register block with shadow registers, COMMIT at block boundaries, 32-bit saturating
   statistics with snapshot, interrupt, and a C register header (`include/bmj_cde_regs.h`).
 - Shared dispersion estimator with per-channel capture, round-robin scheduler, its own 32-lane
@@ -76,6 +86,8 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make test-est-level`, `make test-front-level` | The estimator and the timing detector at input levels below nominal (outside CI) |
 | `make test-mimo-reduced` | The equalizer at one and two gradient symbols (outside CI) |
 | `make test-pilot-long` | The pilot unit at every shift and at dwells of 2 and 8 pilot frames (outside CI) |
+| `make test-long-pilot` | The eleven top-level pilot scenarios of the verification plan (outside CI) |
+| `make unit-pilot-scan` | The pilot scan against the reference model, with its dwell results read inside the design (outside CI) |
 | `make test-model`, `make model-step-check`, `make model-scenarios` | The model's self-tests, the step-halving check of the fiber link and the backpropagation scenarios with the model's SNRs and gains (outside CI) |
 | `make synth` | Full-size synthesis and timing of every unit, part and glue row (outside CI) |
 | `make pnr` | Layout of the units of `tools/README.rst`, some at reduced widths or in parts (outside CI) |
