@@ -164,7 +164,7 @@ LONG_EXTRA_TESTS ?= disp_max_pos qpsk_fo_0 qpsk_fo_p1 qpsk_fo_m1 qpsk_fo_p2 timi
 LONG_TARGETS     := $(addprefix long-,$(LONG_TESTS) $(LONG_EXTRA_TESTS))
 .PHONY: $(LONG_TARGETS)
 
-test-long: $(addprefix long-,$(LONG_TESTS))
+test-long: $(addprefix long-,$(LONG_TESTS)) $(addprefix pilot-,$(PILOT_CI_TESTS))
 
 test-long-extra: $(addprefix long-,$(LONG_EXTRA_TESTS))
 
@@ -173,21 +173,23 @@ $(LONG_TARGETS): long-%: test-top
 	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
 	  $(CHECK) top-$* bash dv/tb/run.sh $(BUILD)/top long $* && rm -rf $(BUILD)/top/scenarios/$* || true
 
-# Pilot-aided carrier recovery scenarios, outside CI: a shaped link with a
-# random rotation, a link without pilots, pilot COMMITs under traffic,
-# exchanged outputs, a sequence change under a lock, laser phase noise, a
-# quarter-turn carrier step, P = 64, shaped 16QAM with P = 16 at position 0
-# and shaped 16QAM at +2 and -2 GHz with the frequency residual checked
-PILOT_TESTS   ?= ps_pilot_rot pilot_no_pilots pilot_commit pilot_exchanged pilot_seq_change \
-                 pilot_phase_noise pilot_phase_step pilot_p64 ps_pilot_p16 ps_pilot_fo_p2 \
-                 ps_pilot_fo_m2
-PILOT_TARGETS := $(addprefix pilot-,$(PILOT_TESTS))
+# Pilot-aided carrier recovery scenarios: a shaped link with a random
+# rotation, a link without pilots, pilot COMMITs under traffic, exchanged
+# outputs, a sequence change under a lock, laser phase noise, a quarter-turn
+# carrier step, P = 64, shaped 16QAM with P = 16 at position 0 and shaped
+# 16QAM at +2 and -2 GHz with the frequency residual checked. CI runs
+# PILOT_CI_TESTS, a lock on a shaped link and a lock loss with a new lock,
+# and test-long-pilot all eleven.
+PILOT_CI_TESTS ?= ps_pilot_rot pilot_seq_change
+PILOT_TESTS    ?= pilot_no_pilots pilot_commit pilot_exchanged pilot_phase_noise \
+                  pilot_phase_step pilot_p64 ps_pilot_p16 ps_pilot_fo_p2 ps_pilot_fo_m2
+PILOT_TARGETS  := $(addprefix pilot-,$(PILOT_CI_TESTS) $(PILOT_TESTS))
 .PHONY: test-long-pilot $(PILOT_TARGETS)
 
 test-long-pilot: $(PILOT_TARGETS)
 
 $(PILOT_TARGETS): pilot-%: test-top
-	@BMJ_TB_REUSE=1 BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
+	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
 	  $(CHECK) top-$* bash dv/tb/run.sh $(BUILD)/top pilot $* && rm -rf $(BUILD)/top/scenarios/$* || true
 
 # Outside CI: the estimator's 200 trials in each build, its accuracy corners

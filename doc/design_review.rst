@@ -191,22 +191,16 @@ Pilot-aided carrier recovery was reviewed before its design work in the same way
 a reviewer who had no part in it, with the requirements and the whole plan. The following table
 lists the findings. Rows P6 to P9 were found after the review, while the floating-point model and
 the unit's reference model were written from the specification, and rows P1, P2 and P5 were
-extended then. Every check of the design that the table names is planned and does not exist yet,
-and its cell says so. The names are those under which the test plan will list them,
-``top-small`` with the test of the small list in parentheses and ``top-`` with a model scenario
-otherwise. Only the model's self-tests of rows P6 and P9 have run, and ``make test-model`` runs
-them outside CI. The top-level scenarios ``top-ps_pilot_rot``, ``top-ps_pilot_p16``,
-``top-pilot_no_pilots``, ``top-pilot_seq_change`` and the COMMIT test, written as the scenario
-``top-pilot_commit`` of ``make test-long-pilot`` rather than a test of ``top-small``, exist with
-their model vectors, and the ``gaps`` test of ``top-small`` times the MIMO_REINIT landing at 84
-clocks, but none of them has run on a design, because the pilot unit is not built.
-``top-ps_pilot_fo_p2`` and ``top-ps_pilot_fo_m2`` exist in the same way. ``top-pilot_p64`` runs
-QPSK at ``P`` = 64, not shaped 16QAM, and no planted fault with ring select off exists.
+extended then. The names are those under which the test plan lists the checks, ``top-small``
+with the test of the small list in parentheses and ``top-`` with a model scenario of
+``make test-long-pilot``, which runs outside CI. Every check that the table names has run on the
+design and passed, except the planted fault with ring select off of row P1, whose cell says so.
+``top-pilot_p64`` runs QPSK at ``P`` = 64, not shaped 16QAM.
 
 =====  ==============================================================  ========  ====================================================  ==============================================
 ID     Failing case                                                    Severity  Fix                                                   Covered by
 =====  ==============================================================  ========  ====================================================  ==============================================
-P1     PS-16QAM at 3.2 bits, ``P`` = 32, a residual offset of 426 MHz  High      A ring-select mode of the frequency-offset unit       Planned: ``top-ps_pilot_fo_p2`` and
+P1     PS-16QAM at 3.2 bits, ``P`` = 32, a residual offset of 426 MHz  High      A ring-select mode of the frequency-offset unit       ``top-ps_pilot_fo_p2`` and
        left by the blind fourth-power estimate. The pilot phase                  takes only inner-ring and corner symbols, with the    ``top-ps_pilot_fo_m2`` (±2 GHz, pilot mode
        advances 230 degrees per pilot, which wraps to -130, so the               inner fourth powers shifted up. The leave-one-out     enabled under the conditions of use, penalty
        data between pilots drift by up to 180 degrees while every                pilot errors reach a residual of ``Rs/(2K)``, with    against the model, ``FOE_STEP`` residual
@@ -215,8 +209,8 @@ P1     PS-16QAM at 3.2 bits, ``P`` = 32, a residual offset of 426 MHz  High     
                                                                                  averaging table gives the ``AVG_LOG2`` that keeps     0.9 and 1.1 of the reach and the step test
                                                                                  the residual there. The reset ``M`` is 1. The 3 pi/4  next to invalid words; ``unit-carrier`` ring
                                                                                  step test acts alone only where the quadrant test     select; a planted fault with ring select off,
-                                                                                 takes no part.                                        which ``top-ps_pilot_fo_p2`` must fail
-P2     With ``M`` = 0 a pilot derotated by its own phase always lands  High      Pilot errors use estimates that leave the pilot out,  Planned: ``top-pilot_seq_change`` (``M`` = 0,
+                                                                                 takes no part.                                        not run yet
+P2     With ``M`` = 0 a pilot derotated by its own phase always lands  High      Pilot errors use estimates that leave the pilot out,  ``top-pilot_seq_change`` (``M`` = 0,
        on its point. Pilot mode on a link without pilots locks on a              the window sum without it or, at ``M`` = 0, the mean  the transmitter changes its sequence: loss
        noise peak, never loses lock and turns every symbol by a                  of its neighbours' phases. A candidate is verified    counted, event, new lock);
        random phase while the phase search's unwrap is off.                      only if it exceeds five times the mean of its dwell.  ``top-pilot_no_pilots`` (never verifies,
@@ -225,7 +219,7 @@ P2     With ``M`` = 0 a pilot derotated by its own phase always lands  High     
                                                                                  than 31 in the model.                                 ``M`` = 0, the peak test at its boundary,
                                                                                                                                        ``THRESHOLD`` 15 with pilots that stop under a
                                                                                                                                        lock and before a verify frame
-P3     Small build, ``P`` = 16, ``M`` = 7, locked, and a COMMIT        Medium    Settings take effect where the words leave the unit,  Planned: ``top-small`` (pilot_commit): pilot
+P3     Small build, ``P`` = 16, ``M`` = 7, locked, and a COMMIT        Medium    Settings take effect where the words leave the unit,  ``top-small`` (pilot_commit): pilot
        tagged at word B. Words B-2 and B-1 need phases from pilots in            and the front end takes the pilots of word ``u``      COMMITs at every block phase under traffic,
        words B and B+1, which the new settings read on another grid              with the settings of word ``u - 2``, so the pilots    the soft symbols and pilot masks of the two
        or not at all, so up to 128 symbols per polarization leave                that serve earlier words are read on the old grid.    words before each COMMIT against the model, no
@@ -233,14 +227,14 @@ P3     Small build, ``P`` = 16, ``M`` = 7, locked, and a COMMIT        Medium   
                                                                                  ``128/P - 1`` at the register write and reads back,   settings changes, a spacing code of 3 and an
                                                                                  and the unit applies the same clamp to its input.     unclamped ``M`` at the input; ``unit-regs``
                                                                                                                                        clamp and read-back
-P4     Fixed gradient positions 0, 16, 32 and 48 with pilots at a      Low       The gradient symbols advance one position per word,   Planned: ``top-ps_pilot_p16`` (pilots at
+P4     Fixed gradient positions 0, 16, 32 and 48 with pilots at a      Low       The gradient symbols advance one position per word,   ``top-ps_pilot_p16`` (pilots at
        position that is a multiple of 16 make pilots half (``P`` =               the CMA radius is a register tabled per shaping and   position 0, ``P`` = 16, penalty against the
        32) or all (``P`` = 16) of the gradient symbols. CMA settles              ``P``, and the update delay of 84 clocks and the      model); ``unit-mimo`` at the new positions and
        3.0 or 3.5 dB low and the radius-directed mode puts the                   reinit landing are stated. Every existing scenario    delay; every test of ``top-small`` and the
        corners on the middle ring. The update delay and the                      runs again against the model.                         long scenarios against the model;
        MIMO_REINIT landing also grow, which the plan had not said.                                                                     ``top-small`` (gaps) MIMO_REINIT landing at 84
                                                                                                                                        clocks
-P5     At a lock loss the pilot phase fell to zero and the blind       Low       After a loss the unit holds its last phase until the  Planned: ``top-pilot_seq_change``
+P5     At a lock loss the pilot phase fell to zero and the blind       Low       After a loss the unit holds its last phase until the  ``top-pilot_seq_change``
        search restarted from its fine estimate, a jump of up to 45               next lock. The phase search counts no slip in a       (``out_phase`` continuous at the loss,
        degrees that counted a false slip for 1 in 8 carrier phases               locked word or where the word or the next one         ``CYCLE_SLIPS`` zero from the change to the
        and then ran in an arbitrary quadrant during the rescan.                  changes phase source. When the pilots change under a  new lock, the transmitted phase in every
@@ -249,16 +243,16 @@ P5     At a lock loss the pilot phase fell to zero and the blind       Low      
                                                                                  soft symbols carry no absolute phase, which the loss  ``unit-pilot`` held angle; ``unit-carrier``
                                                                                  event marks.                                          slips around lock changes
 P6     +2 GHz, ``P`` = 32, pilot mode on from word 0. +2 GHz is        High      Pilot mode is enabled only once the equalizer is      ``model-test`` (``test_pilot_alias_lock``, the
-       exactly ``3 Rs/32``, so before the frequency estimator's first            decision directed and the frequency estimator has     lock on still pilots at +2 GHz). Planned:
+       exactly ``3 Rs/32``, so before the frequency estimator's first            decision directed and the frequency estimator has     lock on still pilots at +2 GHz);        
        estimate the pilots show no rotation, and the unit verifies               since averaged a whole period with the settings of    ``top-ps_pilot_fo_p2`` and
        and locks while the data spin, as the model's self-test shows.            the averaging table, and on a shaped link only after  ``top-ps_pilot_fo_m2`` (pilot mode enabled
        The frequency estimate is also off by up to 3.3 GHz in the                a uniform start. A channel reset keeps ``EN``, so     under these conditions, lock at the
        model before the equalizer is decision directed.                          software clears it first.                             acquisition word, penalty against the model)
-P7     The two polarizations share one ``out_phase`` (``theta_t        High      ``out_phase`` of the pilot unit and ``in_phase`` of   Planned: ``unit-pilot`` ``out_phase`` of both
+P7     The two polarizations share one ``out_phase`` (``theta_t        High      ``out_phase`` of the pilot unit and ``in_phase`` of   ``unit-pilot`` ``out_phase`` of both
        [63:0]``), but their pilot phases differ, so the total phase              the phase search become ``theta_t [1:0][63:0]``, and  polarizations bit for bit; ``unit-carrier``
        that the phase search returns to the equalizer is wrong for               each polarization's total phase uses its own half.    returns with a different phase on each
        one of them.                                                                                                                    polarization; ``top-ps_pilot_p16``
-P8     At ``P`` = 16 the correlator update adds five 26-bit operands   Medium    The CORDIC takes two micro-rotations per stage,       Planned: synthesis of ``bmj_pilot`` at the
+P8     At ``P`` = 16 the correlator update adds five 26-bit operands   Medium    The CORDIC takes two micro-rotations per stage,       Synthesis of ``bmj_pilot`` at the
        in one stage, and one stage holds the hold of empty windows,              which frees five of the 24 clocks. The scan sums a    slow corner with no negative slack (``make
        the step test and the ``M`` = 0 quadrant test, more than two              word's terms before the update, and the pilot tests   synth``); ``unit-pilot`` bit for bit, which
        adder levels at 333 MHz.                                                  spread over stages 11 to 13, so every stage holds     the new stages do not change
@@ -266,7 +260,7 @@ P8     At ``P`` = 16 the correlator update adds five 26-bit operands   Medium   
                                                                                  unchanged.
 P9     Shaped 16QAM at 3.2 bits with a random rotation (seed 2101, a   High      A shaped signal is close to Gaussian, so blind CMA    ``model-test``
        Jones matrix that splits the power 44/56). CMA does not                   is not specified for it. A shaped link starts with    (``test_pilot_shaped_uniform_start``, a
-       separate the polarizations, while the same rotation converges             uniform 16QAM and shapes its symbols once the         uniform start on that rotation). Planned:
+       separate the polarizations, while the same rotation converges             uniform 16QAM and shapes its symbols once the         uniform start on that rotation);        
        with uniform 16QAM. In the model 3 of 8 random rotations fail             equalizer is decision directed. An equalizer start    ``top-ps_pilot_rot`` (random rotation, uniform
        at 3.2 bits and none with uniform symbols.                                aided by the pilots is later work.                    start, penalty against the model)
 =====  ==============================================================  ========  ====================================================  ==============================================

@@ -682,8 +682,12 @@ qam16_xy_phase     small   41    16QAM through a random rotation with the equali
 
 Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``. The ``pilot``
 group runs under ``make test-long-pilot``, outside CI, each of its scenarios as a check named
-``top-`` and the test. In the model, every one of them locks at the first-scan figure of the
-restart that enables pilot mode and passes the pilot check of ``score.py`` with its own marks.
+``top-`` and the test. CI runs ``ps_pilot_rot`` and ``pilot_seq_change`` of it with the long
+scenarios. In the model, every one of them locks at the first-scan figure of the restart that
+enables pilot mode and passes the pilot check of ``score.py`` with its own marks. All eleven
+passed on the design, with penalties of 0.01 dB or less against the model, every locked word
+in the scoring windows on the transmitted quadrant, the first lock at the model's word and the
+pilot masks and start marks right in every locked word.
 
 Backpropagation unit test
 =========================
