@@ -21,6 +21,7 @@ module bmj_pilot_phase
 
   localparam int OFFSET_W = PILOT_IDX_W + 1;
   localparam int LANE_W = 3;
+  localparam int LANE_SLOTS = 1 << LANE_W;
 
   // --------------------------------------------------------------------------
   // Bracketing pilots of each symbol
@@ -61,6 +62,18 @@ module bmj_pilot_phase
     base_s14 <= base_s13;
   end
 
+  // Lanes past the last pilot interval read zero. A lane never gets there,
+  // but a read past the array end would leave the netlist unspecified.
+  logic signed [PHASE_W-1:0] delta_lane_s12[LANE_SLOTS];
+  theta_t                    base_lane_s14 [LANE_SLOTS];
+
+  always_comb begin
+    for (int l = 0; l < LANE_SLOTS; l++) begin
+      delta_lane_s12[l] = (l < WORD_DELTAS) ? in_delta_s12[l%WORD_DELTAS] : '0;
+      base_lane_s14[l]  = (l < WORD_DELTAS) ? base_s14[l%WORD_DELTAS] : '0;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stages 13 to 15: interpolation and table angle
   // --------------------------------------------------------------------------
@@ -72,10 +85,10 @@ module bmj_pilot_phase
   always_ff @(posedge clk) begin
     for (int i = 0; i < SYMS; i++) begin
       logic signed [INTERP_W-1:0] rounded;
-      product_s13[i] <= $signed({1'b0, offset_q[i]}) * in_delta_s12[lane_q[i]];
+      product_s13[i] <= $signed({1'b0, offset_q[i]}) * delta_lane_s12[lane_q[i]];
       rounded = product_s13[i] + INTERP_W'(8 << in_spacing);
       step_s14[i] <= PHASE_W'(rounded >>> (4 + in_spacing));
-      angle_s15[i] <= table_angle_t'((base_s14[lane_q[i]] + step_s14[i])
+      angle_s15[i] <= table_angle_t'((base_lane_s14[lane_q[i]] + step_s14[i])
           >> (PHASE_W - TABLE_ANGLE_W));
     end
     angle_s16 <= angle_s15;
