@@ -63,8 +63,8 @@ def split_top_level(text):
     return parts
 
 
-def header_ports(header):
-    """Port names of an ANSI header: the last name of each declaration."""
+def port_declarations(header):
+    """Port declarations of an ANSI header, one string each."""
     body = header[:header.rfind(")")]
     depth = 0
     for index in range(len(body) - 1, -1, -1):
@@ -75,12 +75,27 @@ def header_ports(header):
                 body = body[index + 1:]
                 break
             depth -= 1
+    return split_top_level(body)
+
+
+def header_ports(header):
+    """Port names of an ANSI header: the last name of each declaration."""
     names = []
-    for declaration in split_top_level(body):
+    for declaration in port_declarations(header):
         declaration = re.sub(r"\[[^\]]*\]", " ", declaration)
         words = re.findall(r"[A-Za-z_]\w*", declaration)
         if words:
             names.append(words[-1])
+    return names
+
+
+def header_unpacked(header):
+    """Port names of an ANSI header that carry an unpacked dimension."""
+    names = set()
+    for declaration in port_declarations(header):
+        match = re.search(r"([A-Za-z_]\w*)\s*(\[[^\]]*\]\s*)+$", declaration.strip())
+        if match:
+            names.add(match.group(1))
     return names
 
 
@@ -152,6 +167,9 @@ def write_shell(args):
     header = rtl_header(args.rtl, args.module)
     known = set(header_parameters(header))
     rtl_ports = set(header_ports(header))
+    # The netlist flattens an unpacked port with its left element in the
+    # high bits, which is the order of a streaming concatenation
+    unpacked = header_unpacked(header)
     inside = Path(args.inside).read_text().rstrip("\n") if args.inside else ""
     lines = [GENERATED, "", header, ""]
     if inside:
@@ -173,8 +191,18 @@ def write_shell(args):
         condition = " && ".join(f"({name} == {value})" for name, value in params.items()) or "1"
         keyword = "if" if number == 0 else "end else if"
         lines.append(f"  {keyword} ({condition}) begin : g_netlist_{number}")
+        connections = []
+        for direction, width, name in ports:
+            if name not in unpacked:
+                connections.append(f"        .{name}({name})")
+                continue
+            connections.append(f"        .{name}({name}_bits)")
+            lines.append(f"    logic [{width - 1}:0] {name}_bits;")
+            if direction == "output":
+                lines.append(f"    assign {name} = {{>>{{{name}_bits}}}};")
+            else:
+                lines.append(f"    assign {name}_bits = {{>>{{{name}}}}};")
         lines.append(f"    {gates} u_gates (")
-        connections = [f"        .{name}({name})" for _, _, name in ports]
         lines.append(",\n".join(connections))
         lines.append("    );")
     names = sorted(known)
@@ -246,20 +274,23 @@ def zero_fill(name, width):
 
 
 def testbench_ports(ports, drive):
-    """Net declarations but clk and rst_n, the statements that drive each
-    input, from drive(name, width), and a connection by name of every port."""
+    """Input declarations but clk and rst_n, the statements that drive each
+    input, from drive(name, width), and a connection by name of every port.
+    The checks read the outputs through the instance, so outputs are left
+    open, which also suits an output of unpacked type in the RTL header."""
     declarations = []
     drives = []
     connections = []
     for direction, width, name in ports:
         if direction == "inout":
             fail(f"inout port {name} is not handled")
+        if direction == "output":
+            connections.append(f"      .{name}()")
+            continue
         if name not in ("clk", "rst_n"):
-            kind = "logic" if direction == "input" else "wire "
             dims = f"[{width - 1}:0] " if width > 1 else ""
-            declarations.append(f"  {kind} {dims}{name};")
-            if direction == "input":
-                drives += drive(name, width)
+            declarations.append(f"  logic {dims}{name};")
+            drives += drive(name, width)
         connections.append(f"      .{name}({name})")
     return declarations, drives, connections
 
