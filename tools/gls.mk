@@ -11,7 +11,7 @@ export GLS_CACHE ?= $(abspath $(GLS_BUILD))/netlists
 GLS_UNITS       ?= $(shell awk '!/^\#/ && NF && $$0 !~ /: *skip /{print $$1}' tools/gls_units.txt)
 # The estimator's whole sequence takes some three hours on its netlist, and
 # GLS_EST_MODE=trials cuts it to GLS_EST_CASES sweeps (tools/gls_tb.sh).
-GLS_TESTBENCHES ?= regs fec cd ram est adc ted foe farrow dbp
+GLS_TESTBENCHES ?= regs fec cd ram est adc ted foe farrow dbp pilot
 GLS_TOP_TESTS   ?= latency
 # The largest set that one shared host has run, which peaked at 14.6 GB. The
 # FFTs stay RTL (tools/README.rst, netlist simulation).

@@ -4,7 +4,8 @@
 # One unit testbench with its units as netlists
 # ============================================================================
 # Usage: tools/gls_tb.sh TESTBENCH BUILD_DIR
-# TESTBENCH is one of: fft cd adc farrow ted mimo fec foe bps regs est ram dbp.
+# TESTBENCH is one of: fft cd adc farrow ted mimo fec foe bps regs est ram dbp
+# pilot.
 # The testbench runs in Poppy from its own sources, with every instance of
 # the units that it tests replaced by a netlist built at that instance's
 # parameters. Vectors and checks are the testbench's own.
@@ -376,9 +377,36 @@ run_regs() {
   done
 }
 
+# The pilot testbench runs the scenarios of the unit set one after another,
+# as its own script does, on one netlist of the whole unit, and the cover
+# points are summed over them. GLS_PILOT_SCENARIOS runs a subset without the
+# cover sum. The scan checker binds inside the unit, which the flat netlist
+# does not keep, so it is left out.
+run_pilot() {
+  local here=dv/unit/pilot
+  local checkers=(rtl/chk/bmj_pilot_chk.sv rtl/chk/bmj_pilot_delay_chk.sv)
+  local scenarios scenario first
+  scenarios=${GLS_PILOT_SCENARIOS:-$(python3 "$here/pilot_test.py" list --set unit)}
+  read -r first _ <<<"$scenarios"
+  python3 "$here/pilot_test.py" gen --scenario "$first" --dir "$out" >"$out/$first.gen.log" 2>&1 ||
+    fail "pilot vectors of $first"
+  prepare "$out/build" tb_pilot bmj_pilot rtl/pilot.f "${checkers[@]}" "$here/tb_pilot.sv" -- \
+    +stim="$out/$first.stim" +exp="$out/$first.exp"
+  for scenario in $scenarios; do
+    python3 "$here/pilot_test.py" gen --scenario "$scenario" --dir "$out" \
+      >"$out/$scenario.gen.log" 2>&1 || fail "pilot vectors of $scenario"
+    gls_run "$out/$scenario.sim.log" "^tb_pilot: PASS$" -f "$out/build/gates.f" --top tb_pilot \
+      +stim="$out/$scenario.stim" +exp="$out/$scenario.exp"
+    grep -h "words compared" "$out/$scenario.sim.log" || true
+    rm -f "$out/$scenario.stim" "$out/$scenario.exp"
+  done
+  [ -z "${GLS_PILOT_SCENARIOS:-}" ] || return 0
+  check "pilot cover points" python3 "$here/pilot_test.py" cover --set unit --dir "$out"
+}
+
 case $name in
-  fft | cd | adc | farrow | ted | mimo | fec | foe | bps | regs | est | ram | dbp) "run_$name" ;;
-  *) fail "no testbench $name (fft cd adc farrow ted mimo fec foe bps regs est ram dbp)" ;;
+  fft | cd | adc | farrow | ted | mimo | fec | foe | bps | regs | est | ram | dbp | pilot) "run_$name" ;;
+  *) fail "no testbench $name (fft cd adc farrow ted mimo fec foe bps regs est ram dbp pilot)" ;;
 esac
 
 echo "testbench $name on netlists: $([ $status = 0 ] && echo PASS || echo FAIL)"
