@@ -1331,6 +1331,58 @@ Waived              2      M24, M32 (frequency estimator load enable; miters pas
 Survived            0      none
 ==================  =====  =======================================================================
 
+Netlist simulation
+==================
+
+``make gls`` runs outside CI and simulates the synthesized netlists of the units from unknown
+state, without delays (Bermejo-CDE tool set, section Netlist simulation). Its reset check
+(``make gls-units``) starts a unit in reset from unknown state, drives random inputs through
+twelve reset pulses and checks that the named control outputs are known after each release and
+follow their expected values. ``make gls-tb`` runs unit testbenches with their units as netlists.
+On the tree with the pilot unit, the reset check ran on the rows of the pilot unit and of every
+unit that changed for pilot mode, and the pilot unit testbench ran on a netlist of the whole
+unit. The following table lists these runs. Every one passed.
+
+==========================  ===================================================================
+Run                         Content
+==========================  ===================================================================
+Reset check ``pilot``       The whole unit (1,275,297 cells). ``out_side.valid`` and
+                            ``out_side.first`` equal the input marks 24 clocks earlier, and
+                            ``out_info`` is zero in reset and in the 24 clocks after it.
+``pilot_scan``,             The scan result and the error count of a word are known after each
+``pilot_track``             release.
+``fec_framer``, ``foe``,    The valid marks, and the first marks where the unit has them, follow
+``foe_s8``, ``bps_s16``,    the inputs at the unit latency, the other control outputs are known,
+``bps_s16_p32``,            and the framer's saturation count is zero in reset and just after it.
+``mimo_s4``,                The MIMO and the phase search run at reduced widths that keep all of
+``mimo_s4_g1``              their control logic.
+``regs``                    Every control output of the register block is known after reset.
+Pilot unit testbench        The 16 cases of ``make unit-pilot`` (40,592 compared words) with the
+                            two bound checkers on the unit's ports and the cover sum, and the
+                            three long cases of ``make test-pilot-long``.
+==========================  ===================================================================
+
+On every row the netlist run that never asserts reset failed, which shows that the check can
+fail. The pilot testbench compares every output bit of every clock out of reset and fails on an
+unknown bit, and a copy of one expected file with a single bit changed failed on the netlist as it
+must. The scan checker (``bmj_pilot_scan_chk``) binds inside the unit, which the flat netlist does
+not keep, so its assertions ran on the RTL alone.
+
+The following were not run on this tree.
+
+* ``pilot_rest`` is the pilot unit with its scan, tracking, phase and rotation modules as boxes,
+  and the reset check takes no boxes, so the unit is checked whole in its place. The phase
+  interpolation and the rotations hold no control output.
+* The channel's row keeps its units as boxes and is not checked alone. Its own cells are
+  simulated as netlist only in the small-build top-level netlist run (``make gls-top``), which
+  peaked at 16.8 GB on the earlier tree and has not run with the pilot unit. That run does not
+  place the pilot unit as a netlist.
+* The other rows of the reset check last ran on the tree before the pilot unit. Their units
+  changed since then only in the shared package.
+* The FEC, register and frequency-estimator testbenches were not run again on netlists. The MIMO
+  and phase-search testbenches have no netlist of the whole unit.
+* The netlists are synthesized, not routed, and run without delays.
+
 Planted faults
 ==============
 
