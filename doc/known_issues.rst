@@ -212,13 +212,31 @@ none                                   The estimator's grant bound and order wit
                                        estimator alone at 256 points (``unit-est-grant``). They are not checked at the top level
                                        or with the large build's sweep and drain, because ``sweep_all_large`` takes about six
                                        hours and has not run.
-none                                   Pilot-aided carrier recovery is specified and modelled but not built, so none of its
-                                       checks of the design has run, and its ports, registers and latency are not part of the
-                                       interface specification (Pilot-aided carrier recovery unit, section Verification). The
-                                       equalizer's blind start is specified for QPSK and uniform 16QAM only, because on shaped
-                                       16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in the
-                                       floating-point model, so a shaped link starts on uniform symbols (Pilot-aided carrier
-                                       recovery unit, section Start on shaped 16QAM).
+none                                   Pilot-aided carrier recovery is built, wired and tested in both builds, but its closing
+                                       runs are not complete, so release 1.2 is not marked and the version register reads 1.1.
+                                       ``make synth`` fails on the row ``pilot``, the whole unit in one piece (1,282,213 cells):
+                                       its synthesis estimate misses by 6 ps on a tracking CORDIC path, where two
+                                       micro-rotations share a stage, and the recovery check of its reset net fails by 5,720 ps,
+                                       because synthesis drives 6,629 reset and set pins through two inverters that layout would
+                                       replace by a tree. The unit's rows in parts (scan, tracking, phase, rotation, controller
+                                       and the rest with those as boxes) pass, the closest the tracking at an estimate of 1 ps and
+                                       the scan at 3 ps. ``make pnr`` lays out the tracking, phase, rotation and controller
+                                       rows; the scan (202,802 cells) and the rest (200,642 cells, most of it the two-word data
+                                       delay) have no reduced size yet, so they are not laid out.
+none                                   The targets outside CI that ran on the release 1.1 tree have not run again on the tree
+                                       with the pilot unit, which changed the latency, the equalizer's gradient symbols and
+                                       update delay, the frequency-offset unit, the phase search and the FEC framer:
+                                       ``make tb-test-large`` (but ``latency_large``, which passed at 161 clocks),
+                                       ``make tb-cover-large``, ``make test-long-extra``, ``make tb-test-loops``,
+                                       ``make tb-test-sweep``, ``make tb-test-sweep-large``, ``make test-large``,
+                                       ``make test-long-sim2``, ``make trials``, ``make gls-top``, ``make gls-routed``,
+                                       ``make gls-planted`` and the layout rows of the changed units other than the FEC framer,
+                                       the register block and the window RAM.
+none                                   The equalizer's blind start is specified for QPSK and uniform 16QAM only, because on
+                                       shaped 16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in
+                                       the floating-point model, so a shaped link starts on uniform symbols (MIMO equalizer,
+                                       section Start on shaped 16QAM). On that start the model reached only 14.7 to 14.8 dB over
+                                       words 4,000 to 5,990 at Es/N0 = 18 dB, and the cause is not known.
 none                                   The pilot unit document says that the step test acts alone at an M of 1 or more where the
                                        window holds fewer than two valid pilots. It never does, because the window of pilot k
                                        then holds pilots k - 1 and k, which the step test needs valid, so the quadrant test takes
@@ -228,18 +246,6 @@ none                                   The proof that the disabled pilot unit is
                                        reset, which covers the first 11 words after a reset. Later words rest on the concurrent
                                        assertions of ``bmj_pilot_delay_chk`` in simulation (Bermejo-CDE formal verification,
                                        section Pilot bypass).
-none                                   The top-level pilot tests (``pilot_regs`` in ``top-small`` and the eleven scenarios of
-                                       ``make test-long-pilot``, outside CI) and the pilot checks of every test (the masks at the
-                                       ports, the pilot registers and events, ``L`` of 145 and 161 clocks, the MIMO_REINIT
-                                       landing at 84 clocks) are written for the block with the pilot unit. They have not run
-                                       on a design, because the pilot unit, its ports and registers are not built. Until then
-                                       the latency, register and ``gaps`` tests of ``top-small`` fail on the tree without the
-                                       unit. Only their model side has run: the scenario vectors, the model's own lock and
-                                       slips, and the pilot check of ``score.py`` on the model's own marks.
-none                                   The expected ``PILOT_STATUS.SHIFT`` at the end of a pilot scenario takes channel word 0
-                                       as the port word sampled at the first edge out of reset. The pilot unit's specification
-                                       states the origin in words, not in edges, so a design that counts from the edge before
-                                       would fail this check by ``64 / P`` slots although both readings fit the text.
 none                                   The pilot scenarios compare the lock and loss events and the final ``PILOT_STATUS``
                                        with the model, but not ``PILOT_ERRORS`` or ``LOCK_LOSSES``, because the window
                                        snapshots clear every counter. ``P`` = 64 at ``M`` = 0, pilots placed at the first
