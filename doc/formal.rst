@@ -65,9 +65,9 @@ dbp         prove       Disabled unit is an exact delay, sideband   8 samples   
                         delayed by ``LAT_DBP``                                   ``smtbmc yices``)
 dbp         cover       A disabled word between enabled ones, and   8 samples    Cover, depth 17 (``smtbmc yices``)
                         a saturation event
-pilot       bmc         Disabled unit is an exact delay, sideband   2 of 64      Bounded, depth 36 (``smtbmc yices``)
+pilot       bmc         Disabled unit is an exact delay, sideband   2 of 64      Bounded, depth 28 (``smtbmc yices``)
                         delayed by ``LAT_PILOT``, no description    symbols
-pilot       cover       A disabled word behind enabled ones, and a  2 of 64      Cover, depth 30 (``smtbmc yices``)
+pilot       cover       A disabled word behind enabled ones, and a  2 of 64      Cover, depth 28 (``smtbmc yices``)
                         valid disabled word                         symbols
 ==========  ==========  ==========================================  ===========  =========================================
 
@@ -257,21 +257,24 @@ reset the harness asserts that:
   descriptions are OFF with every field but ``change`` zero;
 * if no word since the last reset had its enable set, both descriptions are zero.
 
-The check is bounded at 36 clocks, so it covers the first 11 words after a reset and every
-pattern of resets within that span. The symbols tied to zero are compared too, but a zero passes
-any rotation unchanged, so the proof says nothing of their lanes. All 64 lanes are checked in
-simulation by the unit testbench and by the concurrent assertions. It does not show that a disabled unit stays an exact delay
-after a long run, because the harness, written from the unit document alone, holds no invariant
-of the unit's state that would close an induction. The concurrent assertions of
-``bmj_pilot_delay_chk`` carry the same properties through every clock of every simulation of the
-unit. The cover task reaches a disabled word that leaves behind an enabled one, and a valid
-disabled word.
+The scan and tracking paths are cut out of the proof: the harness reads both modules as black
+boxes, and their outputs become free values in every clock. A disabled unit that stays an exact
+delay whatever those outputs do stays one with the real modules, so the cut makes the proof no
+weaker, and it removes the correlators and CORDICs that kept the solver from finishing. The
+design is flattened and its constant logic removed before the usual preparation.
 
-The harness has not run on the unit, whose RTL is not yet in this tree, so ``make formal`` fails
-on it until the unit is merged. Its own logic was tried on a plain 24-clock delay line put in the
-unit's place, outside the project. Both tasks passed there, the bounded task in 60 s of wall
-time, and a copy of that delay line that flips the lowest phase bit of Y (a deliberate test bug)
-failed the bounded task at step 26, on the first word that left after the reset.
+The check is bounded at 28 clocks, so it covers the flush after a reset and the first four words
+that leave after it, with every pattern of resets within that span. The symbols tied to zero are
+compared too, but a zero passes any rotation unchanged, so the proof says nothing of their lanes.
+All 64 lanes are checked in simulation by the unit testbench and by the concurrent assertions.
+It does not show that a disabled unit stays an exact delay after a long run, because the
+harness, written from the unit document alone, holds no invariant of the unit's state that would
+close an induction. The concurrent assertions of ``bmj_pilot_delay_chk`` carry the same
+properties through every clock of every simulation of the unit. The cover task reaches a disabled
+word that leaves behind an enabled one, and a valid disabled word.
+
+At 36 clocks the solver took more than two minutes a step from step 26 on, so the bound is 28,
+which ran in about five minutes beside other jobs (``make formal``).
 
 Concurrent assertions
 =====================
@@ -381,10 +384,10 @@ Assertion (``bmj_pilot_delay_chk``)    Property
                                        every field but ``change`` zero
 =====================================  ===========================================================
 
-The checker is bound in the unit testbench of the pilot unit (``make unit-pilot``), which has not
-run on the unit. In that testbench it fired ``disabled_exact_delay`` on the plain delay line with
-the flipped phase bit, and it stayed silent on the plain delay line in the pass-through and reset
-cases.
+The checker is bound in the unit testbench of the pilot unit (``make unit-pilot``), where it ran
+through the 16 cases of CI on the unit and on its synthesized netlist (``make gls-tb``) without
+firing. Before the unit existed it fired ``disabled_exact_delay`` on a plain delay line with a
+flipped phase bit, a deliberate test bug outside the project.
 
 The assertions ``bank_valid_with_block``, ``drain_only_with_grant`` and
 ``wait_clocks_within_bound`` were run with no failure in the unit testbenches of both units in

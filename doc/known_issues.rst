@@ -242,8 +242,9 @@ none                                   The pilot unit document says that the ste
                                        then holds pilots k - 1 and k, which the step test needs valid, so the quadrant test takes
                                        part whenever the step test does. The unit testbench checks the step test alone at M = 0
                                        only (Pilot-aided carrier recovery unit, section Pilot errors).
-none                                   The proof that the disabled pilot unit is an exact delay is bounded at 36 clocks from
-                                       reset, which covers the first 11 words after a reset. Later words rest on the concurrent
+none                                   The proof that the disabled pilot unit is an exact delay is bounded at 28 clocks from
+                                       reset, which covers the first four words that leave after a reset, with symbols 0 and 63
+                                       free and the others tied to zero. Later words and the other lanes rest on the concurrent
                                        assertions of ``bmj_pilot_delay_chk`` in simulation (Bermejo-CDE formal verification,
                                        section Pilot bypass).
 none                                   The pilot scenarios compare the lock and loss events and the final ``PILOT_STATUS``

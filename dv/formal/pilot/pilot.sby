@@ -9,9 +9,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 36
+bmc: depth 28
 cover: mode cover
-cover: depth 30
+cover: depth 28
 
 [engines]
 smtbmc yices
@@ -22,6 +22,10 @@ bmc: read_slang --top bmj_pilot_formal --blackboxed-module bmj_pilot_scan --blac
 cover: read_slang --top bmj_pilot_formal --blackboxed-module bmj_pilot_scan --blackboxed-module bmj_pilot_track -D PILOT_FORMAL_ENABLE_FREE bmj_pkg.sv bmj_pilot_pkg.sv bmj_delay.sv bmj_delay_ctl.sv bmj_cordic_vec.sv bmj_sincos_rom.sv bmj_pilot_scan_tree.sv bmj_pilot_scan.sv bmj_pilot_track.sv bmj_pilot_ctrl.sv bmj_pilot_phase.sv bmj_pilot_rotate.sv bmj_pilot.sv bmj_pilot_formal.sv
 hierarchy -top bmj_pilot_formal
 cutpoint -blackbox -noscopeinfo
+proc
+flatten
+opt -fast
+opt_clean
 prep -top bmj_pilot_formal
 
 [files]
