@@ -868,12 +868,11 @@ Cover point                   Bin
 ============================  ======================================================================
 
 The same counts are taken from the model when the files are written, and every point is hit over
-the CI set there. The unit's RTL is not yet in this tree, so ``make unit-pilot`` has not run on
-a design and fails at its build. Its comparison, reset and report logic were tried on a plain
-24-clock delay line put in the unit's place outside the project, which passed the pass-through
-case and failed the others at the first word of a verify frame, as it must. A stand-in that
-replays the expected file passed every case of the CI set, and the cover counts of the testbench
-equalled those of the model there.
+the CI set there. Every case of the CI set passes on the unit, every compared word equal and
+every cover point hit, in about a minute, and so does every case on the unit's synthesized
+netlist (``make gls-tb``). Before the unit existed, the comparison, reset and report logic were
+tried on a plain 24-clock delay line in the unit's place, outside the project, which passed the
+pass-through case and failed the others at the first word of a verify frame, as it must.
 
 Cover points
 ============

@@ -103,20 +103,26 @@ the proofs in `doc/formal.rst` and the review findings in `doc/design_review.rst
 
 The following table gives the measured figures, each with the target that measured it. The
 figures of `make test`, `make coverage`, `make formal`, `make mutants` and `make ci` are of this
-tree. A figure of a target outside CI is of its run on the design RTL of this tree (commit
-1668a41) unless the row names an earlier tree.
+tree, which adds pilot-aided carrier recovery to release 1.1, and so are the rows of the pilot
+scenarios and of `latency_large`. Every other figure of a target outside CI is of its run on the
+design RTL of release 1.1 (commit 1668a41), before the pilot unit changed the latency, the
+equalizer, the frequency-offset unit, the phase search and the FEC framer, and those targets
+have not run again on this tree (known issues).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, small build | 150 clocks or fewer | 121 clocks, on every word of the sixteen small-build top-level tests and the thirteen long scenarios of CI | `make test` |
-| Latency, large build | 200 clocks or fewer | 137 clocks, on every word of the 15 large-build tests | `make tb-test-large` |
-| SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.32 dB against 17.33 dB) | `make test` |
+| Latency, small build | 150 clocks or fewer | 145 clocks, on every word of the seventeen small-build top-level tests and the fifteen long scenarios of CI | `make test` |
+| Latency, large build | 200 clocks or fewer | 161 clocks on every word of `latency_large` on this tree, and 137 on every word of the 15 large-build tests of release 1.1 | `make tb-test-large` |
+| SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.28 dB against 17.28 dB before rounding to two places) | `make test` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels, with the backpropagation unit disabled | `make tb-test-large` |
 | Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,951 (24,576), MIMO mode 4,103 (4,352), equalizer 10,240 (12,288), frequency 8,199 (12,416), the later of the two channels | `make tb-test-loops` |
 | SNR penalty, 16QAM, Es/N0 18 dB, random rotation, Y output 40 degrees from X at the start of DD (in the model) | 0.3 dB or less | 0.01 dB (17.30 dB against 17.31 dB) | `make long-qam16_xy_phase` |
 | Timing loop under clock drift (+5 and -8 ppm, small build), from word 3,072 | `synth_word` within 2,048 of the need and its 512-word means within 256, `TED_TAU` within 4,096 and its mean within 1,024, word never saturated | word within 1,307 and 1,160 of the need, means within 100 and 141, `TED_TAU` at most 1,765, means -214 to 325 | `make long-timing_drift`, `make long-timing_drift_neg` |
 | SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.83 dB against 16.84 dB) and at -2 GHz (16.74 dB against 16.75 dB) | `make tb-test-large` |
-| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.01 dB in every scoring window of the 13 CI scenarios and of the other seven, on both channels | `make test`, `make test-long-extra` |
+| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.02 dB in every scoring window of the 13 CI scenarios on both channels on this tree, and at most 0.01 dB in the other seven on release 1.1 | `make test`, `make test-long-extra` |
+| SNR penalty, PS-16QAM at 3.2 bits with a pilot every 32 symbols, Es/N0 18 dB, random rotation, small build | 0.3 dB or less, the transmitted phase after lock | 0.01 dB (15.72 dB against 15.73 dB) on both channels, every locked word of the scoring window on the transmitted quadrant, first lock at word 6,303 as in the model (bound 7,384) | `make test` (`pilot-ps_pilot_rot`) |
+| Pilot scenarios: no pilots, COMMITs under traffic, exchanged outputs, a sequence change, phase noise, a quarter-turn step, P = 64, P = 16 at position 0, ±2 GHz with ring select | 0.3 dB or less, masks and phase against the model | all eleven pass, penalties 0.01 dB or less, pilot masks and start marks right in every locked word, no slip in pilot mode under phase noise where the model's receiver without pilots slips nine times in the scoring window, `FOE_STEP` 0 and 24 from the applied offset at +2 and -2 GHz against the 256 of the specified residual | `make test-long-pilot` |
+| Pilot unit against its reference model, bit for bit | every word | 16 cases, 41,616 clocks, every output word equal, 29 cover bins hit, also on the synthesized netlist of the whole unit | `make unit-pilot`, `make gls-tb` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks, in the unit test and in top-level sweeps under traffic (result 4,260 ps/nm for 4,250 applied, the second channel after one wait in 203,620 clocks of its bound of 203,982) | `make test`, `make tb-test-sweep` |
 | Estimator sweep, large build | within 333,000 clocks | 243,107 clocks in a top-level sweep under traffic on four channels (result -31,260 ps/nm for -31,250 applied, equal to the model, latency 137 clocks on every word), and the same count in the unit test on the tree before the backpropagation unit | `make tb-test-sweep-large`, `make test-est-large` |
@@ -125,9 +131,9 @@ tree. A figure of a target outside CI is of its run on the design RTL of this tr
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more in the unit test, 57.9 dB or more at the top level | `make test` |
 | Backpropagation rotation SQNR against the exact formula, unit test | 50 dB or more | 65.1 dB or more over each case at 128 and at 8 samples per clock, 62.7 dB or more in every sixteenth of the turn that holds 1,000 samples | `make unit-dbp` |
 | Backpropagation output at the top level against the formula on the discard output | 50 dB or more | 64.8 to 67.4 dB on every channel of the small-build tests, and bit for bit on every word with the unit disabled | `make test` |
-| Backpropagation gain, 16QAM over one 80 km span at +12 dBm, small build (channel 0 with the unit, channel 1 without) | model gain 1 dB or more, design gain at least the model's less 0.3 dB, penalty 0.3 dB or less | model gain 3.24 dB, design gain 3.25 dB; 19.15 dB against 19.15 dB with the unit, 15.91 dB against 15.91 dB without | `make test` (`long-dbp_nl`) |
+| Backpropagation gain, 16QAM over one 80 km span at +12 dBm, small build (channel 0 with the unit, channel 1 without) | model gain 1 dB or more, design gain at least the model's less 0.3 dB, penalty 0.3 dB or less | model gain 3.21 dB, design gain 3.21 dB; 19.08 dB against 19.07 dB with the unit, 15.87 dB against 15.86 dB without | `make test` (`long-dbp_nl`) |
 | Backpropagation gain, the same link, large build | the same | model gain 3.24 dB, design gain 3.23 dB; 19.13 dB against 19.13 dB with the unit, 15.90 dB against 15.90 dB without | `make tb-test-large` (`dbp_nl_large`) |
-| Backpropagation turned on and `XI` scaled by four in one COMMIT, 16QAM in DD under traffic, small build | no lost word, no slip, latency held, 0.3 dB or less | every word at 121 clocks, no slip, penalty 0.01 dB or less before, between and after | `make test` (`long-dbp_xi_step`) |
+| Backpropagation turned on and `XI` scaled by four in one COMMIT, 16QAM in DD under traffic, small build | no lost word, no slip, latency held, 0.3 dB or less | every word at 145 clocks, no slip, penalty 0.01 dB or less before, between and after | `make test` (`long-dbp_xi_step`) |
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
@@ -138,39 +144,39 @@ tree. A figure of a target outside CI is of its run on the design RTL of this tr
 | Mutants | each killed or proved equivalent, at most two waived | 24 killed, 8 proved equivalent, 2 waived, of 34 | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 19.8 minutes on 8 cores of an otherwise idle host, and 135 CPU minutes, so about 67 minutes on 2, estimated (listed) | `make ci` |
 
-Every unit of the large build, the MIMO and phase search in parts registered at their
-boundaries, the estimator, the backpropagation unit, the channel glue and the top-level glue are
-synthesized and timed at 333.33 MHz on ASAP7 (`make synth`, table in `tools/README.rst`). All 26
-rows ran on the design RTL of this tree and met setup at the slow corner, hold at the fast corner
-and the synthesis estimate. Sixteen rows have estimates within the 90 ps spread between estimate
-and layout, the closest 1 ps (phase search rest) and 2 ps (forward FFT). The registers that drive
-RAM macro pins in the estimator and the MIMO miss hold by up to 2.2 ps before layout, and their
-rows are timed after the hold repair that layout runs (known issues). `make synth` and `make pnr`
-reuse a unit's passed result whose inputs are unchanged and run units side by side.
+Every unit of the large build, the MIMO, phase search and pilot unit in parts registered at
+their boundaries, the whole pilot unit, the estimator, the backpropagation unit, the channel glue
+and the top-level glue are synthesized and timed at 333.33 MHz on ASAP7 (`make synth`, table in
+`tools/README.rst`). All 33 rows ran on the design RTL of this tree, and 32 met setup at the slow
+corner, hold at the fast corner and the synthesis estimate. The whole pilot unit in one piece
+misses the estimate by 6 ps and the recovery check of its reset net, which synthesis drives
+through two inverters (known issues); its parts pass, the closest the tracking at an estimate of
+1 ps and the scan at 3 ps. The registers that drive RAM macro pins in the estimator and the MIMO
+miss hold by up to 2.2 ps before layout, and their rows are timed after the hold repair that
+layout runs (known issues). `make synth` and `make pnr` reuse a unit's passed result whose inputs
+are unchanged and run units side by side.
 
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, and the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). All 25 rows passed on the design RTL of this tree, with every net routed,
+`tools/README.rst`). All 25 rows of release 1.1 passed on its design RTL, with every net routed,
 no routing or rule fault, positive setup and hold slack at both corners, and the routed netlist
-proved equal to its RTL. The worst setup slack is 186.8 ps (ADC interface at 16 samples) and the
-worst hold slack 6.3 ps (capture controller).
+proved equal to its RTL. On this tree the pilot unit's tracking, phase, rotation and controller,
+the FEC framer, the register block and the window RAM at its new depth were laid out again and
+pass in the same way. The pilot scan and the rest of the pilot unit are not laid out, and the
+layouts of the other changed units are of release 1.1 (known issues).
 
 `make gls` simulates the synthesized netlists from unknown state. Its reset check drives random
 inputs and marks through twelve reset pulses and compares the valid and first marks of the
-datapath units with their inputs delayed by the unit latency. It passes on all 27 of its rows
-(some at reduced widths) on the design RTL of this tree, the phase search's two rows included.
+datapath units with their inputs delayed by the unit latency. On this tree it passes on the whole
+pilot unit, its scan and tracking, the FEC framer, the register block, the frequency-offset unit,
+the phase search and the MIMO rows; its other rows passed on release 1.1. The pilot unit's
+testbench passes with the whole unit as a netlist of 1.28 million cells (`make gls-tb`).
 `make gls-planted` runs the same check on copies with a planted missing reset in the FEC framer,
 the overlap-save framer and discard and the Farrow interpolator, deliberate test bugs that it
-catches and that the earlier check with inputs held at zero passed. On the two framer copies it
-also runs the framer's own reset test, which pulses reset twelve times in traffic with random
-inputs and fails both, where its earlier version with idle inputs passed them. It caught all six
-plants on this tree. The register, FEC, dispersion, RAM, ADC, timing-detector,
-frequency-estimator, Farrow, backpropagation and estimator testbenches pass with their units as
-netlists (`make gls-tb`, the estimator's whole sequence in 9,190 s), and the small-build
-top-level test `latency` passed with 11.3 million netlist cells in place of every channel unit
-but the FFTs, the MIMO, the phase search and the backpropagation unit, with the register block
-and the estimator (`make gls-top`, 88 s, 16.8 GB). `make gls-routed` last ran on the tree before
-the backpropagation unit, on the routed register block, coefficient generator and FEC framer.
+caught on release 1.1. The register, FEC, dispersion, RAM, ADC, timing-detector,
+frequency-estimator, Farrow, backpropagation and estimator testbenches passed with their units as
+netlists on release 1.1 (`make gls-tb`), and so did the small-build top-level test `latency` with
+11.3 million netlist cells (`make gls-top`, 16.8 GB).
 
 ## Release status
 
@@ -184,20 +190,24 @@ backpropagation taps and `XI` for every 16 samples, a phase search whose running
 and slip count take valid words only, so that a short reset leaves nothing of earlier words in
 them, and the FEC framer's reset test with random inputs through reset.
 
-Release 1.1 is marked on this tree. Its closing runs took the design RTL of commit 1668a41, the
-version register included, and later commits changed documents, the pilot models and a
-result-state check of the synthesis and layout scripts only. `make synth`, `make pnr`, `make gls`
-(with `make gls-top`), `make gls-planted`, `make tb-test-large` (all 15 tests),
-`make tb-cover-large`, `make test-long-extra`, `make tb-test-loops`, `make tb-test-sweep`,
+Release 1.1 is marked at commit 370af7b. Its closing runs took the design RTL of commit 1668a41,
+the version register included, and later commits up to the mark changed documents, the pilot
+models and a result-state check of the synthesis and layout scripts only. `make synth`,
+`make pnr`, `make gls` (with `make gls-top`), `make gls-planted`, `make tb-test-large` (all 15
+tests), `make tb-cover-large`, `make test-long-extra`, `make tb-test-loops`, `make tb-test-sweep`,
 `make tb-test-sweep-large` (`sweep_large`), `make test-large`, `make test-long-sim2` and
 `make trials` ran on it and passed, and so did CI. `sweep_all_large`, the large-build sweep of
 every channel in grant order, takes about six hours and cannot finish within one session on this
-machine, so it has not run and is listed. The known issues hold no data corruption or hang.
+machine, so it has not run and is listed. The known issues of release 1.1 held no data corruption
+or hang.
 
-The specification and the floating-point and reference models of the next feature, pilot-aided
-carrier recovery for shaped 16QAM, are in `doc/units/pilot.rst`, `dv/model/pilot.py` and
-`dv/unit/pilot/`. The unit is not built, and the interface and unit documents describe the block
-without it.
+This tree adds pilot-aided carrier recovery for shaped 16QAM to every channel of both builds: the
+pilot unit between the frequency-offset unit and the phase search, its registers, events and
+ports, ring select in the frequency-offset unit, the phase search's locked words, the
+equalizer's CMA radius register, moving gradient symbols and longer return, and the pilot masks
+at the FEC ports. The latency is 145 clocks in the small build and 161 in the large build. It is
+not a release: the version register still reads 1.1, and the closing runs of release 1.2 are not
+complete (known issues). CI passes on it, and so do the eleven pilot scenarios.
 
 ## Known issues
 
