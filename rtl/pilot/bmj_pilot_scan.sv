@@ -160,8 +160,10 @@ module bmj_pilot_scan
       default: cand_last_s1 = cand_sym_s1[0];
     endcase
 
-    cand_ref_s1[0]  = cand_prev_q;
-    lane_take_s1[0] = in_scan && in_valid && !in_dwell_first && cand_prev_valid_q;
+    // Lane 0 pairs with the last candidate of the word before, which must be
+    // of the same dwell and valid
+    cand_ref_s1[0] = cand_prev_q;
+    lane_take_s1[0] = in_scan && in_valid && lane_used_s1[0] && !in_dwell_first && cand_prev_valid_q;
     for (int j = 1; j < CAND_LANES; j++) begin
       cand_ref_s1[j]  = cand_sym_s1[j-1];
       lane_take_s1[j] = in_scan && in_valid && lane_used_s1[j];
