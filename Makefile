@@ -35,7 +35,7 @@ include tools/tools.mk
 include dv/tb/tests.mk
 
 .PHONY: all ci ci-checks ci-check-names ci-targets lint test elab formal coverage coverage-lines cover-points \
-        mutants clean lint-small lint-large lint-slang lint-slang-small lint-slang-large \
+        mutants plants clean lint-small lint-large lint-slang lint-slang-small lint-slang-large \
         test-units test-top test-long test-long-extra test-long-pilot test-header trials carrier-quarter-step \
         test-est-large cd-band
 
@@ -275,6 +275,14 @@ MUTANT_UNITS := $(addprefix unit-,$(shell cat dv/mutants/joined.txt))
 mutants: $(MUTANT_UNITS)
 	@BMJ_CHECK_DIRS=$(BUILD)/mutants $(CHECK) mutants python3 dv/mutants/run_mutants.py \
 	  --build $(BUILD)/mutants --jobs $(CI_JOBS) --unit-records $(RECORDS) || true
+
+# Deliberate test bugs of dv/mutants/plants.tsv, run outside CI against the
+# unit checks that should catch them, whose records stand for the clean runs
+PLANT_UNITS := $(addprefix unit-,$(shell awk -F'\t' 'NR > 1 {print $$2}' dv/mutants/plants.tsv | sort -u))
+
+plants: $(PLANT_UNITS)
+	@BMJ_CHECK_DIRS=$(BUILD)/plants $(CHECK) plants python3 dv/mutants/run_plants.py \
+	  --build $(BUILD)/plants --jobs $(CI_JOBS) --unit-records $(RECORDS) || true
 
 clean:
 	rm -rf $(BUILD)
