@@ -51,10 +51,11 @@ def run_plant(rows, build, timeout, clean):
                                       coverage=tree / "build" / "coverage" if coverage else None)
     kind, detail = mutants.classify(status, output) if status != 0 else ("pass", "")
     if kind == "check":
-        caught = [line for line in output.splitlines()
-                  if line.startswith(mutants.CHECK_MARKER) or "FAIL" in line]
+        # The lines that the test printed up to its first failed check
+        lines = output.splitlines()
+        marker = next(i for i, line in enumerate(lines) if line.startswith(mutants.CHECK_MARKER))
         mutants.release(tree, False)
-        return plant, "caught", "\n".join(caught[:6]), times
+        return plant, "caught", "\n".join(lines[max(0, marker - 5):marker + 1]), times
 
     unit_list = tree / "rtl" / f"{rows[0]['unit']}.f"
     lint, lint_output = mutants.run_test(f"verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "
