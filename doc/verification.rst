@@ -1243,10 +1243,13 @@ when the machine is loaded.
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 34 one-line faults on lines that
+The mutant table ``dv/mutants/mutants.tsv`` holds 40 one-line faults on lines that
 ``draw_mutants.py`` drew with ``shuf`` across the units, half of them in control logic. The first
 30 were drawn across six units, and M34 to M37 were added in the backpropagation unit when its
-unit test first passed, two of them in control logic. Each row
+unit test first passed, two of them in control logic. M38 to M43 were added in the pilot unit when
+its unit test first passed, three of them in control logic. Its share of six rows follows the size
+of its own RTL, about 2,150 lines, which is close to that of the carrier units (about 2,280 lines,
+six rows) and above that of the front end (about 1,780 lines, six rows). Each row
 gives the old and new text, the test that should catch it, and a waiver or a proof command where
 one applies. ``make mutants`` applies each row to its own copy of the tree and runs its test. A
 copy that does not build, a wall-clock time-out and a test that died of the host (full disk,
@@ -1309,23 +1312,42 @@ k-induction to depth 10 at 16 and at 32 samples per clock. The model at the unit
 per clock ran out of memory while it was prepared, and the extra pass is the same edit at every
 size. Its control writes a zero from the extra pass onto sample 0 in both copies.
 
+Two pilot mutants survive. M42 lets the candidate loop of ``bmj_pilot_scan`` run one pass past
+its last lane, and that pass writes only an element beyond the packed candidate array, which is
+ignored. M43 clears bit 0 of ``lane_used_s1``, which nothing reads, because lane 0 takes its enable
+from the candidate of the word before. Both were found equivalent by reading the mutated line and
+the lines that read its signal, and the unit test passes on both. Neither has a closed proof. eqy
+with every register of the scan module a cut point, as ``equiv/prove.py`` runs it, splits the
+module into 1,509 partitions. Its first 72 partitions of M42 took a minute on two jobs, which puts
+one proof near 45 processor minutes and its control up to as much again, against 59 for the whole
+mutant step of CI, so the runs of both rows were stopped before their end. A Yosys equivalence
+induction of the two copies of M43, with only ports and register outputs matched, did not close,
+and its cause was not found. The two waivers that the mutant rule allows are taken, so both rows
+stay survivors and fail the mutant check, which the known issues list.
+
 Every proof is paired with a control run, in which an edit that exposes the difference is applied,
 and which must be refuted, so a setup that proves everything cannot pass. An eqy control ends at
 its first partition found not equivalent.
 
-The following table gives the outcome of the last CI run of the first 30 rows, and of M34 to M37,
-which ran alone against ``make unit-dbp``'s test (``run_mutants.py --only``) and have not yet run
-in a CI run.
+The following table gives the outcome of the last CI run of the first 30 rows, of M34 to M37,
+which ran alone against ``make unit-dbp``'s test (``run_mutants.py --only``), and of M38 to M43,
+which ran alone against the test of ``make unit-pilot`` with the clean result from that check's
+record on the same tree. Neither group has yet run in a CI run.
 
 ==================  =====  =======================================================================
 Outcome             Rows   Mutants
 ==================  =====  =======================================================================
-Killed              24     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33 to M35, M37
+Killed              28     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33 to M35, M37 to M41
 Proved equivalent   8      M01, M11, M16, M36 (sequential miters), M13, M14, M17, M31 (eqy)
 Waived              2      M24, M32 (frequency estimator load enable; miters pass, netlist queries
                            not finished)
-Survived            0      none
+Survived            2      M42, M43 (pilot scan; equivalent by reading, proofs not closed)
 ==================  =====  =======================================================================
+
+The six pilot rows took 5.6 processor minutes in that run, built with coverage from the compiler
+cache of the unit check, as in CI. Each killed row took 34 to 53 seconds, and each survivor about
+1.5 minutes, because it runs the whole unit test. They add about as much to the mutant step of
+CI.
 
 Planted faults
 ==============
@@ -1522,6 +1544,44 @@ R6. With random inputs the register carries the mark of the last clock of reset 
 and a copy fails at each release where that mark was high. In R6 ``out_sats`` keeps the count of a
 word in flight into the first clocks of each reset, and past the release of a one-clock pulse. The
 reset is therefore pulsed twelve times, in traffic. The unmodified units pass the same checks.
+
+P28 to P33 are deliberate test bugs of the pilot feature and of its changes to the frequency-offset
+unit and the equalizer. Their line edits are kept in ``dv/mutants/plants.tsv``, one row per edited
+line. ``make plants``, which runs outside CI, applies each fault to its own copy of the tree in the
+build folder, never to the product, and runs the unit test of its rows there, as ``make mutants``
+runs a mutant. A fault is caught only where the clean result of that test passes and the copy
+fails on a testbench check. P29 and P31 edit two lines each. The following table lists the faults
+and the outcome of ``run_plants.py`` on this tree, with its own clean runs, ended at the first
+failed check.
+
+=====  ============================  ==============================================  ================  ===================================
+Fault  Line                          Change                                          Test              Outcome
+=====  ============================  ==============================================  ================  ===================================
+P28    Ring select input of          Ring select held off, so shaped 16QAM feeds     unit-carrier      Caught in ``ring_edges`` (step
+       ``bmj_foe``                   every ring to the estimator                     (``foe`` part)    -5.05 degrees per symbol, model
+                                                                                                       5.26) and ``ring_live`` (22.49,
+                                                                                                       model 13.50)
+P29    Quadrant-test estimate of     ``E = W``, so the estimate keeps the pilot      unit-pilot        Caught in ``quadrant_boundary``: a
+       ``bmj_pilot_track``           under test                                                        word with one pilot error in the
+                                                                                                       model described with none
+P30    Delay of restart and enable   The restart and enable of a word reach the      unit-pilot        Caught in ``passthrough``: the
+       in ``bmj_pilot``              state stage two words early, so settings take                     disabled word two words before the
+                                     effect at the unit's input and not at the                         enable described as SEARCH, and the
+                                     rotation stage                                                    bound checker's ``disabled_off``
+                                                                                                       fired
+P31    Gradient symbol choice of     Gradient symbols taken at place 0 whatever      unit-mimo         Caught in ``guard``: 244 tap writes
+       ``bmj_mimo``                  ``grad_pos`` names                                                differ from the update rule
+P32    Interpolation product of      Interpolation slope negated                     unit-pilot        Caught in ``resets``: the phases
+       ``bmj_pilot_phase``                                                                             and symbols of the second locked
+                                                                                                       word differ from the model
+P33    Tracked sequence index of     Index one past the candidate's shift, so the    unit-pilot        Caught in ``resets``: Y stays in
+       ``bmj_pilot_ctrl``            pilots are compared with the next sequence                        SEARCH at the model's first locked
+                                     symbol                                                            word, and the symbols of the next
+                                                                                                       word differ from the model
+=====  ============================  ==============================================  ================  ===================================
+
+Every fault was caught, so no new test case was needed. The run of all six took 8.6 processor
+minutes, of which 4.1 were the clean runs of the three unit tests.
 
 Not yet checked
 ===============

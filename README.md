@@ -80,6 +80,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make synth` | Full-size synthesis and timing of every unit, part and glue row (outside CI) |
 | `make pnr` | Layout of the units of `tools/README.rst`, some at reduced widths or in parts (outside CI) |
 | `make gls`, `make gls-routed` | Synthesized netlists of every unit from unknown state against a reset check and their unit testbenches, a small-build top-level test with the units that fit in memory as netlists, and routed netlists (outside CI) |
+| `make plants` | The planted test bugs of the pilot feature, each on its own copy against the unit test that should catch it, deliberate test bugs that the verification plan lists under Planted faults (outside CI) |
 | `make gls-planted` | The reset check on copies with a planted missing reset, deliberate test bugs that the verification plan lists under Planted faults (outside CI) |
 
 The tool commands live in `tools/`, whose README gives the tool and version that runs each step
@@ -123,7 +124,7 @@ tree. A figure of a target outside CI is of its run on the design RTL of this tr
 | Cover points of the test plan, top-level runs | all hit | 120 of 120 enforced bins (small build); the bins of the large build and of sweeps to their result are left out in CI, with their reasons, and with the sweeps to their result 125 of 125 | `make coverage`, `make tb-cover-sweep` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 13 of 13 tasks | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 24 killed, 8 proved equivalent, 2 waived, of 34 | `make mutants` |
+| Mutants | each killed or proved equivalent, at most two waived | 24 killed, 8 proved equivalent, 2 waived, of the first 34; of the six pilot rows, run alone, 4 killed and 2 survived (listed) | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 19.8 minutes on 8 cores of an otherwise idle host, and 135 CPU minutes, so about 67 minutes on 2, estimated (listed) | `make ci` |
 
 Every unit of the large build, the MIMO and phase search in parts registered at their
