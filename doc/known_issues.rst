@@ -66,8 +66,8 @@ none                                   A CI run on two cores is estimated at abo
                                        found equivalent by reading, so no test can kill them. An eqy proof of either splits the
                                        scan module into 1,509 partitions, and from its first 72 partitions it would take about 45
                                        processor minutes, with its control up to as much again. That does not fit the mutant step
-                                       of CI, and neither proof ran to its end. A Yosys equivalence induction of M43 did not
-                                       close. The two waivers that the mutant rule allows are taken by M24 and M32.
+                                       of CI, and neither proof ran to its end. A Yosys equivalence induction of M43 was stopped
+                                       before it finished. The two waivers that the mutant rule allows are taken by M24 and M32.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of

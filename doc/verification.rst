@@ -1321,8 +1321,9 @@ with every register of the scan module a cut point, as ``equiv/prove.py`` runs i
 module into 1,509 partitions. Its first 72 partitions of M42 took a minute on two jobs, which puts
 one proof near 45 processor minutes and its control up to as much again, against 59 for the whole
 mutant step of CI, so the runs of both rows were stopped before their end. A Yosys equivalence
-induction of the two copies of M43, with only ports and register outputs matched, did not close,
-and its cause was not found. The two waivers that the mutant rule allows are taken, so both rows
+induction of the two copies of M43, with only ports and register outputs matched, did not close.
+Its first setup left the registers with reset unmatched, and with them matched its induction step
+was stopped before it finished. The two waivers that the mutant rule allows are taken, so both rows
 stay survivors and fail the mutant check, which the known issues list.
 
 Every proof is paired with a control run, in which an edit that exposes the difference is applied,
