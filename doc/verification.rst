@@ -1582,7 +1582,10 @@ P33    Tracked sequence index of     Index one past the candidate's shift, so th
 =====  ============================  ==============================================  ================  ===================================
 
 Every fault was caught, so no new test case was needed. The run of all six took 8.6 processor
-minutes, of which 4.1 were the clean runs of the three unit tests.
+minutes, of which 4.1 were the clean runs of the three unit tests. ``make plants`` on the same
+tree, which takes the clean results from the records of ``make unit-carrier``, ``unit-mimo`` and
+``unit-pilot`` and runs those checks first, also caught all six, in 4.8 processor minutes after the
+three checks.
 
 Not yet checked
 ===============
