@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # run_plants.py
-# Apply each planted test bug to a copy and run its check
+# Run each planted test bug on its own copy
 # ============================================================================
 """Runs the deliberate test bugs of the plant table against their checks.
 
