@@ -130,7 +130,7 @@ def main():
             for kind in times.cpu:
                 totals.add(kind, times.cpu[kind], times.wall[kind])
             rows = plants[plant]
-            print(f"{plant} {rows[0]['unit']} {rows[0]['fault']}: {outcome} ({times.text()})")
+            print(f"{plant} {rows[0]['unit']} {rows[0]['deliberate_test_bug']}: {outcome} ({times.text()})")
             if detail:
                 print("    " + detail.strip().replace("\n", "\n    "))
     minutes = ", ".join(f"{kind} {totals.cpu[kind] / 60:.1f} min" for kind in totals.cpu)
