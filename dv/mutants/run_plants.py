@@ -130,7 +130,8 @@ def main():
             for kind in times.cpu:
                 totals.add(kind, times.cpu[kind], times.wall[kind])
             rows = plants[plant]
-            print(f"{plant} {rows[0]['unit']} {rows[0]['deliberate_test_bug']}: {outcome} ({times.text()})")
+            bug = rows[0]["deliberate_test_bug"]
+            print(f"{plant} {rows[0]['unit']} {bug}: {outcome} ({times.text()})")
             if detail:
                 print("    " + detail.strip().replace("\n", "\n    "))
     minutes = ", ".join(f"{kind} {totals.cpu[kind] / 60:.1f} min" for kind in totals.cpu)
