@@ -1348,6 +1348,13 @@ Waived              2      M24, M32 (frequency estimator load enable; miters pas
 Survived            2      M42, M43 (pilot scan; equivalent by reading, proofs not closed)
 ==================  =====  =======================================================================
 
+The six pilot rows took 5.6 processor minutes in that run, built with coverage from the compiler
+cache of the unit check, as in CI. Each killed row took 34 to 53 seconds, and each survivor about
+1.5 minutes, because it runs the whole unit test. They add about as much to the mutant step of
+CI.
+
+Netlist simulation
+==================
 
 ``make gls`` runs outside CI and simulates the synthesized netlists of the units from unknown
 state, without delays (Bermejo-CDE tool set, section Netlist simulation). Its reset check
@@ -1397,14 +1404,7 @@ The following were not run on this tree.
 * The FEC, register and frequency-estimator testbenches were not run again on netlists. The MIMO
   and phase-search testbenches have no netlist of the whole unit.
 * The netlists are synthesized, not routed, and run without delays.
-=======
-The six pilot rows took 5.6 processor minutes in that run, built with coverage from the compiler
-cache of the unit check, as in CI. Each killed row took 34 to 53 seconds, and each survivor about
-1.5 minutes, because it runs the whole unit test. They add about as much to the mutant step of
-CI.
 
-Netlist simulation
-===========
 Planted faults
 ==============
 
