@@ -27,6 +27,15 @@ typedef enum int {
   RESET_GLOBAL
 } reset_kind_e;
 
+typedef enum int {
+  PILOT_POINT_STATE,
+  PILOT_POINT_EXCHANGED,
+  PILOT_POINT_EVENT,
+  PILOT_POINT_COUNTER,
+  PILOT_POINT_COMMIT,
+  PILOT_POINT_RESET
+} pilot_point_e;
+
 // Every point is an explicit bin. Enum coverpoints without bins get the
 // simulator's automatic bins over the whole int range, and crosses take no
 // binsof, so combinations that cannot occur are left out of a coverpoint on
@@ -268,6 +277,52 @@ class bmj_tb_coverage;
       bins result_applied    = {SWEEP_RESULT_APPLIED};
     }
   endgroup
+
+  // --------------------------------------------------------------------------
+  // Pilot mode, as PILOT_STATUS, IRQ2_STATUS, the counters and the pilot
+  // marks at the soft-symbol ports show it
+  // --------------------------------------------------------------------------
+  // field is the polarization (0 X, 1 Y) for a state or exchanged output,
+  // the event number, or the counter (0 PILOT_ERRORS, 1 LOCK_LOSSES)
+  covergroup pilot_cg with function sample (pilot_point_e point, int field, int value);
+    option.per_instance = 1;
+
+    state_cp: coverpoint {1'(field), 2'(value)} iff (point == PILOT_POINT_STATE) {
+      bins x_off    = {{1'b0, 2'(PILOT_STATE_OFF)}};
+      bins x_search = {{1'b0, 2'(PILOT_STATE_SEARCH)}};
+      bins x_verify = {{1'b0, 2'(PILOT_STATE_VERIFY)}};
+      bins x_locked = {{1'b0, 2'(PILOT_STATE_LOCKED)}};
+      bins y_off    = {{1'b1, 2'(PILOT_STATE_OFF)}};
+      bins y_search = {{1'b1, 2'(PILOT_STATE_SEARCH)}};
+      bins y_verify = {{1'b1, 2'(PILOT_STATE_VERIFY)}};
+      bins y_locked = {{1'b1, 2'(PILOT_STATE_LOCKED)}};
+    }
+
+    exchanged_cp: coverpoint field iff (point == PILOT_POINT_EXCHANGED) {
+      bins x_exchanged = {0};
+      bins y_exchanged = {1};
+    }
+
+    event_cp: coverpoint field iff (point == PILOT_POINT_EVENT) {
+      bins lock = {PILOT_EVENT_LOCK};
+      bins loss = {PILOT_EVENT_LOSS};
+    }
+
+    counter_cp: coverpoint {1'(field), value != 0} iff (point == PILOT_POINT_COUNTER) {
+      bins errors_zero    = {2'b00};
+      bins errors_counted = {2'b01};
+      bins losses_zero    = {2'b10};
+      bins losses_counted = {2'b11};
+    }
+
+    commit_cp: coverpoint value iff (point == PILOT_POINT_COMMIT) {
+      bins while_locked = {1};
+    }
+
+    reset_cp: coverpoint value iff (point == PILOT_POINT_RESET) {
+      bins during_scan = {1};
+    }
+  endgroup
   // verilog_format: on
 
   function new();
@@ -282,6 +337,7 @@ class bmj_tb_coverage;
     dbp_enable_cg = new();
     dbp_word_cg   = new();
     dbp_limit_cg  = new();
+    pilot_cg      = new();
   endfunction
 
   // get_inst_coverage() is not reliable in Verilator, so the bins are read

@@ -19,6 +19,9 @@ typedef struct {
 } pilot_read_t;
 
 class bmj_tb_env;
+  localparam int PILOT_REGS = 1 + $size(CH_PILOT_SEQ_OFFSETS);
+  typedef bit [31:0] pilot_regs_t[PILOT_REGS];
+
   bmj_tb_cfg             cfg;
   virtual bmj_tb_port_if port_vif;
   virtual bmj_tb_apb_if  apb_vif;
@@ -45,6 +48,16 @@ class bmj_tb_env;
   int                    modulation_expect   [NUM_CHANNELS_MAX][longint];
   int                    modulation_checked;
   pilot_read_t           pilot_status        [NUM_CHANNELS_MAX]          [$];
+
+  // Pilot mode as the ports show it: the lock of each polarization in the
+  // last valid word, a SEARCH read since the last restart or lock, the
+  // committed pilot registers and PILOT_STATUS reads against the marks
+  bit                    pilot_locked        [NUM_CHANNELS_MAX]          [2];
+  bit                    pilot_search_read   [NUM_CHANNELS_MAX]          [2];
+  bit                    was_in_reset        [NUM_CHANNELS_MAX];
+  pilot_regs_t           pilot_committed_regs[NUM_CHANNELS_MAX];
+  int                    pilot_status_marked;
+  int                    pilot_status_errors;
 
   longint                sample;
   bit                    running;
@@ -74,6 +87,22 @@ class bmj_tb_env;
     bmj_tb_probe_hub::start(cfg.fft_points);
     for (int c = 0; c < NUM_CHANNELS_MAX; c++) bmj_tb_probe_hub::dbp[c].coverage = coverage;
     reset_commits();
+    reset_pilot();
+  endfunction
+
+  // Pilot registers of a channel, PILOT_CTRL first
+  function bit [7:0] pilot_offset(int r);
+    return r == 0 ? CH_PILOT_CTRL : CH_PILOT_SEQ_OFFSETS[r-1];
+  endfunction
+
+  function void reset_pilot();
+    for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
+      pilot_locked[c]      = '{0, 0};
+      pilot_search_read[c] = '{0, 0};
+      was_in_reset[c]      = 1;
+      for (int r = 0; r < PILOT_REGS; r++)
+      pilot_committed_regs[c][r] = ch_reset_value(pilot_offset(r), cfg.fft_points);
+    end
   endfunction
 
   // A global reset adds the reset set as a commit rather than replacing the
@@ -134,10 +163,22 @@ class bmj_tb_env;
     resets.step(sample, port_vif.cb.rst_n_mon, port_vif.cb.ch_rst_n_mon, ctrl_write, ctrl_value);
     if (!port_vif.cb.rst_n_mon) begin
       regs.reset();
+      reset_pilot();
       if (!global_reset_noted) reset_commits(sample);
       global_reset_noted = 1;
     end else begin
       global_reset_noted = 0;
+    end
+
+    // Channel resets during a scan
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      if (resets.in_reset[c] && !was_in_reset[c] && !resets.global_in_reset) begin
+        coverage.pilot_cg.sample(PILOT_POINT_RESET, 0,
+                                 int'(pilot_search_read[c][0] || pilot_search_read[c][1]));
+        pilot_locked[c]      = '{0, 0};
+        pilot_search_read[c] = '{0, 0};
+      end
+      was_in_reset[c] = resets.in_reset[c] || resets.global_in_reset;
     end
 
     // Register transfers
@@ -168,6 +209,11 @@ class bmj_tb_env;
                                 port_vif.cb.fec_pilot_y[c], port_vif.cb.fec_pilot_x[c]}, {
                                 port_vif.cb.fec_pilot_start_y[c], port_vif.cb.fec_pilot_start_x[c]
                                 });
+      if (port_vif.cb.fec_frame_valid[c] && !resets.in_reset[c]) begin
+        pilot_locked[c][0] = port_vif.cb.fec_pilot_x[c] != 0;
+        pilot_locked[c][1] = port_vif.cb.fec_pilot_y[c] != 0;
+        for (int p = 0; p < 2; p++) if (pilot_locked[c][p]) pilot_search_read[c][p] = 0;
+      end
       if (adc[c].presented_word >= 0) adc[c].synth.advance(port_vif.cb.synth_word[c]);
       check_probes(c, sample - 1);
       check_dbp_input(c, sample - 1);
@@ -239,6 +285,8 @@ class bmj_tb_env;
         CH_FEC_SATS, CH_DBP_SATS:
         coverage.counter_cg.sample(address[7:0], apb_vif.cb.prdata != 0);
         CH_EST_STATUS: if (apb_vif.cb.prdata[1]) coverage.sweep_cg.sample(SWEEP_START_REFUSED);
+        CH_PILOT_ERRORS: coverage.pilot_cg.sample(PILOT_POINT_COUNTER, 0, int'(apb_vif.cb.prdata));
+        CH_LOCK_LOSSES: coverage.pilot_cg.sample(PILOT_POINT_COUNTER, 1, int'(apb_vif.cb.prdata));
         default: ;
       endcase
     end
@@ -248,11 +296,18 @@ class bmj_tb_env;
       end
     end
     if (!write && !error && address == REG_IRQ2_STATUS) begin
-      for (int c = 0; c < cfg.num_channels; c++)
-      if (apb_vif.cb.prdata[8*c]) coverage.irq_cg.sample(9);
+      for (int c = 0; c < cfg.num_channels; c++) begin
+        if (apb_vif.cb.prdata[8*c]) coverage.irq_cg.sample(9);
+        if (apb_vif.cb.prdata[8*c+PILOT_EVENT_LOCK])
+          coverage.pilot_cg.sample(PILOT_POINT_EVENT, PILOT_EVENT_LOCK, 1);
+        if (apb_vif.cb.prdata[8*c+PILOT_EVENT_LOSS])
+          coverage.pilot_cg.sample(PILOT_POINT_EVENT, PILOT_EVENT_LOSS, 1);
+      end
     end
-    if (!write && !error && page >= 0 && address[7:0] == CH_PILOT_STATUS)
+    if (!write && !error && page >= 0 && address[7:0] == CH_PILOT_STATUS) begin
       pilot_status[page].push_back('{sample, apb_vif.cb.prdata});
+      observe_pilot_status(page, apb_vif.cb.prdata);
+    end
 
     // Commands
     if (page >= 0 && write && address[7:0] == CH_CMD && strobe[0]) begin
@@ -274,8 +329,51 @@ class bmj_tb_env;
         set.dbp        = dbp_shadows(page);
         commits[page].push_back(set);
         if (regs.channel_regs[page][CH_PILOT_CTRL][0]) regs.pilot_committed[page] = 1;
+        observe_pilot_commit(page);
       end
     end
+  endfunction
+
+  // A read returns the description of the word on the soft-symbol ports in
+  // the clock in which it completes, so LOCKED agrees with that word's marks
+  function void observe_pilot_status(int c, bit [31:0] value);
+    bit [1:0][SYMS-1:0] marks;
+    marks = {port_vif.cb.fec_pilot_y[c], port_vif.cb.fec_pilot_x[c]};
+    for (int p = 0; p < 2; p++) begin
+      int state;
+      state = int'(value[16*p+:2]);
+      coverage.pilot_cg.sample(PILOT_POINT_STATE, p, state);
+      if (value[16*p+3]) coverage.pilot_cg.sample(PILOT_POINT_EXCHANGED, p, 1);
+      pilot_search_read[c][p] = state == PILOT_STATE_SEARCH;
+      if (port_vif.cb.fec_frame_valid[c]) begin
+        pilot_status_marked++;
+        if ((state == PILOT_STATE_LOCKED) != (marks[p] != 0)) begin
+          pilot_status_errors++;
+          tb_error($sformatf(
+                   "channel %0d: PILOT_STATUS 0x%08h, %s pilot mask 0x%h on the word at the ports",
+                   c,
+                   value,
+                   p == 0 ? "X" : "Y",
+                   marks[p]
+                   ));
+        end
+      end
+    end
+  endfunction
+
+  // A COMMIT that changes a pilot register restarts both polarizations
+  function void observe_pilot_commit(int c);
+    bit changed;
+    changed = 0;
+    for (int r = 0; r < PILOT_REGS; r++) begin
+      bit [31:0] value;
+      value = regs.channel_regs[c][pilot_offset(r)];
+      if (value != pilot_committed_regs[c][r]) changed = 1;
+      pilot_committed_regs[c][r] = value;
+    end
+    if (!changed) return;
+    coverage.pilot_cg.sample(PILOT_POINT_COMMIT, 0, int'(pilot_locked[c][0] || pilot_locked[c][1]));
+    pilot_search_read[c] = '{0, 0};
   endfunction
 
   // Backpropagation settings as the shadow registers hold them
@@ -545,6 +643,11 @@ class bmj_tb_env;
             "APB: %0d transfers checked against the register model, longest COMMIT wait %0d",
             regs.transfers_checked,
             apb.max_commit_wait
+            ));
+    tb_info($sformatf(
+            "PILOT_STATUS: %0d polarization states checked against the pilot marks, %0d wrong",
+            pilot_status_marked,
+            pilot_status_errors
             ));
     coverage.report();
   endfunction
