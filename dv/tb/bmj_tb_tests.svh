@@ -627,6 +627,16 @@ class bmj_tb_test_scenario extends bmj_tb_test;
   bit    pilot_on;
   string pilot_dump_paths[NUM_CHANNELS_MAX];
 
+  // PILOT_STATUS read every few words of each channel, more often than the
+  // shortest verify frame of 16 words, and the model's losses and locks
+  // that bound the pilot counters
+  localparam int PILOT_POLL_WORDS = 8;
+  localparam int PILOT_POLL_CLOCKS = 4;
+  int pilot_words;
+  int next_pilot_poll[NUM_CHANNELS_MAX];
+  int model_pilot_losses;
+  int model_pilot_locks;
+
   // Backpropagation keys: the channel left without it, and the words from
   // which it turns on and from which XI is four times larger
   int plain_channel;
@@ -641,6 +651,8 @@ class bmj_tb_test_scenario extends bmj_tb_test;
   endfunction
 
   extern task finish_pilot();
+  extern task poll_pilot_until(longint limit);
+  extern task read_pilot_counters(int c);
   extern task check_foe_step(int c, int k);
   extern function int pilot_slot_origin(int c);
   extern function void check_pilot_status(int c, bit [31:0] status);
@@ -737,7 +749,17 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     end
     add_dbp_change(dbp_on, EVENT_DBP_ON);
     add_dbp_change(dbp_scale, EVENT_DBP_SCALE);
-    if (pilot_on) add_pilot_changes();
+    if (pilot_on) begin
+      add_pilot_changes();
+      pilot_words        = words;
+      model_pilot_losses = 0;
+      model_pilot_locks  = 0;
+      for (int p = 0; p < 2; p++) begin
+        model_pilot_losses += scenario.get_model($sformatf("pilot_losses_%0d", p));
+        if (scenario.get_model($sformatf("pilot_lock_word_%0d", p)) >= 0) model_pilot_locks++;
+      end
+      for (int c = 0; c < NUM_CHANNELS_MAX; c++) next_pilot_poll[c] = 0;
+    end
     add_window_snapshots();
     if (cfg.slip_trace > 0) add_trace_snapshots(words);
     events.sort() with (item.at);
@@ -760,11 +782,13 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       trace_word[c]  = 0;
     end
     read_edges = scenario.has("pilot_foe_limit") ? 6 : 4;
+    if (pilot_on) read_edges += 4;
     foreach (events[i]) begin
       while (unread.size() > 0 && edge_now() + read_edges <= events[i].at)
         read_snapshot(unread.pop_front());
       if (lock != null) lock.poll_until(events[i].at - 2);
       if (drift != null) drift.poll_until(events[i].at - 2);
+      poll_pilot_until(events[i].at - 2);
       if (events[i].kind == EVENT_SNAPSHOT) begin
         foreach (unread[j]) begin
           if (unread[j].channel == events[i].channel)
@@ -783,6 +807,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     while (unread.size() > 0) read_snapshot(unread.pop_front());
     if (lock != null) lock.poll_until(-1);
     if (drift != null) drift.poll_until(-1);
+    poll_pilot_until(-1);
 
     // Bank swaps of the same value during the pattern run
     while (!streams_done()) begin
@@ -1006,6 +1031,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     k = item.window;
     env.apb.read(ch_addr(c, CH_CYCLE_SLIPS), value);
     if (k >= 0 && scenario.has("pilot_foe_limit")) check_foe_step(c, k);
+    if (pilot_on) read_pilot_counters(c);
     if (k >= 0) begin
       tb_info($sformatf(
               "channel %0d: window %0d (words %0d to %0d) counted %0d cycle slips, model %0d",
@@ -1196,6 +1222,7 @@ task bmj_tb_test_scenario::finish_pilot();
                ));
     env.apb.read(ch_addr(c, CH_PILOT_STATUS), status);
     check_pilot_status(c, status);
+    read_pilot_counters(c);
     command_line = $sformatf(
         "python3 %s/dv/model/score.py --pilot %s %s %s",
         cfg.root,
@@ -1208,6 +1235,47 @@ task bmj_tb_test_scenario::finish_pilot();
     if (status_code != 0)
       tb_error($sformatf("channel %0d: score.py --pilot exited with %0d", c, status_code));
   end
+endtask
+
+// PILOT_STATUS of each channel once the word PILOT_POLL_WORDS after the
+// last read is at the ports, as long as the read ends before edge limit
+task bmj_tb_test_scenario::poll_pilot_until(longint limit);
+  if (!pilot_on) return;
+  forever begin
+    int            c;
+    longint        due;
+    bit     [31:0] value;
+    c   = 0;
+    due = -1;
+    for (int k = 0; k < cfg.num_channels; k++) begin
+      longint at;
+      at = stream_start[k] + longint'(cfg.latency + next_pilot_poll[k]);
+      if (next_pilot_poll[k] < pilot_words && (due < 0 || at < due)) begin
+        c   = k;
+        due = at;
+      end
+    end
+    if (due < 0) return;
+    if (limit >= 0 && (due > limit - longint'(PILOT_POLL_CLOCKS)
+        || edge_now() > limit - longint'(PILOT_POLL_CLOCKS)))
+      return;
+    while (edge_now() < due) @(env.apb.vif.cb);
+    env.apb.read(ch_addr(c, CH_PILOT_STATUS), value);
+    next_pilot_poll[c] = int'(edge_now() - stream_start[c]) - cfg.latency + PILOT_POLL_WORDS;
+  end
+endtask
+
+// Pilot counter snapshots: no loss where the model loses no lock, and no
+// pilot error where the model never locks
+task bmj_tb_test_scenario::read_pilot_counters(int c);
+  bit [31:0] errors;
+  bit [31:0] losses;
+  env.apb.read(ch_addr(c, CH_PILOT_ERRORS), errors);
+  env.apb.read(ch_addr(c, CH_LOCK_LOSSES), losses);
+  if (model_pilot_losses == 0 && losses != 0)
+    tb_error($sformatf("channel %0d: LOCK_LOSSES %0d, the model loses no lock", c, losses));
+  if (model_pilot_locks == 0 && errors != 0)
+    tb_error($sformatf("channel %0d: PILOT_ERRORS %0d, the model never locks", c, errors));
 endtask
 
 // FOE_STEP within the residual that the pilot unit is specified for, read
