@@ -6,7 +6,8 @@
 """Merges the user coverage files of the top-level tests and checks every
 cover point of the test plan for at least one hit.
 
-Usage: cover_points.py [--build small|large] [--sweeps] [--large-only] [--merged FILE] DATA ...
+Usage: cover_points.py [--build small|large] [--sweeps] [--pilot] [--large-only] [--merged FILE]
+                       DATA ...
 
 DATA is a coverage file or a folder of them. One line per group gives the
 bins hit and the bins enforced. The exit status is non-zero when no file is
@@ -101,6 +102,14 @@ PLAN = {
         "sweep_cp": ["start_refused", "result_checked", "result_after_wait", "request_dropped",
                      "result_applied"],
     },
+    "pilot_cg": {
+        "state_cp": [f"{p}_{s}" for p in ("x", "y") for s in ("off", "search", "verify", "locked")],
+        "exchanged_cp": ["x_exchanged", "y_exchanged"],
+        "event_cp": ["lock", "loss"],
+        "counter_cp": ["errors_zero", "errors_counted", "losses_zero", "losses_counted"],
+        "commit_cp": ["while_locked"],
+        "reset_cp": ["during_scan"],
+    },
 }
 
 CHANNELS = {"small": 2, "large": 4}
@@ -127,6 +136,13 @@ SWEEP_BINS = {
     ("irq_cg", "source_cp", "sweep_result"): SWEEP_ONLY,
     **{("sweep_cg", "sweep_cp", b): SWEEP_ONLY
        for b in ("result_checked", "result_after_wait", "request_dropped", "result_applied")},
+}
+
+# Bins that only the pilot scenarios outside CI reach, left out unless --pilot
+PILOT_COMMIT_ONLY = ("only pilot_commit changes the pilot settings under a lock, and it runs "
+                     "under make test-long-pilot outside CI")
+PILOT_BINS = {
+    ("pilot_cg", "commit_cp", "while_locked"): PILOT_COMMIT_ONLY,
 }
 
 
@@ -199,6 +215,8 @@ def main():
     parser.add_argument("--merged", type=pathlib.Path)
     parser.add_argument("--sweeps", action="store_true",
                         help="enforce the bins that only sweep runs reach")
+    parser.add_argument("--pilot", action="store_true",
+                        help="enforce the bins that only the pilot scenarios outside CI reach")
     parser.add_argument("--large-only", action="store_true",
                         help="check only the bins that the small build rules out")
     parser.add_argument("data", nargs="+")
@@ -219,6 +237,8 @@ def main():
     excluded = dict(EXCLUDED[args.build])
     if not args.sweeps:
         excluded.update(SWEEP_BINS)
+    if not args.pilot:
+        excluded.update(PILOT_BINS)
     if args.large_only:
         # The large-build runs hit only the bins that need its block phases
         # and held transfers, so the rest of the plan is left to the small data

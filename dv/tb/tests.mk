@@ -59,6 +59,13 @@ tb-cover-sweep:
 	python3 dv/coverage/cover_points.py --build small --sweeps \
 	  $(BUILD)/coverage/top $(TB_SWEEP_COVERAGE)
 
+.PHONY: tb-cover-pilot
+
+# Every cover point but the sweep bins, the pilot bins included, over the
+# data that make test-top, test-long and test-long-pilot write
+tb-cover-pilot:
+	python3 dv/coverage/cover_points.py --build small --pilot $(BUILD)/coverage/top
+
 .PHONY: tb-cover-large
 
 # Large build in Verilator, with the cover bins that only it reaches (block
