@@ -48,8 +48,9 @@ all: lint test elab
 # records its own result, so one that fails stops no other, and the summary
 # then counts them. A check of CI_CHECKS without a result counts as failed.
 # A watch records the peak size of the build folder meanwhile.
-CI_CHECKS  = top-small $(addprefix top-,$(LONG_TESTS)) mutants $(addprefix unit-,$(UNITS)) \
-             carrier-quarter-step cd-band regs-header $(addprefix sim2-,$(SIM2_TESTS)) formal \
+CI_CHECKS  = top-small $(addprefix top-,$(LONG_TESTS) $(PILOT_CI_TESTS)) mutants \
+             $(addprefix unit-,$(UNITS)) carrier-quarter-step cd-band regs-header \
+             $(addprefix sim2-,$(SIM2_TESTS)) formal \
              lint-verilator-small lint-verilator-large lint-slang-small lint-slang-large \
              elab-small elab-large coverage cover-points unit-est-meet unit-est-grant
 DISK_PEAK  := $(BUILD)/disk_peak.txt
@@ -164,8 +165,6 @@ LONG_EXTRA_TESTS ?= disp_max_pos qpsk_fo_0 qpsk_fo_p1 qpsk_fo_m1 qpsk_fo_p2 timi
 LONG_TARGETS     := $(addprefix long-,$(LONG_TESTS) $(LONG_EXTRA_TESTS))
 .PHONY: $(LONG_TARGETS)
 
-test-long: $(addprefix long-,$(LONG_TESTS)) $(addprefix pilot-,$(PILOT_CI_TESTS))
-
 test-long-extra: $(addprefix long-,$(LONG_EXTRA_TESTS))
 
 # A passed scenario's vectors, about 70 MB each, are deleted with its result
@@ -187,6 +186,9 @@ PILOT_TARGETS  := $(addprefix pilot-,$(PILOT_CI_TESTS) $(PILOT_TESTS))
 .PHONY: test-long-pilot $(PILOT_TARGETS)
 
 test-long-pilot: $(PILOT_TARGETS)
+
+# After PILOT_CI_TESTS, because make expands a rule's prerequisites where it reads the rule
+test-long: $(addprefix long-,$(LONG_TESTS)) $(addprefix pilot-,$(PILOT_CI_TESTS))
 
 $(PILOT_TARGETS): pilot-%: test-top
 	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
