@@ -165,6 +165,16 @@ stream word 0, and that of the channel from the channel word ``n0 + U`` of strea
 and 102 in the large build, so the expected ``SHIFT`` is the model's less ``(n0 + U) * 64 / P``
 modulo 64.
 
+A read of ``PILOT_STATUS`` returns the word at the soft-symbol ports in the clock in which it
+completes, and every pilot mask of a locked polarization is nonzero, because a word holds at least
+one pilot at every spacing. In every test, each read that completes while ``fec_frame_valid`` is
+high must therefore show LOCKED for a polarization exactly where that word's mask of the
+polarization is nonzero. A scenario with pilot keys reads ``PILOT_STATUS`` of each channel every 8
+words between its timed writes, more often than the shortest verify frame of 16 words, and reads
+``PILOT_ERRORS`` and ``LOCK_LOSSES`` after each window snapshot and after the last snapshot of the
+run. ``LOCK_LOSSES`` must read zero where the model loses no lock, and ``PILOT_ERRORS`` zero where
+the model never locks. Other counts are not compared with the model.
+
 Pattern
 -------
 
@@ -931,6 +941,18 @@ Group               Coverpoint                Bins
 ``sweep_cg``        ``sweep_cp``              A start refused while busy; a sweep result checked against the
                                               model; a result after waiting for another channel's sweep; a
                                               request dropped by a channel reset; a result applied
+``pilot_cg``        ``state_cp``              OFF, SEARCH, VERIFY and LOCKED each read in ``PILOT_STATUS`` for X
+                                              and for Y (8 bins)
+\                   ``exchanged_cp``          X and Y each read exchanged in ``PILOT_STATUS``
+\                   ``event_cp``              Events 1 (lock) and 2 (lock loss) seen set in ``IRQ2_STATUS``
+\                   ``counter_cp``            ``PILOT_ERRORS`` and ``LOCK_LOSSES`` snapshots each read as zero and
+                                              as a count (4 bins)
+\                   ``commit_cp``             A COMMIT that changes a pilot register while the last valid word at
+                                              the soft-symbol ports carries a pilot mask, so that a polarization
+                                              is locked
+\                   ``reset_cp``              A channel reset after a read of SEARCH in ``PILOT_STATUS``, with no
+                                              COMMIT of new pilot settings and no lock of that polarization at the
+                                              ports between the read and the reset
 ==================  ========================  ===================================================================
 
 The following combinations are not bins, or are bins that the small build does not enforce, for
@@ -950,6 +972,8 @@ Block phase 1 to 3 (small build only)           A block is one clock word in the
 One or two wait states (small build only)       No transfer waits in the small build
 Event 7 and the sweep bins other than the       A sweep to its result takes about 102,000 clocks,
 refused start (without ``--sweeps``)            so only the sweep tests outside CI reach them
+COMMIT of new pilot settings under a lock       Only ``pilot_commit`` changes the pilot settings under a lock,
+(without ``--pilot``)                           and it runs under ``make test-long-pilot`` outside CI
 ==============================================  ============================================================
 
 Enforcement
@@ -961,18 +985,19 @@ leaves no file fails. ``dv/coverage/cover_points.py`` merges the files with
 ``verilator_coverage --write`` and prints the bins hit and enforced for each group. It fails when a
 bin of the plan has no hit, when a group or a bin of the plan is missing from the data, when the
 data hold a bin of a plan group that the plan does not list, and when it finds no data. Its
-``--build`` option leaves out the bins that the build rules out. ``make test-top`` and
-``make test-long`` write the data of the CI set (the small list and the long scenarios) and
-``make coverage`` checks it. The testbench itself reads no coverage figure, because
+``--build`` option leaves out the bins that the build rules out, and ``--sweeps`` and ``--pilot``
+enforce the bins that only the sweep tests and the pilot scenarios outside CI reach.
+``make test-top`` and ``make test-long`` write the data of the CI set (the small list and the long
+scenarios) and ``make coverage`` checks it. The testbench itself reads no coverage figure, because
 ``get_inst_coverage()`` is not reliable in Verilator.
 
 Result
 ------
 
-The following table gives the result of ``cover_points.py --build small`` over the 28 coverage
-files of the sixteen tests of the small list and the twelve long scenarios of CI, from the runs
-given in the section Results, made with ``dv/tb/run.sh`` as ``make test-top`` and ``make test-long``
-run it.
+The following table gives the result of ``cover_points.py --build small`` over the 32 coverage
+files of the seventeen tests of the small list and the fifteen long scenarios of CI (the thirteen
+of ``LONG_TESTS`` and the two pilot scenarios of ``PILOT_CI_TESTS``), made with ``dv/tb/run.sh`` as
+``make test-top`` and ``make test-long`` run it, on the binary that ``make test-top`` built.
 
 =================  ========  ========  ===========
 Group              Enforced  Hit       Left out
@@ -988,8 +1013,22 @@ Group              Enforced  Hit       Left out
 ``dbp_word_cg``    4         4         0
 ``dbp_limit_cg``   20        20        0
 ``sweep_cg``       1         1         4
+``pilot_cg``       17        17        1
 ``port_chk``       2         2         0
 =================  ========  ========  ===========
+
+Over the file of ``pilot_regs`` alone the pilot group hits seven bins (OFF and SEARCH of both
+polarizations, both counters read as zero and the reset during a scan) and fails on the other ten.
+The reset during a scan comes from ``pilot_regs`` only, VERIFY, LOCKED and the lock event from
+``ps_pilot_rot`` and ``pilot_seq_change``, and the loss event, both counters read as a count and
+both outputs read exchanged from ``pilot_seq_change`` only, whose transmitter exchanges its
+sequences. VERIFY was read 13 times for each polarization, in the polls every 8 words. The COMMIT
+of new pilot settings under a lock is left out in CI. ``make tb-cover-pilot``
+(``cover_points.py --build small --pilot``) enforces it, and over the same 32 files and those of
+``pilot_commit`` and ``pilot_exchanged``, run in the same way, it hit all 18 bins of the pilot
+group, the COMMIT under a lock twice in ``pilot_commit``.
+Over the 32 files alone it fails on that bin. The other seven scenarios of
+``make test-long-pilot`` did not run for this table.
 
 The ``dbp`` test alone hits every bin of the three backpropagation groups, and so do the other
 files without it. ``DBP_SATS`` read as a count and the backpropagation event seen in
@@ -1031,12 +1070,13 @@ With ``BMJ_TB_REUSE`` set, the Verilator binary already in the build folder is r
 fails when there is none. With ``BMJ_TB_COVERAGE`` set to a folder, the cover points are
 recorded there.
 
-``make test`` builds the small top once in Verilator and runs the sixteen tests of the small list
-(the ten short tests, ``idle_reset``, ``stats``, ``slip_pattern``, ``apply_blocks``, ``gaps`` and
-``dbp``) and the thirteen long scenarios of CI on that binary, several at a time, then four short tests
-(``latency``, ``random_a``, ``channel_reset_a`` and ``idle_reset``) in the event-driven simulator
-of the tool flow, which also runs every bound checker. ``make test-long-sim2`` runs the long
-scenarios in that simulator and ``make test-large`` the large build, both outside CI.
+``make test`` builds the small top once in Verilator and runs the seventeen tests of the small list
+(the ten short tests, ``idle_reset``, ``stats``, ``slip_pattern``, ``apply_blocks``, ``gaps``,
+``dbp`` and ``pilot_regs``) and the fifteen long scenarios of CI on that binary, several at a
+time, then four short tests (``latency``, ``random_a``, ``channel_reset_a`` and ``idle_reset``) in
+the event-driven simulator of the tool flow, which also runs every bound checker.
+``make test-long-sim2`` runs the long scenarios in that simulator and ``make test-large`` the large
+build, both outside CI.
 
 ``make tb-test-loops`` builds the small top and runs ``loops_reset`` outside CI, because its
 32,768 words take ten to fifteen minutes in Verilator after the build.
@@ -1060,7 +1100,9 @@ cover point with ``--sweeps`` over the CI data and the sweep data, and ``tb-test
 runs ``sweep_large`` and ``sweep_all_large`` (or the tests named in ``TB_SWEEP_LARGE_TESTS``) and
 records their cover points with the large-build data. ``tb-cover-large`` builds the large top in
 Verilator, runs ``latency_large`` and ``random_large`` and checks the block-phase and wait-state
-bins. ``tb-test-large`` runs every test of the large group in Verilator.
+bins. ``tb-test-large`` runs every test of the large group in Verilator. ``tb-cover-pilot`` checks
+every cover point but the sweep bins with ``--pilot`` over the data that ``make test-top``,
+``make test-long`` and ``make test-long-pilot`` write into the same folder.
 
 Results
 =======
