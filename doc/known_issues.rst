@@ -241,8 +241,9 @@ none                                   The expected ``PILOT_STATUS.SHIFT`` at th
                                        states the origin in words, not in edges, so a design that counts from the edge before
                                        would fail this check by ``64 / P`` slots although both readings fit the text.
 none                                   The pilot scenarios compare the lock and loss events and the final ``PILOT_STATUS``
-                                       with the model, but not ``PILOT_ERRORS`` or ``LOCK_LOSSES``, because the window
-                                       snapshots clear every counter. ``P`` = 64 at ``M`` = 0, pilots placed at the first
-                                       and last symbol of a word with a frame start in mid-word, and a channel reset while
-                                       locked have no top-level scenario.
+                                       with the model. ``PILOT_ERRORS`` and ``LOCK_LOSSES`` are read after every window
+                                       snapshot but compared only with zero, where the model loses no lock or never locks,
+                                       because the model gives no count per window. ``P`` = 64 at ``M`` = 0, pilots placed
+                                       at the first and last symbol of a word with a frame start in mid-word, and a channel
+                                       reset while locked have no top-level scenario.
 =====================================  ==========================================================================================
