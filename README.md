@@ -68,7 +68,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, with the bound checkers |
-| `make test` | Unit testbenches (line and branch coverage recorded), the band-edge tone check, the register header check, the small-build top-level tests, thirteen long scenario tests in Verilator, and four short top-level tests again in the second simulator |
+| `make test` | Unit testbenches (line and branch coverage recorded), the band-edge tone check, the register header check, the small-build top-level tests, fifteen long scenario tests in Verilator (two of them pilot scenarios), and four short top-level tests again in the second simulator |
 | `make elab` | Synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
 | `make coverage` | Line and branch coverage of the unit tests run by `make test` in the same build folder, and the test plan's cover points over the top-level runs |
@@ -77,6 +77,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make test-large` | Large-build latency and a 16QAM scenario at 50,000 ps/nm, in the second simulator (outside CI) |
 | `make test-long-sim2` | The long scenario tests in the second simulator (outside CI) |
 | `make tb-test-sweep`, `make tb-cover-sweep` | Small-build dispersion sweeps to their result under traffic, and the cover points with the sweep bins (outside CI, about an hour) |
+| `make tb-cover-pilot` | The cover points with the pilot bin that only the pilot scenarios of `make test-long-pilot` reach, over the data of `make test-top`, `make test-long` and `make test-long-pilot` (outside CI) |
 | `make tb-test-large`, `make tb-cover-large` | The large-build top-level tests in Verilator, and the cover bins that only the large build reaches (outside CI, 35 to 45 minutes, of which 20 to 30 compile the large build) |
 | `make tb-test-sweep-large` | A large-build dispersion sweep to its result (outside CI, about an hour after the build; `sweep_all_large`, about six hours, has not run) |
 | `make tb-test-loops` | The scenario with every loop gain at its reset value, checked against the lock times of the specification (outside CI, about 17 minutes after the build) |
@@ -132,7 +133,8 @@ tree. A figure of a target outside CI is of its run on the design RTL of this tr
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
 | Line and branch coverage of the RTL, unit tests | 90% | 94.98% of lines, 92.96% of branches | `make coverage` |
-| Cover points of the test plan, top-level runs | all hit | 120 of 120 enforced bins (small build); the bins of the large build and of sweeps to their result are left out in CI, with their reasons, and with the sweeps to their result 125 of 125 | `make coverage`, `make tb-cover-sweep` |
+| Cover points of the test plan, top-level runs | all hit | 137 of 137 enforced bins (small build), 17 of them pilot bins; the bins of the large build, of sweeps to their result and of a pilot COMMIT under a lock are left out in CI, with their reasons; with the sweeps to their result 125 of 125, measured before the pilot bins were added | `make coverage`, `make tb-cover-sweep` |
+| Cover bin that only the pilot scenarios outside CI reach | all hit | 1 of 1 (COMMIT of new pilot settings under a lock, in `pilot_commit`), over the CI runs and `pilot_commit` and `pilot_exchanged`; the other seven pilot scenarios did not run for it | `make tb-cover-pilot` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 13 of 13 tasks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 24 killed, 8 proved equivalent, 2 waived, of 34 | `make mutants` |
