@@ -60,14 +60,16 @@ none                                   A CI run on two cores is estimated at abo
                                        passed alone afterwards. On a loaded machine the M11 proof once took 32 minutes of wall
                                        time, so a proof and its controls have a wall-clock limit of an hour of their own. The
                                        build folder peaked at 3.28 GB.
-``mutants``                            Mutants M42 and M43 of the pilot scan survive, so the mutant check fails. M42 lets the
-                                       candidate loop run one pass past its last lane, which writes only beyond the packed
-                                       candidate array, and M43 changes bit 0 of ``lane_used_s1``, which nothing reads. Both were
-                                       found equivalent by reading, so no test can kill them. An eqy proof of either splits the
-                                       scan module into 1,509 partitions, and from its first 72 partitions it would take about 45
-                                       processor minutes, with its control up to as much again. That does not fit the mutant step
-                                       of CI, and neither proof ran to its end. A Yosys equivalence induction of M43 was stopped
-                                       before it finished. The two waivers that the mutant rule allows are taken by M24 and M32.
+``mutants``                            Mutant M42 of the pilot scan survives, so the mutant check fails. It lets the candidate
+                                       loop run one pass past its last lane, which writes only beyond the packed candidate
+                                       array and reads a symbol that nothing then uses, so it was found equivalent by reading
+                                       and no test can kill it. An eqy proof splits the scan module into 1,509 partitions, and
+                                       from its first 72 it would take about 45 processor minutes, with its control up to as
+                                       much again, which does not fit the mutant step of CI. A Yosys equivalence of the two
+                                       flattened modules stopped on the scan's asynchronous-load registers. The two waivers
+                                       that the mutant rule allows are taken by M24 and M32. M43, drawn with it, changed an
+                                       enable bit of lane 0 that nothing read. Lane 0 now takes that enable like the other
+                                       lanes, and M43 is killed by ``unit-pilot``.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of

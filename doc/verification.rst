@@ -1357,19 +1357,19 @@ k-induction to depth 10 at 16 and at 32 samples per clock. The model at the unit
 per clock ran out of memory while it was prepared, and the extra pass is the same edit at every
 size. Its control writes a zero from the extra pass onto sample 0 in both copies.
 
-Two pilot mutants survive. M42 lets the candidate loop of ``bmj_pilot_scan`` run one pass past
+One pilot mutant survives. M42 lets the candidate loop of ``bmj_pilot_scan`` run one pass past
 its last lane, and that pass writes only an element beyond the packed candidate array, which is
-ignored. M43 clears bit 0 of ``lane_used_s1``, which nothing reads, because lane 0 takes its enable
-from the candidate of the word before. Both were found equivalent by reading the mutated line and
-the lines that read its signal, and the unit test passes on both. Neither has a closed proof. eqy
-with every register of the scan module a cut point, as ``equiv/prove.py`` runs it, splits the
-module into 1,509 partitions. Its first 72 partitions of M42 took a minute on two jobs, which puts
-one proof near 45 processor minutes and its control up to as much again, against 59 for the whole
-mutant step of CI, so the runs of both rows were stopped before their end. A Yosys equivalence
-induction of the two copies of M43, with only ports and register outputs matched, did not close.
-Its first setup left the registers with reset unmatched, and with them matched its induction step
-was stopped before it finished. The two waivers that the mutant rule allows are taken, so both rows
-stay survivors and fail the mutant check, which the known issues list.
+ignored. It was found equivalent by reading the mutated line and the lines that read its signal,
+and the unit test passes on it. It has no closed proof. eqy with every register of the scan
+module a cut point, as ``equiv/prove.py`` runs it, splits the module into 1,509 partitions. Its
+first 72 partitions took a minute on two jobs, which puts one proof near 45 processor minutes and
+its control up to as much again, against 59 for the whole mutant step of CI, so the run was
+stopped before its end. A Yosys equivalence of the two flattened copies stopped on the scan's
+registers with an asynchronous load. The two waivers that the mutant rule allows are taken, so
+the row stays a survivor and fails the mutant check, which the known issues list. M43 first
+survived too, because it cleared bit 0 of ``lane_used_s1``, which nothing read: lane 0 took its
+enable from the candidate of the word before alone. Lane 0 now also takes its own lane enable,
+like the other lanes, and ``unit-pilot`` kills M43.
 
 Every proof is paired with a control run, in which an edit that exposes the difference is applied,
 and which must be refuted, so a setup that proves everything cannot pass. An eqy control ends at
@@ -1383,11 +1383,11 @@ record on the same tree. Neither group has yet run in a CI run.
 ==================  =====  =======================================================================
 Outcome             Rows   Mutants
 ==================  =====  =======================================================================
-Killed              28     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33 to M35, M37 to M41
+Killed              29     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33 to M35, M37 to M41, M43
 Proved equivalent   8      M01, M11, M16, M36 (sequential miters), M13, M14, M17, M31 (eqy)
 Waived              2      M24, M32 (frequency estimator load enable; miters pass, netlist queries
                            not finished)
-Survived            2      M42, M43 (pilot scan; equivalent by reading, proofs not closed)
+Survived            1      M42 (pilot scan; equivalent by reading, proof not closed)
 ==================  =====  =======================================================================
 
 The six pilot rows took 5.6 processor minutes in that run, built with coverage from the compiler

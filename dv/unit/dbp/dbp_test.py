@@ -38,7 +38,7 @@ PHASE_TOLERANCE = 1.5 * 10 ** (-SQNR_MIN_DB / 20)
 PHASE_MIN_MAGNITUDE = 1024.0
 
 SIDE_FIELDS = (("valid", 1), ("first", 1), ("fft_shift", 10), ("ifft_shift", 10),
-               ("modulation", 1), ("mu", 12))
+               ("modulation", 1), ("mu", 12), ("grad_pos", 4))
 SIDE_W = sum(width for _, width in SIDE_FIELDS)
 UNKNOWN_DIGITS = re.compile("[xXzZ]")
 DEFAULT_TAPS = [1 << dm.TAP_FRAC] + [0] * (dm.TAPS - 1)
@@ -63,7 +63,8 @@ class Stream:
         return {"fft_shift": int(self.rng.integers(0, 1 << 10)),
                 "ifft_shift": int(self.rng.integers(0, 1 << 10)),
                 "modulation": int(self.rng.integers(0, 2)),
-                "mu": int(self.rng.integers(-(1 << 11), 1 << 11))}
+                "mu": int(self.rng.integers(-(1 << 11), 1 << 11)),
+                "grad_pos": int(self.rng.integers(0, 16))}
 
     def reset(self, clocks, block_words=None):
         """Reset lines with garbage on every input, then block 0 starts."""
@@ -108,6 +109,7 @@ class Stream:
         stim = {key: np.array([w[key] for w in words], np.int64)
                 for key in ("in_reset", "valid", "first", "fft_shift", "ifft_shift",
                             "modulation", "mu", "en", "xi")}
+        stim["grad_pos"] = np.array([w.get("grad_pos", 0) for w in words], np.int64)
         stim["taps"] = np.array([w["taps"] for w in words], np.int64)
         stim["x"] = np.array([w["x"] for w in words])
         stim["y"] = np.array([w["y"] for w in words])

@@ -17,7 +17,7 @@ SYNTH_MID = 0x8000
 
 # side_t field widths, most significant first
 SIDE_FIELDS = (("valid", 1), ("first", 1), ("fft_shift", 10), ("ifft_shift", 10),
-               ("modulation", 1), ("mu", 12))
+               ("modulation", 1), ("mu", 12), ("grad_pos", 4))
 SIDE_W = sum(w for _, w in SIDE_FIELDS)
 
 
@@ -45,7 +45,8 @@ def random_side(rng, valid, first, mu):
     """A side_t with random pass-through fields."""
     return pack_side({"valid": valid, "first": first,
                       "fft_shift": rng.integers(0, 1024), "ifft_shift": rng.integers(0, 1024),
-                      "modulation": rng.integers(0, 2), "mu": mu})
+                      "modulation": rng.integers(0, 2), "mu": mu,
+                      "grad_pos": rng.integers(0, 16)})
 
 
 def pack_cpx_word(re, im):
