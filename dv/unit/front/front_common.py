@@ -43,10 +43,13 @@ def unpack_side(value):
 
 def random_side(rng, valid, first, mu):
     """A side_t with random pass-through fields."""
-    return pack_side({"valid": valid, "first": first,
-                      "fft_shift": rng.integers(0, 1024), "ifft_shift": rng.integers(0, 1024),
-                      "modulation": rng.integers(0, 2), "mu": mu,
-                      "grad_pos": rng.integers(0, 16)})
+    # The gradient place reuses bits of a shift field, so the draws of the
+    # other fields stay those of the stimulus before the field existed
+    fields = {"valid": valid, "first": first,
+              "fft_shift": rng.integers(0, 1024), "ifft_shift": rng.integers(0, 1024),
+              "modulation": rng.integers(0, 2), "mu": mu}
+    fields["grad_pos"] = int(fields["ifft_shift"]) >> 6
+    return pack_side(fields)
 
 
 def pack_cpx_word(re, im):
