@@ -115,7 +115,7 @@ have not run again on this tree (known issues).
 |---|---|---|---|
 | Latency, small build | 150 clocks or fewer | 145 clocks, on every word of the seventeen small-build top-level tests and the fifteen long scenarios of CI | `make test` |
 | Latency, large build | 200 clocks or fewer | 161 clocks on every word of `latency_large` on this tree, and 137 on every word of the 15 large-build tests of release 1.1 | `make tb-test-large` |
-| SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB (17.28 dB against 17.28 dB before rounding to two places) | `make test` |
+| SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB, with both SNRs at 17.28 dB to two places | `make test` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels, with the backpropagation unit disabled | `make tb-test-large` |
 | Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,951 (24,576), MIMO mode 4,103 (4,352), equalizer 10,240 (12,288), frequency 8,199 (12,416), the later of the two channels | `make tb-test-loops` |
 | SNR penalty, 16QAM, Es/N0 18 dB, random rotation, Y output 40 degrees from X at the start of DD (in the model) | 0.3 dB or less | 0.01 dB (17.30 dB against 17.31 dB) | `make long-qam16_xy_phase` |
