@@ -46,20 +46,18 @@ none                                   The reset-gain scenario (``make tb-test-l
                                        in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
                                        and the specification states no lock times for the large build.
-none                                   A CI run on two cores is estimated at about 67 minutes, over the 60-minute aim and inside
-                                       the two hours that CI allows. Checks run side by side under a job limit from cores and
-                                       memory, with cached builds and 13 of the 20 scenarios (the other seven run under
-                                       ``make test-long-extra``). The mutant step takes the clean results of its unit tests from
-                                       the unit checks of the same run, where it used to run them again, and with the equivalence
-                                       proofs and their controls it took 59 CPU minutes, against about 110 with its own clean
-                                       runs. The last full run in a fresh clone with an empty home folder, on 21 December 2026 on
-                                       this 8-core, 23 GB host with nothing else running, took 19.8 minutes and 135 CPU minutes,
-                                       so about 67 minutes on two cores, estimated from CPU minutes. No two-core run has been
-                                       made. An earlier run of the same checks beside the release runs, at a load of 15 to 30,
-                                       took 42.2 minutes, and the kernel's memory limit ended its ``lint-verilator-large``, which
-                                       passed alone afterwards. On a loaded machine the M11 proof once took 32 minutes of wall
-                                       time, so a proof and its controls have a wall-clock limit of an hour of their own. The
-                                       build folder peaked at 3.28 GB.
+none                                   CI has not run on two cores, so its time there is estimated from CPU minutes only. Checks
+                                       run side by side under a job limit from cores and memory, with cached builds and 15 of the
+                                       31 scenarios (13 of the 20 older ones, whose other seven run under ``make test-long-extra``,
+                                       and two of the eleven pilot scenarios of ``make test-long-pilot``). The mutant step takes
+                                       the clean results of its unit tests from the unit checks of the same run. The last full
+                                       run, in a fresh clone of the tree with the pilot unit with an empty home folder, on 21
+                                       December 2026 on this 8-core, 23 GB host beside a few small layouts, took 16.8 minutes and
+                                       112 CPU minutes (47 of them in the mutant step), so about 56 minutes on two cores, near the
+                                       60-minute aim. The release 1.1 tree took 19.8 minutes and 135 CPU minutes on the idle host.
+                                       On a loaded machine the M11 proof once took 32 minutes of wall time, so a proof and its
+                                       controls have a wall-clock limit of an hour of their own. The build folder peaked at
+                                       3.01 GB.
 ``mutants``                            Mutant M42 of the pilot scan survives, so the mutant check fails. It lets the candidate
                                        loop run one pass past its last lane, which writes only beyond the packed candidate
                                        array and reads a symbol that nothing then uses, so it was found equivalent by reading
