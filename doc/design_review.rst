@@ -194,7 +194,7 @@ the unit's reference model were written from the specification, and rows P1, P2 
 extended then. The names are those under which the test plan lists the checks, ``top-small``
 with the test of the small list in parentheses and ``top-`` with a model scenario of
 ``make test-long-pilot``, which runs outside CI. Every check that the table names has run on the
-design and passed, except the planted fault with ring select off of row P1, whose cell says so.
+design and passed, and the planted fault of row P1 was caught.
 ``top-pilot_p64`` runs QPSK at ``P`` = 64, not shaped 16QAM.
 
 =====  ==============================================================  ========  ====================================================  ==============================================
@@ -208,8 +208,8 @@ P1     PS-16QAM at 3.2 bits, ``P`` = 32, a residual offset of 426 MHz  High     
                                                                                  it. The unit is specified for ``Rs/(4K)``, and the    ``top-ps_pilot_p64``; ``unit-pilot`` ramps at
                                                                                  averaging table gives the ``AVG_LOG2`` that keeps     0.9 and 1.1 of the reach and the step test
                                                                                  the residual there. The reset ``M`` is 1. The 3 pi/4  next to invalid words; ``unit-carrier`` ring
-                                                                                 step test acts alone only where the quadrant test     select; a planted fault with ring select off,
-                                                                                 takes no part.                                        not run yet
+                                                                                 step test acts alone only where the quadrant test     select; planted fault P28 with ring select
+                                                                                 takes no part.                                        off, caught by ``unit-carrier`` (``make plants``)
 P2     With ``M`` = 0 a pilot derotated by its own phase always lands  High      Pilot errors use estimates that leave the pilot out,  ``top-pilot_seq_change`` (``M`` = 0,
        on its point. Pilot mode on a link without pilots locks on a              the window sum without it or, at ``M`` = 0, the mean  the transmitter changes its sequence: loss
        noise peak, never loses lock and turns every symbol by a                  of its neighbours' phases. A candidate is verified    counted, event, new lock);
