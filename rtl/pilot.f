@@ -9,5 +9,6 @@ rtl/pilot/bmj_pilot_scan.sv
 rtl/pilot/bmj_pilot_track.sv
 rtl/pilot/bmj_pilot_ctrl.sv
 rtl/pilot/bmj_pilot_phase.sv
+rtl/foe/bmj_foe_rotate.sv
 rtl/pilot/bmj_pilot_rotate.sv
 rtl/pilot/bmj_pilot.sv

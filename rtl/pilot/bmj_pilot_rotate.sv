@@ -17,16 +17,8 @@ module bmj_pilot_rotate
 
   localparam int QUARTER_W = TABLE_ANGLE_W - 2;
   localparam int TABLE_W = 15;
-  localparam int FRAC_W = 14;
   localparam int COEF_W = TABLE_W + 1;
-  localparam int PRODUCT_W = SAMPLE_W + COEF_W;
-  localparam int SUM_W = PRODUCT_W + 1;
-  localparam int SHIFTED_W = SUM_W - FRAC_W;
   localparam int PHASE_STAGES = 4;
-
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (FRAC_W - 1);
-  localparam logic signed [SHIFTED_W-1:0] SAMPLE_MAX = SHIFTED_W'((1 << (SAMPLE_W - 1)) - 1);
-  localparam logic signed [SHIFTED_W-1:0] SAMPLE_MIN = -SHIFTED_W'(1 << (SAMPLE_W - 1));
 
   // --------------------------------------------------------------------------
   // Stage 18: quarter-wave table and quadrant fold
@@ -73,53 +65,25 @@ module bmj_pilot_rotate
   end
 
   // --------------------------------------------------------------------------
-  // Stage 19: products
+  // Stages 19 to 21: products, rounding and saturation
   // --------------------------------------------------------------------------
-  logic signed [PRODUCT_W-1:0] re_cos_s19;
-  logic signed [PRODUCT_W-1:0] im_sin_s19;
-  logic signed [PRODUCT_W-1:0] im_cos_s19;
-  logic signed [PRODUCT_W-1:0] re_sin_s19;
-
-  always_ff @(posedge clk) begin
-    re_cos_s19 <= sym_s18.re * cos_s18;
-    im_sin_s19 <= sym_s18.im * sin_s18;
-    im_cos_s19 <= sym_s18.im * cos_s18;
-    re_sin_s19 <= sym_s18.re * sin_s18;
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 20: sums and rounding
-  // --------------------------------------------------------------------------
-  logic signed [SHIFTED_W-1:0] re_s20;
-  logic signed [SHIFTED_W-1:0] im_s20;
-
-  always_ff @(posedge clk) begin
-    logic signed [SUM_W-1:0] re_sum;
-    logic signed [SUM_W-1:0] im_sum;
-    re_sum = SUM_W'(re_cos_s19) + SUM_W'(im_sin_s19) + ROUND_HALF;
-    im_sum = SUM_W'(im_cos_s19) - SUM_W'(re_sin_s19) + ROUND_HALF;
-    re_s20 <= SHIFTED_W'(re_sum >>> FRAC_W);
-    im_s20 <= SHIFTED_W'(im_sum >>> FRAC_W);
-  end
-
-  // --------------------------------------------------------------------------
-  // Stages 21 and 22: saturation and output register
-  // --------------------------------------------------------------------------
-  function automatic logic signed [SAMPLE_W-1:0] saturate(logic signed [SHIFTED_W-1:0] value);
-    if (value > SAMPLE_MAX) begin
-      return SAMPLE_W'(SAMPLE_MAX);
-    end else if (value < SAMPLE_MIN) begin
-      return SAMPLE_W'(SAMPLE_MIN);
-    end
-    return SAMPLE_W'(value);
-  endfunction
-
   cpx_t sym_s21;
 
+  bmj_foe_rotate #(
+      .COEF_W(COEF_W)
+  ) u_rotate (
+      .clk       (clk),
+      .in_symbol (sym_s18),
+      .in_cos    (cos_s18),
+      .in_sin    (sin_s18),
+      .out_symbol(sym_s21)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage 22: output register
+  // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    sym_s21.re <= saturate(re_s20);
-    sym_s21.im <= saturate(im_s20);
-    out_sym    <= sym_s21;
+    out_sym <= sym_s21;
   end
 
   bmj_delay #(
