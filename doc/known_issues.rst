@@ -52,12 +52,12 @@ none                                   CI has not run on two cores, so its time 
                                        and two of the eleven pilot scenarios of ``make test-long-pilot``). The mutant step takes
                                        the clean results of its unit tests from the unit checks of the same run. The last full
                                        run, in a fresh clone of the tree with the pilot unit with an empty home folder, on 21
-                                       December 2026 on this 8-core, 23 GB host with nothing else running, took 15.7 minutes and
-                                       113 CPU minutes (48 of them in the mutant step), so about 57 minutes on two cores, near the
+                                       December 2026 on this 8-core, 23 GB host with nothing else running, took 16.1 minutes and
+                                       116 CPU minutes (48 of them in the mutant step), so about 58 minutes on two cores, near the
                                        60-minute aim. The release 1.1 tree took 19.8 minutes and 135 CPU minutes on the same host.
                                        On a loaded machine the M11 proof once took 32 minutes of wall time, so a proof and its
                                        controls have a wall-clock limit of an hour of their own. The build folder peaked at
-                                       3.37 GB.
+                                       3.19 GB.
 ``mutants``                            Mutant M42 of the pilot scan survives, so the mutant check fails. It lets the candidate
                                        loop run one pass past its last lane, which writes only beyond the packed candidate
                                        array and reads a symbol that nothing then uses, so it was found equivalent by reading

@@ -139,13 +139,13 @@ have not run again on this tree (known issues).
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 95.27% of lines, 93.78% of branches (pilot unit 98.63% and 98.59%) | `make coverage` |
+| Line and branch coverage of the RTL, unit tests | 90% | 95.35% of lines, 93.90% of branches (pilot unit 98.63% and 98.59%) | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 137 of 137 enforced bins (small build), 17 of them pilot bins; the bins of the large build, of sweeps to their result and of a pilot COMMIT under a lock are left out in CI, with their reasons; with the sweeps to their result 125 of 125, measured before the pilot bins were added | `make coverage`, `make tb-cover-sweep` |
 | Cover bin that only the pilot scenarios outside CI reach | all hit | 1 of 1 (COMMIT of new pilot settings under a lock, in `pilot_commit`), over the CI runs and `pilot_commit` and `pilot_exchanged`; the other seven pilot scenarios did not run for it | `make tb-cover-pilot` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
 | Formal proofs | all proved | 15 of 15 tasks, the pilot bypass bounded at 28 clocks | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 29 killed, 8 proved equivalent, 2 waived, 1 survived (M42 of the pilot scan, listed), of 40 | `make mutants` |
-| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 15.7 minutes on 8 cores of an otherwise idle host, and 113 CPU minutes, so about 57 minutes on 2, estimated | `make ci` |
+| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 16.1 minutes on 8 cores of an otherwise idle host, and 116 CPU minutes, so about 58 minutes on 2, estimated | `make ci` |
 
 Every unit of the large build, the MIMO, phase search and pilot unit in parts registered at
 their boundaries, the whole pilot unit, the estimator, the backpropagation unit, the channel glue
