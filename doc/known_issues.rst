@@ -53,7 +53,7 @@ none                                   CI has not run on two cores, so its time 
                                        the clean results of its unit tests from the unit checks of the same run. The last full
                                        run, in a fresh clone of the tree with the pilot unit with an empty home folder, on 21
                                        December 2026 on this 8-core, 23 GB host with nothing else running, took 16.1 minutes and
-                                       116 CPU minutes (48 of them in the mutant step), so about 58 minutes on two cores, near the
+                                       116 CPU minutes (51 of them in the mutant step), so about 58 minutes on two cores, near the
                                        60-minute aim. The release 1.1 tree took 19.8 minutes and 135 CPU minutes on the same host.
                                        On a loaded machine the M11 proof once took 32 minutes of wall time, so a proof and its
                                        controls have a wall-clock limit of an hour of their own. The build folder peaked at
