@@ -516,7 +516,7 @@ The following table lists the global page.
 Offset      Name             Type    Reset        Fields
 ==========  ===============  ======  ===========  =============================================================
 ``0x000``   ``ID``           RO      0x424D4A43   Block identifier
-``0x004``   ``VERSION``      RO      0x00010001   [15:0] ``MINOR``, [31:16] ``MAJOR``, release number
+``0x004``   ``VERSION``      RO      0x00010002   [15:0] ``MINOR``, [31:16] ``MAJOR``, release number
 ``0x008``   ``BUILD``        RO      build        [3:0] ``NUM_CHANNELS``, [11:8] log2(``FFT_POINTS``)
 ``0x00C``   ``DISP_MAX``     RO      build        Dispersion range in ps/nm
 ``0x010``   ``LATENCY``      RO      build        ``L`` in clocks

@@ -28,7 +28,7 @@
 
 #define BMJ_CDE_VERSION_OFFSET                0x004u
 #define BMJ_CDE_VERSION_ACCESS                BMJ_CDE_ACCESS_RO
-#define BMJ_CDE_VERSION_RESET                 0x00010001u
+#define BMJ_CDE_VERSION_RESET                 0x00010002u
 #define BMJ_CDE_VERSION_MINOR_SHIFT           0u
 #define BMJ_CDE_VERSION_MINOR_MASK            0x0000FFFFu
 #define BMJ_CDE_VERSION_MAJOR_SHIFT           16u

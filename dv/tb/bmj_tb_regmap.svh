@@ -18,7 +18,7 @@ localparam bit [11:0] REG_IRQ2_STATUS = 12'h020;
 localparam bit [11:0] REG_IRQ2_ENABLE = 12'h024;
 
 localparam bit [31:0] ID_VALUE = 32'h424D_4A43;
-localparam bit [31:0] VERSION_VALUE = 32'h0001_0001;
+localparam bit [31:0] VERSION_VALUE = 32'h0001_0002;
 
 // ----------------------------------------------------------------------------
 // Channel page offsets

@@ -62,7 +62,7 @@ module bmj_apb_regs #(
   localparam logic [OFFSET_W-1:0] OFS_IRQ2_ENABLE = 8'h24;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h424D_4A43;
-  localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0002;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {20'd0, 4'(LOG2_POINTS), 4'd0, 4'(NUM_CHANNELS)};
   localparam logic [DATA_W-1:0] DISP_MAX_VALUE = DATA_W'(DISP_MAX);
   localparam logic [DATA_W-1:0] LATENCY_VALUE = DATA_W'(LATENCY);
