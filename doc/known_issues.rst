@@ -254,11 +254,6 @@ none                                   The ADC interface test's quadrature-skew 
                                        and the check read 0.0104 against its limit of 0.01 on an unchanged design. The field is
                                        now taken from another field, so the draws are those of before, and the check passes at
                                        its earlier value.
-none                                   The pilot unit document says that the step test acts alone at an M of 1 or more where the
-                                       window holds fewer than two valid pilots. It never does, because the window of pilot k
-                                       then holds pilots k - 1 and k, which the step test needs valid, so the quadrant test takes
-                                       part whenever the step test does. The unit testbench checks the step test alone at M = 0
-                                       only (Pilot-aided carrier recovery unit, section Pilot errors).
 none                                   The proof that the disabled pilot unit is an exact delay is bounded at 28 clocks from
                                        reset, which covers the first four words that leave after a reset, with symbols 0 and 63
                                        free and the others tied to zero. Later words and the other lanes rest on the concurrent
