@@ -78,7 +78,7 @@ report_scenario() {
   local name=$1 result=$2
   cat "$build/$name.gen.log" 2> /dev/null || true
   grep -h "MISMATCH\|Assertion\|Error\|%Fatal\|words compared\|TB CHECK FAILED" \
-    "$build/$name.sim.log" 2> /dev/null | head -12 || true
+    "$build/$name.sim.log" 2> /dev/null || true
   case $result in
     0) echo "$name: PASS" ;;
     1) echo "$name: FAIL against the model" ;;

@@ -152,14 +152,16 @@ module tb_pilot;
                                           cpx_t [SYMS-1:0] expected);
     for (int i = 0; i < SYMS; i++) begin
       if (seen[i] !== expected[i]) begin
+        // Cast each component to int, because the simulator prints a signed member of a
+        // packed struct array element as the unsigned value of the whole element
         report($sformatf(
                "%s[%0d] expected (%0d, %0d) seen (%0d, %0d)",
                name,
                i,
-               expected[i].re,
-               expected[i].im,
-               seen[i].re,
-               seen[i].im
+               int'(expected[i].re),
+               int'(expected[i].im),
+               int'(seen[i].re),
+               int'(seen[i].im)
                ));
         return;
       end
