@@ -167,11 +167,6 @@ LONG_TARGETS     := $(addprefix long-,$(LONG_TESTS) $(LONG_EXTRA_TESTS))
 
 test-long-extra: $(addprefix long-,$(LONG_EXTRA_TESTS))
 
-# A passed scenario's vectors, about 70 MB each, are deleted with its result
-$(LONG_TARGETS): long-%: test-top
-	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
-	  $(CHECK) top-$* bash dv/tb/run.sh $(BUILD)/top long $* && rm -rf $(BUILD)/top/scenarios/$* || true
-
 # Pilot-aided carrier recovery scenarios: a shaped link with a random
 # rotation, a link without pilots, pilot COMMITs under traffic, exchanged
 # outputs, a sequence change under a lock, laser phase noise, a quarter-turn
@@ -190,9 +185,15 @@ test-long-pilot: $(PILOT_TARGETS)
 # After PILOT_CI_TESTS, because make expands a rule's prerequisites where it reads the rule
 test-long: $(addprefix long-,$(LONG_TESTS)) $(addprefix pilot-,$(PILOT_CI_TESTS))
 
-$(PILOT_TARGETS): pilot-%: test-top
-	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top/small/$* \
-	  $(CHECK) top-$* bash dv/tb/run.sh $(BUILD)/top pilot $* && rm -rf $(BUILD)/top/scenarios/$* || true
+# Scenario runs of both groups. The group (long or pilot) is the target's
+# prefix, and a passed scenario's vectors, about 70 MB each, are deleted with
+# its result.
+SCENARIO_GROUP = $(firstword $(subst -, ,$@))
+SCENARIO_NAME  = $(patsubst $(SCENARIO_GROUP)-%,%,$@)
+
+$(LONG_TARGETS) $(PILOT_TARGETS): test-top
+	@BMJ_TB_REUSE=1 BMJ_TB_COVERAGE=$(TOP_COVERAGE) BMJ_CHECK_DIRS=$(BUILD)/top/small/$(SCENARIO_NAME) \
+	  $(CHECK) top-$(SCENARIO_NAME) bash dv/tb/run.sh $(BUILD)/top $(SCENARIO_GROUP) $(SCENARIO_NAME) && rm -rf $(BUILD)/top/scenarios/$(SCENARIO_NAME) || true
 
 # Outside CI: the estimator's 200 trials in each build, its accuracy corners
 # and sweep time in the large build, and one small-build case with a narrower
