@@ -269,7 +269,7 @@ compared too, but a zero passes any rotation unchanged, so the proof says nothin
 All 64 lanes are checked in simulation by the unit testbench and by the concurrent assertions.
 It does not show that a disabled unit stays an exact delay after a long run, because the
 harness, written from the unit document alone, holds no invariant of the unit's state that would
-close an induction. The concurrent assertions of ``bmj_pilot_delay_chk`` carry the same
+close an induction. The concurrent assertions of ``bmj_pilot_chk`` carry the same
 properties through every clock of every simulation of the unit. The cover task reaches a disabled
 word that leaves behind an enabled one, and a valid disabled word.
 
@@ -367,12 +367,12 @@ flushed its power-up values, because the rotation of a partly unknown sample is 
 there. It now leaves out words whose input samples are unknown, which in the two-state Verilator
 is no word at all.
 
-The following table lists the assertions of ``bmj_pilot_delay_chk`` that carry the pilot bypass
+The following table lists the assertions of ``bmj_pilot_chk`` that carry the pilot bypass
 properties. They compare against the inputs of exactly ``LAT_PILOT`` clocks earlier, counted from
 the last reset.
 
 =====================================  ===========================================================
-Assertion (``bmj_pilot_delay_chk``)    Property
+Assertion (``bmj_pilot_chk``)          Property
 =====================================  ===========================================================
 ``side_latency``                       ``out_side`` is the input sideband of 24 clocks earlier
 ``flushed_after_reset``                No valid mark and a zero description within 24 clocks of a
@@ -384,10 +384,14 @@ Assertion (``bmj_pilot_delay_chk``)    Property
                                        every field but ``change`` zero
 =====================================  ===========================================================
 
-The checker is bound in the unit testbench of the pilot unit (``make unit-pilot``), where it ran
-through the 16 cases of CI on the unit and on its synthesized netlist (``make gls-tb``) without
-firing. Before the unit existed it fired ``disabled_exact_delay`` on a plain delay line with a
-flipped phase bit, a deliberate test bug outside the project.
+The checker is bound in the unit testbench of the pilot unit (``make unit-pilot``) and in every
+run that reads the checker list. These assertions ran through the 16 cases of CI on the unit and
+on its synthesized netlist (``make gls-tb``) without firing, when they sat in a checker of their
+own beside ``bmj_pilot_chk``. Since the two were merged, the checker has run without firing in
+``make unit-pilot``, in the small-build tests of ``make test-top`` and in the top-level scenario
+``pilot_seq_change``, and the netlist run has not been repeated. Before the unit existed it fired
+``disabled_exact_delay`` on a plain delay line with a flipped phase bit, a deliberate test bug
+outside the project.
 
 The assertions ``bank_valid_with_block``, ``drain_only_with_grant`` and
 ``wait_clocks_within_bound`` were run with no failure in the unit testbenches of both units in

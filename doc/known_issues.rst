@@ -257,7 +257,7 @@ none                                   The ADC interface test's quadrature-skew 
 none                                   The proof that the disabled pilot unit is an exact delay is bounded at 28 clocks from
                                        reset, which covers the first four words that leave after a reset, with symbols 0 and 63
                                        free and the others tied to zero. Later words and the other lanes rest on the concurrent
-                                       assertions of ``bmj_pilot_delay_chk`` in simulation (Bermejo-CDE formal verification,
+                                       assertions of ``bmj_pilot_chk`` in simulation (Bermejo-CDE formal verification,
                                        section Pilot bypass).
 none                                   The pilot scenarios compare the lock and loss events and the final ``PILOT_STATUS``
                                        with the model. ``PILOT_ERRORS`` and ``LOCK_LOSSES`` are read after every window

@@ -1422,8 +1422,9 @@ Reset check ``pilot``       The whole unit (1,275,297 cells). ``out_side.valid``
 ``mimo_s4_g1``              their control logic.
 ``regs``                    Every control output of the register block is known after reset.
 Pilot unit testbench        The 16 cases of ``make unit-pilot`` (40,592 compared words) with the
-                            two bound checkers on the unit's ports and the cover sum, and the
-                            three long cases of ``make test-pilot-long``.
+                            two bound checkers on the unit's ports, since merged into
+                            ``bmj_pilot_chk``, and the cover sum, and the three long cases of
+                            ``make test-pilot-long``.
 ==========================  ===================================================================
 
 On every row the netlist run that never asserts reset failed, which shows that the check can

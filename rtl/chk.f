@@ -18,4 +18,3 @@ rtl/chk/bmj_ted_chk.sv
 rtl/chk/bmj_ram_chk.sv
 rtl/chk/bmj_ram_sp_chk.sv
 rtl/chk/bmj_pilot_scan_chk.sv
-rtl/chk/bmj_pilot_delay_chk.sv

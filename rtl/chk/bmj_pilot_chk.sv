@@ -1,6 +1,6 @@
 // ============================================================================
 // bmj_pilot_chk.sv
-// Assertions on the pilot unit
+// Assertions on the pilot unit and its bypass
 // ============================================================================
 
 module bmj_pilot_chk
@@ -29,6 +29,7 @@ module bmj_pilot_chk
   pilot_cfg_t                            chk_cfg_q;
   side_t       [LAT_PILOT-1:0]           chk_side_line_q;
   logic        [LAT_PILOT-1:0]           chk_restart_line_q;
+  logic        [LAT_PILOT-1:0]           chk_en_line_q;
   cpx_t        [LAT_PILOT-1:0][SYMS-1:0] chk_x_line_q;
   cpx_t        [LAT_PILOT-1:0][SYMS-1:0] chk_y_line_q;
   theta_t      [LAT_PILOT-1:0][SYMS-1:0] chk_phase_line_q;
@@ -36,10 +37,12 @@ module bmj_pilot_chk
   pilot_info_t [     POLS-1:0]           chk_info_q;
   logic                                  chk_live;
   logic                                  chk_restart_out;
+  logic                                  chk_disabled;
   logic                                  chk_word_known;
   logic        [     POLS-1:0]           chk_never_locked;
   logic        [     POLS-1:0]           chk_rotation_exact;
   logic        [     POLS-1:0]           chk_phase_on_grid;
+  pilot_info_t [     POLS-1:0]           chk_info_off;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -47,6 +50,7 @@ module bmj_pilot_chk
       chk_cfg_q          <= '0;
       chk_side_line_q    <= '0;
       chk_restart_line_q <= '0;
+      chk_en_line_q      <= '0;
       chk_locked_q       <= '0;
       chk_info_q         <= '0;
     end else begin
@@ -56,6 +60,7 @@ module bmj_pilot_chk
       chk_cfg_q          <= in_cfg;
       chk_side_line_q    <= {chk_side_line_q[LAT_PILOT-2:0], in_side};
       chk_restart_line_q <= {chk_restart_line_q[LAT_PILOT-2:0], in_cfg != chk_cfg_q};
+      chk_en_line_q      <= {chk_en_line_q[LAT_PILOT-2:0], in_cfg.en};
       chk_info_q         <= out_info;
       for (int p = 0; p < POLS; p++) begin
         if (chk_live && chk_restart_out) begin
@@ -76,12 +81,21 @@ module bmj_pilot_chk
 
   assign chk_live = (chk_cycles_q >= LAT_PILOT);
   assign chk_restart_out = chk_restart_line_q[LAT_PILOT-1];
+  assign chk_disabled = chk_live && !chk_en_line_q[LAT_PILOT-1];
 
   // Words still unknown from power-up are left out, because a four-state
   // simulator makes the whole rotation of a partly unknown symbol unknown
   assign chk_word_known = !$isunknown(
       {chk_x_line_q[LAT_PILOT-1], chk_y_line_q[LAT_PILOT-1], chk_phase_line_q[LAT_PILOT-1]}
   );
+
+  // A disabled word is OFF, and only its change flag may be set
+  always_comb begin
+    chk_info_off = '0;
+    for (int p = 0; p < POLS; p++) begin
+      chk_info_off[p].change = out_info[p].change;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
@@ -106,10 +120,25 @@ module bmj_pilot_chk
     chk_live |-> (out_side == chk_side_line_q[LAT_PILOT-1]))
   else $error("pilot sideband is not its input delayed by LAT_PILOT");
 
-  idle_after_reset :
+  flushed_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
     !chk_live |-> (!out_side.valid && (out_info == '0)))
-  else $error("pilot word leaving within LAT_PILOT clocks of a reset is valid or described");
+  else $error("pilot word valid or described within LAT_PILOT clocks of a reset");
+
+  // --------------------------------------------------------------------------
+  // Exact delay while disabled
+  // --------------------------------------------------------------------------
+  disabled_exact_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (chk_disabled && chk_word_known)
+        |-> ((out_x == chk_x_line_q[LAT_PILOT-1]) && (out_y == chk_y_line_q[LAT_PILOT-1])
+             && (out_phase[0] == chk_phase_line_q[LAT_PILOT-1])
+             && (out_phase[1] == chk_phase_line_q[LAT_PILOT-1])))
+  else $error("disabled pilot output differs from its input of LAT_PILOT clocks before");
+
+  disabled_off :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_disabled |-> (out_info == chk_info_off))
+  else $error("disabled pilot word not described as OFF");
 
   // --------------------------------------------------------------------------
   // Bit for bit until the first lock
