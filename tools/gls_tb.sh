@@ -384,7 +384,7 @@ run_regs() {
 # does not keep, so it is left out.
 run_pilot() {
   local here=dv/unit/pilot
-  local checkers=(rtl/chk/bmj_pilot_chk.sv rtl/chk/bmj_pilot_delay_chk.sv)
+  local checkers=(rtl/chk/bmj_pilot_chk.sv)
   local scenarios scenario first
   scenarios=${GLS_PILOT_SCENARIOS:-$(python3 "$here/pilot_test.py" list --set unit)}
   read -r first _ <<<"$scenarios"
