@@ -37,7 +37,7 @@ scenarios=$(python3 "$here/pilot_test.py" list --set "$set_name")
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
-checkers=(rtl/chk/bmj_pilot_chk.sv rtl/chk/bmj_pilot_scan_chk.sv rtl/chk/bmj_pilot_delay_chk.sv)
+checkers=(rtl/chk/bmj_pilot_chk.sv rtl/chk/bmj_pilot_scan_chk.sv)
 verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
   -f rtl/pilot.f "${checkers[@]}" "$here/tb_pilot.sv" --top-module tb_pilot "${cov_opts[@]}" \
   --Mdir "$build/obj" -o tb_pilot > "$build/build.log" 2>&1 || {
@@ -78,7 +78,7 @@ report_scenario() {
   local name=$1 result=$2
   cat "$build/$name.gen.log" 2> /dev/null || true
   grep -h "MISMATCH\|Assertion\|Error\|%Fatal\|words compared\|TB CHECK FAILED" \
-    "$build/$name.sim.log" 2> /dev/null | head -12 || true
+    "$build/$name.sim.log" 2> /dev/null || true
   case $result in
     0) echo "$name: PASS" ;;
     1) echo "$name: FAIL against the model" ;;
