@@ -24,11 +24,6 @@ Check                                  Issue and reason
                                        top level no scenario with noise produced a slip at a channel step, because the pulse
                                        and the equalizer smooth the step. The directed 15-phase steps of ``slip_pattern`` do
                                        produce them.
-none                                   In pilot mode the phase search counts no slip in a word when it or the next clock word has
-                                       the change flag of the pilot description set, but its window and its first jump reach
-                                       across a gap of invalid words. When the phase source changes next to such a gap, the valid
-                                       word on either side of it can count slips from symbols turned by the other phase source.
-                                       This was found by reading the specification and is not tested.
 ``cd-band``                            In the small build, tones above 0.26 of the sample rate leave the overlap-save filter at
                                        ±12,000 ps/nm below the unity round trip's 47 dB, at worst 40.1 dB (20.8 dB without the
                                        band edge). At the reset band edge (0.3008 of the sample rate) the group delay is 52.7

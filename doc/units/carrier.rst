@@ -334,10 +334,18 @@ unlocked word after a lock is therefore unwrapped from the last estimate of the 
 quadrant zero. Because the pilot unit turns the words after a lock loss by the last phase of the
 lock, blind operation resumes from the phase at which the lock ended.
 
-The slips of a word are counted only when the word is not locked and neither it nor the next
-word has its change flag set. No slip is counted in a locked word, or in a word whose window can
-reach symbols of the next word turned by another phase source. The next word is the next clock
-word, valid or not (section Known limitations).
+A valid word counts its slips only when it is not locked, its own change flag is clear, the
+change flag of the next clock word (valid or not) is clear, and no word since the previous valid
+word (the invalid words of a gap between them) had its change flag set. After a reset, the words
+that entered since the reset ended take the place of that gap. No slip is therefore counted for a
+word whose window or first jump spans a change of phase source. The window reaches only the clock
+words on either side of the word, because ``W`` (at most 15) is smaller than the number of symbols
+in a word, and an invalid word adds nothing to it. The first jump is taken from the last valid
+estimate, which is carried across any gap. A locked word inside a gap needs no rule of its own. A
+lock begins and ends with a change flag, on its first word and on the word after its last
+(Pilot-aided carrier recovery unit, section Phase source and held phase), so a gap that holds a
+locked word also holds a change flag, or the valid word after it is locked or has its change flag
+set.
 
 Output and gradient returns
 ---------------------------
@@ -513,10 +521,10 @@ The bound checkers of the three units assert the sideband latency, the gradient-
 that slips and saturations are counted only in valid words and their bounds, and that a low
 ``foe_en`` holds ``out_step``. For pilot mode the phase search's checker asserts the delay of the
 pilot description, that every symbol of a locked word has quadrant zero, and that no slip is
-counted in a locked word or in a word that has, or is followed by, a change flag. The framer's
-checker asserts the delay of the pilot description, that the masks and marks are zero unless the
-word is valid and its polarization locked, that they equal the pilot grid of the description
-otherwise, and that at most one start mark is set, on a pilot. They run in the unit tests.
+counted in a word that section Locked words excludes. The framer's checker asserts the delay of
+the pilot description, that the masks and marks are zero unless the word is valid and its
+polarization locked, that they equal the pilot grid of the description otherwise, and that at most
+one start mark is set, on a pilot. They run in the unit tests.
 
 The unit tests of the table above were written for the units without pilot descriptions,
 separate phases of the two polarizations and gradient positions, and do not drive them. The rules
@@ -553,11 +561,6 @@ symmetric constellation. The recovered phase ends a quarter turn from the data a
 counted. Slips are counted only when the estimate itself jumps by nearly ``pi/4``. With QPSK and
 a long window the estimate moves through a large step gradually, so such a step can also pass
 without a count.
-
-The slip rule of section Locked words looks at the change flag of the next clock word only, but
-the window and ``b_prev`` reach across a gap of invalid words to the next valid word. When the
-phase source changes next to such a gap, the valid word on either side of it can have its slips
-counted although its window or its first jump reaches symbols turned by the other phase source.
 
 The fourth-power estimate of 16QAM carries strong pattern noise. With the pairs used here a
 period of 2^12 words is needed for an error of about 0.2 degrees per symbol at Es/N0 = 20 dB.

@@ -112,13 +112,30 @@ module bmj_bps
       .out_data(out_pilot_info)
   );
 
-  // Slips of a word count only if it is unlocked and neither it nor the next
-  // word changes the phase source, whose word is one stage behind
+  // A change flag on an invalid word is kept until the next valid word,
+  // because the first jump of that word is taken from the last valid
+  // estimate before the gap
+  logic [1:0] gap_change_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_change_q <= '0;
+    end else if (valid_q[ST_INDEX]) begin
+      gap_change_q <= '0;
+    end else begin
+      gap_change_q <= gap_change_q | change_q[ST_INDEX];
+    end
+  end
+
+  // Slips of a word count only if it is unlocked and no change of the phase
+  // source lies in it, in the next word (one stage behind) or in the gap
+  // before it
   logic [1:0] count_s19;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      count_s19[p] = !locked_q[ST_INDEX][p] && !change_q[ST_INDEX][p] && !change_q[ST_INDEX-1][p];
+      count_s19[p] = !locked_q[ST_INDEX][p] && !change_q[ST_INDEX][p] &&
+          !change_q[ST_INDEX-1][p] && !gap_change_q[p];
     end
   end
 

@@ -27,29 +27,41 @@ module bmj_bps_chk
   // Entry k holds the word that entered k + 1 clocks ago
   localparam int DEPTH = LAT_BPS + LAT_FEC;
 
-  side_t             side_q[DEPTH];
-  pilot_info_t [1:0] info_q[DEPTH];
+  side_t             side_q       [DEPTH];
+  pilot_info_t [1:0] info_q       [DEPTH];
+  logic        [1:0] gap_q        [DEPTH];
+  logic        [1:0] in_change;
+  logic        [1:0] gap_change_q;
+
+  assign in_change = {in_pilot_info[1].change, in_pilot_info[0].change};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      gap_change_q <= '0;
       for (int k = 0; k < DEPTH; k++) begin
         side_q[k] <= SIDE_IDLE;
         info_q[k] <= '0;
+        gap_q[k]  <= '0;
       end
     end else begin
-      side_q[0] <= in_side;
-      info_q[0] <= in_pilot_info;
+      // Change flags of the invalid words since the last valid word
+      gap_change_q <= in_side.valid ? 2'b00 : gap_change_q | in_change;
+      side_q[0]    <= in_side;
+      info_q[0]    <= in_pilot_info;
+      gap_q[0]     <= gap_change_q;
       for (int k = 1; k < DEPTH; k++) begin
         side_q[k] <= side_q[k-1];
         info_q[k] <= info_q[k-1];
+        gap_q[k]  <= gap_q[k-1];
       end
     end
   end
 
-  // A word's slips count only if it is unlocked and neither it nor the next
-  // word has the change flag
-  function automatic logic countable(pilot_info_t word, pilot_info_t next_word);
-    return (word.state != PILOT_LOCKED) && !word.change && !next_word.change;
+  // A word's slips count only if it is unlocked, neither it nor the next word
+  // has the change flag, and no invalid word between it and the valid word
+  // before it has one
+  function automatic logic countable(pilot_info_t word, pilot_info_t next_word, logic gap);
+    return (word.state != PILOT_LOCKED) && !word.change && !next_word.change && !gap;
   endfunction
 
   logic [1:0] count_out;
@@ -59,9 +71,10 @@ module bmj_bps_chk
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      count_out[p]     = countable(info_q[DEPTH-1][p], info_q[DEPTH-2][p]);
-      count_slips[p]   = countable(info_q[ST_SLIPS-1][p], info_q[ST_SLIPS-2][p]);
-      locked_slips[p]  = info_q[ST_SLIPS-1][p].state == PILOT_LOCKED;
+      count_out[p] = countable(info_q[DEPTH-1][p], info_q[DEPTH-2][p], gap_q[DEPTH-1][p]);
+      count_slips[p] =
+          countable(info_q[ST_SLIPS-1][p], info_q[ST_SLIPS-2][p], gap_q[ST_SLIPS-1][p]);
+      locked_slips[p] = info_q[ST_SLIPS-1][p].state == PILOT_LOCKED;
       quadrant_zero[p] = 1'b1;
       for (int i = 0; i < SYMBOLS; i++) begin
         quadrant_zero[p] = quadrant_zero[p] && (pol_quadrant[p][i] == 2'd0);
@@ -91,7 +104,8 @@ module bmj_bps_chk
   a_slips_bound :
   assert property (@(posedge clk) disable iff (!rst_n) out_slips <= SLIP_CNT_W'(2 * SYMS));
 
-  // No slip in a locked word or next to a change of the phase source
+  // No slip in a locked word or next to a change of the phase source, gaps
+  // included
   a_slips_pilot :
   assert property (@(posedge clk) disable iff (!rst_n) (count_out == 2'b00) |-> (out_slips == '0));
 
