@@ -45,13 +45,15 @@ module bmj_bps_unwrap
   // --------------------------------------------------------------------------
   // The search phase is index - 16 in steps of pi/64. Flipping the top bit
   // gives it as a signed number.
-  logic signed [INDEX_W-1:0] search   [SYMBOLS];
+  logic signed [INDEX_W-1:0] search    [SYMBOLS];
   logic signed [INDEX_W-1:0] held_q;
-  logic signed [INDEX_W-1:0] search_s1[SYMBOLS];
-  logic signed [ JUMP_W-1:0] jump_s1  [SYMBOLS];
-  logic        [        4:1] valid_q;
-  logic        [        4:1] locked_q;
-  logic                      count_q;
+  logic signed [INDEX_W-1:0] search_s1 [SYMBOLS];
+  logic signed [ JUMP_W-1:0] jump_s1   [SYMBOLS];
+  logic                      valid_s1;
+  logic                      locked_s1;
+  logic                      count_s1;
+  logic                      valid_s4;
+  logic                      locked_s4;
 
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
@@ -67,17 +69,25 @@ module bmj_bps_unwrap
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q  <= '0;
-      locked_q <= '0;
-      count_q  <= '0;
-    end else begin
-      valid_q  <= {valid_q[3:1], in_valid};
-      locked_q <= {locked_q[3:1], in_locked};
-      count_q  <= in_count;
-    end
-  end
+  bmj_delay_ctl #(
+      .WIDTH (3),
+      .STAGES(1)
+  ) u_control_s1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data ({in_valid, in_locked, in_count}),
+      .out_data({valid_s1, locked_s1, count_s1})
+  );
+
+  bmj_delay_ctl #(
+      .WIDTH (2),
+      .STAGES(3)
+  ) u_control_s4 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data ({valid_s1, locked_s1}),
+      .out_data({valid_s4, locked_s4})
+  );
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < SYMBOLS; i++) begin
@@ -105,7 +115,7 @@ module bmj_bps_unwrap
 
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
-      if (locked_q[1]) begin
+      if (locked_s1) begin
         turn[i] = 2'd0;
         rest[i] = jump_s1[i];
       end else if (jump_s1[i] < -JUMP_W'(HALF)) begin
@@ -125,7 +135,7 @@ module bmj_bps_unwrap
   always_ff @(posedge clk) begin
     for (int i = 0; i < SYMBOLS; i++) begin
       turn_s2[i] <= turn[i];
-      slip_s2[i] <= valid_q[1] && count_q && (rest_phase[i] > cfg_slip_threshold);
+      slip_s2[i] <= valid_s1 && count_s1 && (rest_phase[i] > cfg_slip_threshold);
     end
   end
 
@@ -194,9 +204,9 @@ module bmj_bps_unwrap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quadrant_base_q <= '0;
-    end else if (locked_q[4]) begin
+    end else if (locked_s4) begin
       quadrant_base_q <= '0;
-    end else if (valid_q[4]) begin
+    end else if (valid_s4) begin
       quadrant_base_q <= quadrant_base_q + prefix_s4[SYMBOLS-1];
     end
   end
@@ -207,7 +217,7 @@ module bmj_bps_unwrap
       search_s3[i]    <= search_s2[i];
       search_s4[i]    <= search_s3[i];
       out_search[i]   <= search_s4[i];
-      out_quadrant[i] <= locked_q[4] ? 2'd0 : quadrant_base_q + prefix_s4[i];
+      out_quadrant[i] <= locked_s4 ? 2'd0 : quadrant_base_q + prefix_s4[i];
     end
     out_slips <= slips_s4;
   end

@@ -70,15 +70,17 @@ module bmj_bps_window_phase
   // --------------------------------------------------------------------------
   // Valid marks beside the prefix sums
   // --------------------------------------------------------------------------
-  logic [3:1] valid_q;
+  logic valid_s3;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[2:1], in_valid};
-    end
-  end
+  bmj_delay_ctl #(
+      .WIDTH (1),
+      .STAGES(3)
+  ) u_valid_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_valid),
+      .out_data(valid_s3)
+  );
 
   // --------------------------------------------------------------------------
   // Running sum
@@ -94,7 +96,7 @@ module bmj_bps_window_phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q <= '0;
-    end else if (valid_q[3]) begin
+    end else if (valid_s3) begin
       base_q <= base_q + prefix_s3[SYMBOLS-1];
     end
   end
