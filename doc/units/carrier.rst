@@ -490,6 +490,19 @@ Slip timing            In every phase-search case, the slips of each word agains
 Quarter-turn step      QPSK carrier step of 90 degrees on X. No slip in model or unit.
 Invalid words          Near-zero invalid words at 0 degrees. No phase jump and no slip across
                        the gap, in the model and the unit.
+Pilot lock             16QAM at 24 dB, each polarization locked for a span with a pilot
+                       phase of its own, carrier steps before, inside and after the locks,
+                       change flags next to some of them and an invalid word in the locks.
+                       The stimulus must also tell the lock rules from a kept quadrant, an
+                       estimate restarted at zero and ignored change flags.
+Change next to a gap   16QAM at 24 dB, W of 7, gaps of 1 and 3 invalid words. The pilot
+                       phase of one polarization turns by 50 degrees at a change flag in the
+                       last valid word before the gap, in its first, middle or last invalid
+                       word, or in the first valid word after it, on X and on Y, and with
+                       the lock held up to the gap. No slip at any of these, while the
+                       model with the flags of the gap left out counts one at every flag
+                       in a gap. A carrier step with no flag nearby after every turn, and
+                       at two gaps, counts a slip.
 Short resets           Random symbols at 16 symbols and 32 test phases, through a first reset
                        of one clock from random state and resets of 1 to 15 clocks in
                        traffic. From each release on, the sideband and slips of every line
@@ -518,10 +531,10 @@ checker asserts the delay of the pilot description, that the masks and marks are
 word is valid and its polarization locked, that they equal the pilot grid of the description
 otherwise, and that at most one start mark is set, on a pilot. They run in the unit tests.
 
-The unit tests of the table above were written for the units without pilot descriptions,
-separate phases of the two polarizations and gradient positions, and do not drive them. The rules
-of section Locked words, the moving gradient symbols and the framer's pilot outputs are therefore
-not yet checked against a model in the unit tests.
+The two pilot cases of the phase search drive pilot descriptions and a pilot phase of each
+polarization, and the other vector cases leave the descriptions at zero. Every vector case of
+the phase search drives random gradient positions. The short-reset test drives random pilot
+descriptions and compares its two units with each other, not with a model.
 
 Apart from the short-reset test of the phase search (``tb_carrier_bps_reset.sv``, two seeds),
 the unit tests hold reset for 10 clocks, fewer than the latencies of the frequency-offset unit

@@ -178,17 +178,19 @@ def bps_distances(symbols, modulation):
 
 
 def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=None, change=None,
-               carry_quadrant=False, restart_estimate=False):
+               carry_quadrant=False, restart_estimate=False, gap_flags_ignored=False):
     """One polarization over a stream of words.
 
     symbols: complex [clocks, 64]; modulation, valid, half_window,
     slip_threshold per clock, and the pilot lock and change flags of the
     polarization per clock. A locked word has quadrant zero, takes no
     quarter turn and counts no slip, and its estimates still become b_prev.
-    A word's slips count only when neither it nor the next word has its
-    change flag set. carry_quadrant keeps the quadrant of the last unlocked
-    word through a lock, and restart_estimate unwraps the first word after a
-    lock from estimate zero, faults that a test must tell apart.
+    A valid word's slips count only when neither it nor the next clock word
+    has its change flag set and no invalid word since the previous valid
+    word had one. carry_quadrant keeps the quadrant of the last unlocked
+    word through a lock, restart_estimate unwraps the first word after a
+    lock from estimate zero, and gap_flags_ignored leaves out the change
+    flags of a gap, faults that a test must tell apart.
     Returns a dict with search index b (phase b*pi/64), quadrant, slips per
     clock and the total search phase.
     """
@@ -211,6 +213,18 @@ def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=N
         hi = min(total, n + w + 1)
         sums = cumulative[hi] - cumulative[lo]
         search[n] = int(np.argmin(sums)) - BPS_TEST_PHASES // 2
+
+    # Words whose slips count
+    counted = np.zeros(clocks, dtype=bool)
+    gap_change = False
+    for c in range(clocks):
+        if valid[c]:
+            next_change = c + 1 < clocks and change[c + 1]
+            counted[c] = not (locked[c] or change[c] or next_change) \
+                and (gap_flags_ignored or not gap_change)
+            gap_change = False
+        elif change[c]:
+            gap_change = True
 
     held = 0
     quadrant = 0
@@ -238,8 +252,7 @@ def bps_search(symbols, modulation, valid, half_window, slip_threshold, locked=N
             else:
                 turn, rest = 0, jump
             quadrant = (quadrant + turn) % 4
-            near_change = change[c] or (c + 1 < clocks and change[c + 1])
-            if 2 * abs(rest) > int(slip_threshold[c]) and not near_change:
+            if 2 * abs(rest) > int(slip_threshold[c]) and counted[c]:
                 slips[c] += 1
             held = search[n]
         out_search[n] = held

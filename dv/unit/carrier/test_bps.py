@@ -68,7 +68,8 @@ def pilot_infos(rng, total, spec):
 
 def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_window, slip_threshold,
              linewidth_hz=0.0, drift_deg=0.0, step_at=None, step_deg=0.0, gaps=(), gap_level=0.0,
-             expect_slips=None, start_deg=0.0, turns_after_step=None, steps=(), pilot=None):
+             expect_slips=None, start_deg=0.0, turns_after_step=None, steps=(), steps_y=(), pilot=None,
+             placements=()):
     rng = np.random.default_rng(seed)
     count = clocks * model.SYMS
     n = np.arange(count)
@@ -80,12 +81,22 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
         residual_x = residual + np.where(n >= step_at, np.radians(step_deg), 0.0)
     for symbol, degrees in steps:
         residual_x = residual_x + np.where(n >= symbol, np.radians(degrees), 0.0)
+    residual_y = residual
+    for symbol, degrees in steps_y:
+        residual_y = residual_y + np.where(n >= symbol, np.radians(degrees), 0.0)
     foe_units = (rng.integers(0, 65536) + n * 2731) % 65536
-    # In pilot mode each polarization's in_phase also holds its own pilot phase
+    # In pilot mode each polarization's in_phase also holds its own pilot
+    # phase. A turn of the pilot phase from a word on, with the carrier
+    # unchanged, turns the symbols at the search input the other way.
     pilot_units = (0, 0) if pilot is None else pilot["phase"]
-    phase_units = [(foe_units + pilot_units[p]) % 65536 for p in range(2)]
+    turn_units = [np.zeros(count, dtype=np.int64) for _ in range(2)]
+    for p, key in enumerate(("x", "y")):
+        for word, degrees in ({} if pilot is None else pilot.get(key, {})).get("turns", ()):
+            turn_units[p] += np.where(n >= word * model.SYMS, int(round(degrees / 360.0 * TURN)), 0)
+    carrier = tuple((foe_units + pilot_units[p]) * 2 * np.pi / TURN + (residual_x, residual_y)[p]
+                    for p in range(2))
+    phase_units = [(foe_units + pilot_units[p] + turn_units[p]) % 65536 for p in range(2)]
     in_phase = [units * 2 * np.pi / TURN for units in phase_units]
-    carrier = (in_phase[0] + residual_x, in_phase[1] + residual)
     y_mimo_x, y_mimo_y, data_x, data_y = signals.stream(rng, clocks, modulation, es_n0_db, carrier)
     in_x = y_mimo_x * np.exp(-1j * in_phase[0].reshape(clocks, -1))
     in_y = y_mimo_y * np.exp(-1j * in_phase[1].reshape(clocks, -1))
@@ -126,7 +137,8 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
     windows = np.full(total, half_window)
     thresholds = np.full(total, slip_threshold)
     ref = [model.bps_search(sym_in[p], mods, valid, windows, thresholds, *flags[p]) for p in range(2)]
-    if pilot is not None:
+    faults = () if pilot is None else pilot.get("faults", ("lock",))
+    if "lock" in faults:
         # The stimulus must tell the lock and change rules from their faults
         blind = [model.bps_search(sym_in[p], mods, valid, windows, thresholds) for p in range(2)]
         turned = sum(int(np.sum(np.abs(model.wrap(blind[p]["phase"] - ref[p]["phase"])) > np.pi / 4))
@@ -147,6 +159,24 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
                        for p in range(2)]
         check(sum(int(r["slips"].sum()) for r in locked_only) > sum(int(r["slips"].sum()) for r in ref),
               f"{name}: the change flags remove no slip from the model count")
+    if "gap" in faults:
+        # Every change next to a gap must count no slip, and one in the gap
+        # must count one when the gap's flags are left out. Every control
+        # jump must count one.
+        ignored = [model.bps_search(sym_in[p], mods, valid, windows, thresholds, *flags[p],
+                                    gap_flags_ignored=True) for p in range(2)]
+        for place in placements:
+            words = slice(place["first"], place["last"] + 1)
+            place["model"] = int(ref[0]["slips"][words].sum() + ref[1]["slips"][words].sum())
+            place["ignored"] = int(ignored[0]["slips"][words].sum() + ignored[1]["slips"][words].sum())
+            if place["kind"] == "control":
+                check(place["model"] > 0, f"{name}: control {place['label']} counts no slip in the model")
+            else:
+                check(place["model"] == 0, f"{name}: {place['label']} counts {place['model']} slips "
+                      "in the model")
+            if place["kind"] == "gap":
+                check(place["ignored"] > 0, f"{name}: {place['label']} counts no slip with the gap's "
+                      "change flags left out")
     if os.environ.get("CARRIER_MODEL_ONLY"):
         counted = int(ref[0]["slips"].sum() + ref[1]["slips"].sum())
         check(expect_slips is None or counted == expect_slips,
@@ -197,6 +227,12 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
 
     model_slips = int(ref[0]["slips"].sum() + ref[1]["slips"].sum())
     rtl_slips = int(slips.sum())
+    for place in placements:
+        first = place["first"] + SLIP_LAT
+        seen = int(slips[first:place["last"] + SLIP_LAT + 1].sum())
+        outcome = "ok" if seen == place["model"] else "DIFFERS"
+        print(f"{name}: {place['label']}, words {place['first']} to {place['last']}: slips model "
+              f"{place['model']} (gap flags left out {place['ignored']}), rtl {seen} {outcome}")
 
     # A word's slips leave with the word at the framer output
     word_slips = ref[0]["slips"] + ref[1]["slips"]
@@ -282,8 +318,9 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
         report += f", removed phase minus carrier after the step {np.degrees(offset):.1f} deg"
         check(turns == turns_after_step, report + f" (expected {turns_after_step} quarter turns)")
 
-    # Gap rule: the quadrant and phase carry across invalid words
-    for c in gaps:
+    # Gap rule: the quadrant and phase carry across invalid words, in the
+    # cases whose carrier does not step at a gap
+    for c in gaps if "gap" not in faults else ():
         before = c - 1
         after = c + 1
         while after in gaps:
@@ -297,6 +334,68 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
             jump = model.wrap(got_after - got_before)
             check(abs(jump) < np.pi / 8, f"{name}: RTL phase jumps {np.degrees(jump):.1f} deg across gap {c}")
     print(report)
+
+
+def change_gap_case():
+    """Phase-source changes next to gaps of 1 and 3 invalid words.
+
+    Each segment of 12 words puts a gap after its third word. The pilot
+    phase of one polarization turns by 50 degrees at the word with the change
+    flag, so the valid words after it are turned by another angle, and a
+    carrier step with no change flag nearby turns them back later in the
+    segment. Some segments keep the polarization locked up to the end of the
+    gap, and two control segments step the carrier at a gap with no flag."""
+    segment = 12
+    lead = 4
+    turn_deg = 50.0
+    return_word = 9
+    plan = []
+    for pol in ("x", "y"):
+        for gap in (1, 3):
+            places = ["last valid word", "first invalid word"]
+            if gap == 3:
+                places += ["middle invalid word", "last invalid word"]
+            places.append("first valid word after")
+            plan += [(pol, gap, place, False) for place in places]
+    plan += [("x", 1, "first invalid word", True), ("x", 3, "middle invalid word", True),
+             ("y", 1, "first invalid word", True), ("y", 3, "last invalid word", True)]
+    plan += [("x", 1, None, False), ("y", 3, None, False)]
+
+    gaps = []
+    steps = {"x": [], "y": []}
+    spec = {"x": dict(locked=[], change=[], turns=[]), "y": dict(locked=[], change=[], turns=[])}
+    placements = []
+    for k, (pol, gap, place, locked) in enumerate(plan):
+        base = lead + k * segment
+        last_valid = base + 2
+        first_after = last_valid + gap + 1
+        gaps += range(last_valid + 1, first_after)
+        where = {"last valid word": last_valid, "first invalid word": last_valid + 1,
+                 "middle invalid word": last_valid + 2, "last invalid word": first_after - 1,
+                 "first valid word after": first_after}
+        label = f"{pol.upper()}, gap of {gap}, "
+        if place is None:
+            steps[pol].append((first_after * model.SYMS, -turn_deg))
+            placements.append(dict(label=label + "carrier step after the gap, no flag", kind="control",
+                                   first=last_valid - 1, last=first_after + 1))
+        else:
+            spec[pol]["change"].append(where[place])
+            spec[pol]["turns"].append((where[place], turn_deg))
+            if locked:
+                spec[pol]["locked"].append((base, first_after))
+                spec[pol]["change"].append(base)
+                label += "locked to the gap, "
+            kind = "gap" if "invalid" in place else "edge"
+            placements.append(dict(label=label + "change in the " + place, kind=kind,
+                                   first=last_valid - 1, last=first_after + 1))
+        steps[pol].append(((base + return_word) * model.SYMS + 30, turn_deg))
+        placements.append(dict(label=f"{pol.upper()}, return step of segment {k}", kind="control",
+                               first=base + return_word - 1, last=base + return_word + 1))
+    return dict(name="pilot_change_gap", seed=30, modulation=1, es_n0_db=24,
+                clocks=lead + len(plan) * segment, half_window=7, slip_threshold=20,
+                steps=tuple(steps["x"]), steps_y=tuple(steps["y"]), gaps=tuple(gaps), gap_level=0.02,
+                pilot=dict(phase=(12345, 40000), faults=("gap",), x=spec["x"], y=spec["y"]),
+                placements=placements)
 
 
 def run_reset_case(build, name, seed):
@@ -344,6 +443,7 @@ def main():
              gaps=(45,), gap_level=0.02, expect_slips=2,
              pilot=dict(phase=(12345, 40000), x=dict(locked=((30, 70),), change=(30, 70, 76, 80)),
                         y=dict(locked=((40, 60),), change=(40,)))),
+        change_gap_case(),
     ]
     # The requirement's forced quarter-turn step counted as one slip. A blind
     # four-fold search cannot see such a step, so this case fails and is run
