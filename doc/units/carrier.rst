@@ -495,14 +495,15 @@ Pilot lock             16QAM at 24 dB, each polarization locked for a span with 
                        change flags next to some of them and an invalid word in the locks.
                        The stimulus must also tell the lock rules from a kept quadrant, an
                        estimate restarted at zero and ignored change flags.
-Change next to a gap   16QAM at 24 dB, W of 7, gaps of 1 and 3 invalid words. The pilot
-                       phase of one polarization turns by 50 degrees at a change flag in the
-                       last valid word before the gap, in its first, middle or last invalid
-                       word, or in the first valid word after it, on X and on Y, and with
-                       the lock held up to the gap. No slip at any of these, while the
-                       model with the flags of the gap left out counts one at every flag
-                       in a gap. A carrier step with no flag nearby after every turn, and
-                       at two gaps, counts a slip.
+Change next to a gap   16QAM at 24 dB, W of 7, slip threshold 16, gaps of 1 and 3 invalid
+                       words. The pilot phase of one polarization turns by 36 degrees at a
+                       change flag in the last valid word before the gap, in its first,
+                       middle or last invalid word, or in the first valid word after it, on
+                       X and on Y, and with the lock held up to the gap. No slip at any of
+                       these, while the model with the flags of the gap left out counts one
+                       at every flag in a gap. A carrier step with no flag nearby after
+                       every turn, at two gaps and inside the last valid word before a gap
+                       counts a slip, except in a word followed by a flag.
 Short resets           Random symbols at 16 symbols and 32 test phases, through a first reset
                        of one clock from random state and resets of 1 to 15 clocks in
                        traffic. From each release on, the sideband and slips of every line

@@ -227,12 +227,17 @@ def run_case(binary, build, name, seed, modulation, es_n0_db, clocks, half_windo
 
     model_slips = int(ref[0]["slips"].sum() + ref[1]["slips"].sum())
     rtl_slips = int(slips.sum())
+    # Placements whose slips differ from the model, before the word check
+    differ = 0
     for place in placements:
         first = place["first"] + SLIP_LAT
         seen = int(slips[first:place["last"] + SLIP_LAT + 1].sum())
-        outcome = "ok" if seen == place["model"] else "DIFFERS"
-        print(f"{name}: {place['label']}, words {place['first']} to {place['last']}: slips model "
-              f"{place['model']} (gap flags left out {place['ignored']}), rtl {seen} {outcome}")
+        if seen != place["model"]:
+            differ += 1
+            print(f"{name}: {place['label']}, words {place['first']} to {place['last']}: slips model "
+                  f"{place['model']} (gap flags left out {place['ignored']}), rtl {seen}")
+    if placements:
+        print(f"{name}: {len(placements) - differ} of {len(placements)} placements with the model's slips")
 
     # A word's slips leave with the word at the framer output
     word_slips = ref[0]["slips"] + ref[1]["slips"]
@@ -340,14 +345,19 @@ def change_gap_case():
     """Phase-source changes next to gaps of 1 and 3 invalid words.
 
     Each segment of 12 words puts a gap after its third word. The pilot
-    phase of one polarization turns by 50 degrees at the word with the change
+    phase of one polarization turns by 36 degrees at the word with the change
     flag, so the valid words after it are turned by another angle, and a
     carrier step with no change flag nearby turns them back later in the
     segment. Some segments keep the polarization locked up to the end of the
-    gap, and two control segments step the carrier at a gap with no flag."""
+    gap, two control segments step the carrier at a gap with no flag, and in
+    four the carrier steps inside the last valid word before the gap, and the
+    turn at the gap takes that step back."""
     segment = 12
     lead = 4
-    turn_deg = 50.0
+    # A turn well short of 45 degrees keeps the estimate away from the edge
+    # of the search range, where the model and the unit can take different
+    # quarter turns, and the lower threshold counts every jump of that size
+    turn_deg = 36.0
     return_word = 9
     plan = []
     for pol in ("x", "y"):
@@ -356,16 +366,19 @@ def change_gap_case():
             if gap == 3:
                 places += ["middle invalid word", "last invalid word"]
             places.append("first valid word after")
-            plan += [(pol, gap, place, False) for place in places]
-    plan += [("x", 1, "first invalid word", True), ("x", 3, "middle invalid word", True),
-             ("y", 1, "first invalid word", True), ("y", 3, "last invalid word", True)]
-    plan += [("x", 1, None, False), ("y", 3, None, False)]
+            plan += [(pol, gap, place, False, False) for place in places]
+    plan += [("x", 1, "first invalid word", True, False), ("x", 3, "middle invalid word", True, False),
+             ("y", 1, "first invalid word", True, False), ("y", 3, "last invalid word", True, False),
+             ("x", 3, "first valid word after", True, False), ("y", 1, "first valid word after", True, False)]
+    plan += [("x", 3, "middle invalid word", False, True), ("y", 3, "last invalid word", False, True),
+             ("x", 1, "first invalid word", False, True), ("y", 3, "first invalid word", False, True)]
+    plan += [("x", 1, None, False, False), ("y", 3, None, False, False)]
 
     gaps = []
     steps = {"x": [], "y": []}
     spec = {"x": dict(locked=[], change=[], turns=[]), "y": dict(locked=[], change=[], turns=[])}
     placements = []
-    for k, (pol, gap, place, locked) in enumerate(plan):
+    for k, (pol, gap, place, locked, inside) in enumerate(plan):
         base = lead + k * segment
         last_valid = base + 2
         first_after = last_valid + gap + 1
@@ -378,6 +391,18 @@ def change_gap_case():
             steps[pol].append((first_after * model.SYMS, -turn_deg))
             placements.append(dict(label=label + "carrier step after the gap, no flag", kind="control",
                                    first=last_valid - 1, last=first_after + 1))
+        elif inside:
+            # The word before the gap counts its own jump unless the next
+            # clock word has a change flag
+            steps[pol].append((last_valid * model.SYMS + 30, turn_deg))
+            spec[pol]["change"].append(where[place])
+            spec[pol]["turns"].append((where[place], turn_deg))
+            kind = "edge" if place == "first invalid word" else "control"
+            placements.append(dict(label=label + "carrier step inside the last valid word, change in the "
+                                   + place, kind=kind, first=last_valid, last=last_valid))
+            placements.append(dict(label=label + "turn back, change in the " + place, kind="gap",
+                                   first=last_valid + 1, last=first_after + 1))
+            continue
         else:
             spec[pol]["change"].append(where[place])
             spec[pol]["turns"].append((where[place], turn_deg))
@@ -392,7 +417,7 @@ def change_gap_case():
         placements.append(dict(label=f"{pol.upper()}, return step of segment {k}", kind="control",
                                first=base + return_word - 1, last=base + return_word + 1))
     return dict(name="pilot_change_gap", seed=30, modulation=1, es_n0_db=24,
-                clocks=lead + len(plan) * segment, half_window=7, slip_threshold=20,
+                clocks=lead + len(plan) * segment, half_window=7, slip_threshold=16,
                 steps=tuple(steps["x"]), steps_y=tuple(steps["y"]), gaps=tuple(gaps), gap_level=0.02,
                 pilot=dict(phase=(12345, 40000), faults=("gap",), x=spec["x"], y=spec["y"]),
                 placements=placements)
