@@ -200,7 +200,7 @@ $(PILOT_TARGETS): pilot-%: test-top
 # test-long-sim2 and test-large outside it) are in the tool include.
 EST_ENGINE_LANES ?= 16
 
-.PHONY: test-est-lanes test-est-level test-front-level test-mimo-reduced test-pilot-long
+.PHONY: test-est-lanes test-est-level test-front-level test-front-seeds test-mimo-reduced test-pilot-long
 
 trials:
 	@BMJ_CHECK_DIRS=$(BUILD)/trials $(CHECK) est-trials bash dv/unit/est/trials.sh $(BUILD)/trials both || true
@@ -218,6 +218,11 @@ test-est-level:
 
 test-front-level:
 	@BMJ_CHECK_DIRS=$(BUILD)/unit/front $(CHECK) unit-front-level env FRONT_PARTS=ted_level \
+	  bash dv/unit/front/run.sh $(BUILD)/unit/front || true
+
+# The ADC interface's phases A and B on seeds 1 to 10, outside CI
+test-front-seeds:
+	@BMJ_CHECK_DIRS=$(BUILD)/unit/front $(CHECK) unit-front-seeds env FRONT_PARTS=adc_seeds \
 	  bash dv/unit/front/run.sh $(BUILD)/unit/front || true
 
 # The equalizer at one and two gradient symbols, outside CI

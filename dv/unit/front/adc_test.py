@@ -20,13 +20,14 @@ gen-deskew DIR and check-deskew DIR repeat phase A with fixed deskews of 16
 samples and more, for a build narrower than 128 samples a clock. Every mode
 takes the samples per clock of the build as an optional last argument."""
 
+import os
 import sys
 
 import numpy as np
 
 import front_common as fc
 
-SEED = 17
+SEED = int(os.environ.get("ADC_SEED", "17"))
 SAMPLES = fc.LANES
 LATENCY = 10
 LEAD_WORDS = 12
@@ -36,11 +37,11 @@ A_WORDS = 400
 A_INVALID = 0.1
 
 # Phase B
-B_CONVERGE = 3000
+B_CONVERGE = 8500
 B_BURST = 300
-B_AFTER = 600
-B_MEASURE = 200
-B_HOLD = 200
+B_AFTER = 6100
+B_MEASURE = 6000         # level windows before and after the burst
+B_EDGE = 200             # hold windows next to the burst
 B_DESKEW = (5, 93, 127, 40)
 B_AMPL = (30.0, 35.0)                 # rms code per component, X and Y
 B_Q_GAIN = (0.85, 1.15)               # Q lane gain relative to I
@@ -374,13 +375,23 @@ def pol_metrics(i_out, q_out, truth):
 def check_b(phase_in, phase_out, truth, errors):
     check_side("phase B", phase_in, phase_out, errors)
     out = outputs_of(phase_out).astype(float)
-    windows = {
-        "converged": (LEAD_WORDS + B_CONVERGE - B_MEASURE, LEAD_WORDS + B_CONVERGE - 2),
-        "after burst": (LEAD_WORDS + B_CONVERGE + B_BURST + 1, LEAD_WORDS + B_CONVERGE + B_BURST + B_HOLD),
+    burst_start = LEAD_WORDS + B_CONVERGE
+    burst_end = burst_start + B_BURST
+
+    # The I/Q loops at shift 8 wander with a correlation time of about 256
+    # words, so the levels are measured over windows of many such times, and
+    # the hold across the burst over short windows next to it
+    level_windows = {
+        "converged": (burst_start - B_MEASURE, burst_start - 2),
+        "after burst": (burst_end + 1, burst_end + B_MEASURE),
+    }
+    edge_windows = {
+        "before burst, edge": (burst_start - B_EDGE, burst_start - 2),
+        "after burst, edge": (burst_end + 1, burst_end + B_EDGE),
     }
     results = {}
     print("phase B window      pol  dc_i     dc_q     power   Q skew   I leak   Q/I     SNR(dB)")
-    for name, (start, stop) in windows.items():
+    for name, (start, stop) in {**level_windows, **edge_windows}.items():
         for pol in range(2):
             # Output word t carries input word t - LATENCY
             sl = slice(start + LATENCY, stop + LATENCY)
@@ -392,6 +403,8 @@ def check_b(phase_in, phase_out, truth, errors):
             print("%-18s  %s   %+.4f  %+.4f  %.4f  %+.4f  %+.4f  %.4f  %.1f"
                   % (name, "XY"[pol], m["dc_i"], m["dc_q"], m["power"], m["skew"], m["leak_i"],
                      m["balance"], m["snr"]))
+            if name not in level_windows:
+                continue
             label = "phase B %s pol %s" % (name, "XY"[pol])
             if max(abs(m["dc_i"]), abs(m["dc_q"])) > DC_MAX:
                 errors.append("%s: DC %.4f / %.4f above %.3f" % (label, m["dc_i"], m["dc_q"], DC_MAX))
@@ -404,8 +417,8 @@ def check_b(phase_in, phase_out, truth, errors):
             if m["snr"] < SNR_MIN_DB:
                 errors.append("%s: SNR %.1f dB below %.1f" % (label, m["snr"], SNR_MIN_DB))
     for pol in range(2):
-        before = results[("converged", pol)]
-        after = results[("after burst", pol)]
+        before = results[("before burst, edge", pol)]
+        after = results[("after burst, edge", pol)]
         ratio = after["scale"] / before["scale"]
         shift = max(abs(after["dc_i"] - before["dc_i"]), abs(after["dc_q"] - before["dc_q"]))
         print("pol %s across the rejected burst: scale ratio %.5f, DC change %.4f"
@@ -416,6 +429,7 @@ def check_b(phase_in, phase_out, truth, errors):
 
 
 def check(out_dir):
+    print("phases A and B, seed %d" % SEED)
     rng = np.random.default_rng(SEED)
     _, info_a = phase_a(rng)
     _, info_b = phase_b(rng)

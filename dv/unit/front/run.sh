@@ -104,6 +104,23 @@ run_ted_level() {
   check "$here/ted_level_test.py" check "$dir" "$points"
 }
 
+# Phases A and B again on further seeds, one build for every seed
+run_adc_seeds() {
+  local dir="$build/adc_seeds"
+  build_tb adc_seeds tb_adc_if bmj_adc_if_chk.sv || return 1
+  local seed status=0
+  for seed in $adc_seeds; do
+    mkdir -p "$dir/seed$seed"
+    ADC_SEED=$seed python3 "$here/adc_test.py" gen "$dir/seed$seed"
+    if ! sim "$dir/seed$seed/sim.log" "$dir/obj/tb_adc_if" +dir="$dir/seed$seed" ||
+      ! ADC_SEED=$seed check "$here/adc_test.py" check "$dir/seed$seed"; then
+      echo "FAIL: adc_if seed $seed"
+      status=1
+    fi
+  done
+  return $status
+}
+
 run_adc_reset() {
   local dir="$build/adc_reset"
   build_tb adc_reset tb_adc_if bmj_adc_if_chk.sv || return 1
@@ -126,13 +143,14 @@ run_adc_narrow() {
 # ----------------------------------------------------------------------------
 # Parts
 # ----------------------------------------------------------------------------
-# FRONT_PARTS selects parts by name, all but ted_level by default
+# FRONT_PARTS selects parts by name, all but ted_level and adc_seeds by default
 parts=${FRONT_PARTS:-farrow adc adc_reset adc16 ted}
+adc_seeds=${ADC_SEEDS:-1 2 3 4 5 6 7 8 9 10}
 for part in $parts; do
   case $part in
-    farrow | adc | adc_reset | adc16 | ted | ted_level) ;;
+    farrow | adc | adc_reset | adc16 | ted | ted_level | adc_seeds) ;;
     *)
-      echo "FAIL: unknown part $part (farrow, adc, adc_reset, adc16, ted, ted_level)"
+      echo "FAIL: unknown part $part (farrow, adc, adc_reset, adc16, ted, ted_level, adc_seeds)"
       exit 1
       ;;
   esac
@@ -149,6 +167,7 @@ for part in $parts; do
     adc) run_adc || { echo "FAIL: adc_if"; status=1; } ;;
     adc_reset) run_adc_reset || { echo "FAIL: adc_if reset"; status=1; } ;;
     adc16) run_adc_narrow 16 || { echo "FAIL: adc_if SAMPLES=16"; status=1; } ;;
+    adc_seeds) run_adc_seeds || { echo "FAIL: adc_if seeds"; status=1; } ;;
     ted)
       run_ted 1024 || { echo "FAIL: ted N=1024"; status=1; }
       run_ted 256 || { echo "FAIL: ted N=256"; status=1; }
