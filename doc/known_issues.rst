@@ -249,11 +249,16 @@ none                                   ``bmj_pilot_track`` has three array reads
                                        simulation would give an unknown value and a netlist any value. The indices stay in range
                                        in every run, the tracking's layout was proved equal to its RTL and the unit's netlist
                                        passes its testbench, but the reads are not padded as the interpolation's now are.
-none                                   The ADC interface test's quadrature-skew check after the rejected burst sits near its
-                                       limit. With the sideband's new field drawn from the random stream, the stimulus changed
-                                       and the check read 0.0104 against its limit of 0.01 on an unchanged design. The field is
-                                       now taken from another field, so the draws are those of before, and the check passes at
-                                       its earlier value.
+none                                   The ADC interface test measures the levels of phase B, the quadrature skew among them,
+                                       over 6,000 words before and after the rejected burst, and the hold across the burst over
+                                       200 words on each side of it. At an I/Q shift of 8 the rho correction wanders about its
+                                       settled value with an RMS of about 0.008 rad and a correlation time of about 256 words, as
+                                       the loop's step size predicts (Front end, section Correction loops). The 200-word windows
+                                       that the test used before read this wander, up to 0.025 rad, and failed 7 of seeds 1 to
+                                       12, while the estimator's own noise over such a window is about 0.0001 rad. The long
+                                       windows read at most 0.0066 rad on seeds 1 to 10. The specification gives no limit on the
+                                       wander, and the check bounds only its mean over the long windows.
+                                       ``make test-front-seeds`` runs seeds 1 to 10 outside CI, and CI runs seed 17.
 none                                   The pilot unit document says that the step test acts alone at an M of 1 or more where the
                                        window holds fewer than two valid pilots. It never does, because the window of pilot k
                                        then holds pilots k - 1 and k, which the step test needs valid, so the quadrant test takes
