@@ -58,16 +58,15 @@ none                                   CI has not run on two cores, so its time 
                                        On a loaded machine the M11 proof once took 32 minutes of wall time, so a proof and its
                                        controls have a wall-clock limit of an hour of their own. The build folder peaked at
                                        3.19 GB.
-``mutants``                            Mutant M42 of the pilot scan survives, so the mutant check fails. It lets the candidate
-                                       loop run one pass past its last lane, which writes only beyond the packed candidate
-                                       array and reads a symbol that nothing then uses, so it was found equivalent by reading
-                                       and no test can kill it. An eqy proof splits the scan module into 1,509 partitions, and
-                                       from its first 72 it would take about 45 processor minutes, with its control up to as
-                                       much again, which does not fit the mutant step of CI. A Yosys equivalence of the two
-                                       flattened modules stopped on the scan's asynchronous-load registers. The two waivers
-                                       that the mutant rule allows are taken by M24 and M32. M43, drawn with it, changed an
-                                       enable bit of lane 0 that nothing read. Lane 0 now takes that enable like the other
-                                       lanes, and M43 is killed by ``unit-pilot``.
+none                                   Mutant M42 is proved equivalent by eqy at a pilot sequence of 4 symbols (8 correlators),
+                                       not at the design's 64 (128 correlators), where the scan splits into 1,509 partitions and
+                                       the proof would take about 45 processor minutes. The candidate stage that holds the
+                                       mutated loop, with its four lanes, its 64 symbol positions and its references, is the same
+                                       at both sizes, and only the correlators, their sums and the winner tree shrink. At the
+                                       reduced size the correlator index has 3 bits, so the 6-bit shift output selects past it.
+                                       The reader is told to allow that select, and the upper three shift bits are then undefined
+                                       in both copies. The proof takes about 4 processor minutes of the mutant step, and its
+                                       control, which moves the extra pass onto lane 1, is refuted within about a minute.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of

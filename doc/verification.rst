@@ -1357,37 +1357,43 @@ k-induction to depth 10 at 16 and at 32 samples per clock. The model at the unit
 per clock ran out of memory while it was prepared, and the extra pass is the same edit at every
 size. Its control writes a zero from the extra pass onto sample 0 in both copies.
 
-One pilot mutant survives. M42 lets the candidate loop of ``bmj_pilot_scan`` run one pass past
-its last lane, and that pass writes only an element beyond the packed candidate array, which is
-ignored. It was found equivalent by reading the mutated line and the lines that read its signal,
-and the unit test passes on it. It has no closed proof. eqy with every register of the scan
-module a cut point, as ``equiv/prove.py`` runs it, splits the module into 1,509 partitions. Its
-first 72 partitions took a minute on two jobs, which puts one proof near 45 processor minutes and
-its control up to as much again, against 59 for the whole mutant step of CI, so the run was
-stopped before its end. A Yosys equivalence of the two flattened copies stopped on the scan's
-registers with an asynchronous load. The two waivers that the mutant rule allows are taken, so
-the row stays a survivor and fails the mutant check, which the known issues list. M43 first
-survived too, because it cleared bit 0 of ``lane_used_s1``, which nothing read: lane 0 took its
-enable from the candidate of the word before alone. Lane 0 now also takes its own lane enable,
-like the other lanes, and ``unit-pilot`` kills M43.
+M42 lets the candidate loop of ``bmj_pilot_scan`` run one pass past its last lane. That pass
+reads a symbol in range and writes it to an element beyond the packed candidate array, which is
+ignored, so no output changes. ``equiv/prove.py`` proves it with eqy as it proves the clamp rows,
+but at a pilot sequence of 4 symbols instead of 64, set in a copy of the package that both copies
+of the module read. The full scan splits into 1,509 partitions, about 45 processor minutes, and
+the reduced one into 187. The candidate stage, with its four lanes, its 64 symbol positions and
+its references, is the same at both sizes, and only the correlators (8 instead of 128), their
+sums and the winner tree shrink. At 8 correlators the index has 3 bits, so the 6-bit shift output
+selects past its end. The SystemVerilog reader is told to allow that select, and the upper three
+shift bits are then undefined in both copies. The mutated line has no comparison to complement,
+so the control moves the extra pass onto lane 1 in both copies, where it replaces that lane's
+candidate with the symbol of lane 0, and must be refuted. The proof runs one partition at a time.
+
+M43 first survived too, because it cleared bit 0 of ``lane_used_s1``, which nothing read: lane 0
+took its enable from the candidate of the word before alone. Lane 0 now also takes its own lane
+enable, like the other lanes, and ``unit-pilot`` kills M43.
 
 Every proof is paired with a control run, in which an edit that exposes the difference is applied,
 and which must be refuted, so a setup that proves everything cannot pass. An eqy control ends at
 its first partition found not equivalent.
 
-The following table gives the outcome of the last CI run of the first 30 rows, of M34 to M37,
-which ran alone against ``make unit-dbp``'s test (``run_mutants.py --only``), and of M38 to M43,
-which ran alone against the test of ``make unit-pilot`` with the clean result from that check's
-record on the same tree. Neither group has yet run in a CI run.
+The following table gives the outcome of the last CI run of the first 30 rows, of M34 to M37, which
+ran alone against ``make unit-dbp``'s test (``run_mutants.py --only``), and of M38 to M43, which
+ran alone against the test of ``make unit-pilot`` with the clean result from that check's record on
+the same tree. Neither group has yet run in a CI run. M16 and M42 ran alone again
+(``run_mutants.py --only``) after the proof of M42 was added and the measurement windows of the
+ADC interface test were lengthened, each with a clean run of its test on its own copy, and the
+table gives their outcome from those runs.
 
 ==================  =====  =======================================================================
 Outcome             Rows   Mutants
 ==================  =====  =======================================================================
 Killed              29     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33 to M35, M37 to M41, M43
-Proved equivalent   8      M01, M11, M16, M36 (sequential miters), M13, M14, M17, M31 (eqy)
+Proved equivalent   9      M01, M11, M16, M36 (sequential miters), M13, M14, M17, M31, M42 (eqy)
 Waived              2      M24, M32 (frequency estimator load enable; miters pass, netlist queries
                            not finished)
-Survived            1      M42 (pilot scan; equivalent by reading, proof not closed)
+Survived            0
 ==================  =====  =======================================================================
 
 The six pilot rows took 5.6 processor minutes in that run, built with coverage from the compiler
