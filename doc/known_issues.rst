@@ -70,7 +70,7 @@ none                                   Mutant M42 is proved equivalent by eqy at
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of
-                                       the mutant step.
+                                       the mutant step in CI runs, and took 2.6 in its last run alone.
 none                                   The MIMO and the phase search do not fit whole in the host's 23 GB. They are timed in
                                        parts registered at their boundaries (filter slice, filter with slices as boxes, the rest
                                        of the MIMO, one window phase, the rest of the phase search), and paths between parts and

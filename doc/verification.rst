@@ -1399,7 +1399,9 @@ Survived            0
 The six pilot rows took 5.6 processor minutes in that run, built with coverage from the compiler
 cache of the unit check, as in CI. Each killed row took 34 to 53 seconds, and each survivor about
 1.5 minutes, because it runs the whole unit test. They add about as much to the mutant step of
-CI.
+CI. In its run alone M42 took 5.0 processor minutes besides the clean run, 3.8 of them in its proof
+and control, which is what the proof adds to the mutant step. M16 took 3.2, 2.6 of them in its
+proof and controls.
 
 Netlist simulation
 ==================
