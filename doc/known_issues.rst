@@ -53,20 +53,19 @@ none                                   CI has not run on two cores, so its time 
                                        On a loaded machine the M11 proof once took 32 minutes of wall time, so a proof and its
                                        controls have a wall-clock limit of an hour of their own. The build folder peaked at
                                        3.19 GB.
-``mutants``                            Mutant M42 of the pilot scan survives, so the mutant check fails. It lets the candidate
-                                       loop run one pass past its last lane, which writes only beyond the packed candidate
-                                       array and reads a symbol that nothing then uses, so it was found equivalent by reading
-                                       and no test can kill it. An eqy proof splits the scan module into 1,509 partitions, and
-                                       from its first 72 it would take about 45 processor minutes, with its control up to as
-                                       much again, which does not fit the mutant step of CI. A Yosys equivalence of the two
-                                       flattened modules stopped on the scan's asynchronous-load registers. The two waivers
-                                       that the mutant rule allows are taken by M24 and M32. M43, drawn with it, changed an
-                                       enable bit of lane 0 that nothing read. Lane 0 now takes that enable like the other
-                                       lanes, and M43 is killed by ``unit-pilot``.
+none                                   Mutant M42 is proved equivalent by eqy at a pilot sequence of 4 symbols (8 correlators),
+                                       not at the design's 64 (128 correlators), where the scan splits into 1,509 partitions and
+                                       the proof would take about 45 processor minutes. The candidate stage that holds the
+                                       mutated loop, with its four lanes, its 64 symbol positions and its references, is the same
+                                       at both sizes, and only the correlators, their sums and the winner tree shrink. At the
+                                       reduced size the correlator index has 3 bits, so the 6-bit shift output selects past it.
+                                       The reader is told to allow that select, and the upper three shift bits are then undefined
+                                       in both copies. The proof takes about 4 processor minutes of the mutant step, and its
+                                       control, which moves the extra pass onto lane 1, is refuted within about a minute.
 none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
                                        reset in the first clock only, and later resets rest on the argument that a reset returns
                                        both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of
-                                       the mutant step.
+                                       the mutant step in CI runs, and took 2.6 in its last run alone.
 none                                   The MIMO and the phase search do not fit whole in the host's 23 GB. They are timed in
                                        parts registered at their boundaries (filter slice, filter with slices as boxes, the rest
                                        of the MIMO, one window phase, the rest of the phase search), and paths between parts and
@@ -244,11 +243,18 @@ none                                   ``bmj_pilot_track`` has three array reads
                                        simulation would give an unknown value and a netlist any value. The indices stay in range
                                        in every run, the tracking's layout was proved equal to its RTL and the unit's netlist
                                        passes its testbench, but the reads are not padded as the interpolation's now are.
-none                                   The ADC interface test's quadrature-skew check after the rejected burst sits near its
-                                       limit. With the sideband's new field drawn from the random stream, the stimulus changed
-                                       and the check read 0.0104 against its limit of 0.01 on an unchanged design. The field is
-                                       now taken from another field, so the draws are those of before, and the check passes at
-                                       its earlier value.
+none                                   The ADC interface test measures the levels of phase B, the quadrature skew among them,
+                                       over 6,000 words before and after the rejected burst, and the hold across the burst over
+                                       200 words on each side of it. At an I/Q shift of 8 the rho correction wanders about its
+                                       settled value with an RMS of about 0.008 rad and a correlation time of about 256 words, as
+                                       the loop's step size predicts (Front end, section Correction loops). The 200-word windows
+                                       that the test used before read this wander, up to 0.025 rad, and failed 7 of seeds 1 to
+                                       12, while the estimator's own noise over such a window is about 0.0001 rad. The long
+                                       windows read at most 0.0066 rad on seeds 1 to 10. The specification gives no limit on the
+                                       wander, and the check bounds only its mean over the long windows.
+                                       ``make test-front-seeds`` runs seeds 1 to 10 outside CI, and CI runs seed 17. The hold
+                                       check across the burst, still on 200-word windows, read a scale change of up to 0.0073
+                                       against its limit of 0.01 on those seeds, so it keeps a narrow margin.
 none                                   The proof that the disabled pilot unit is an exact delay is bounded at 28 clocks from
                                        reset, which covers the first four words that leave after a reset, with symbols 0 and 63
                                        free and the others tied to zero. Later words and the other lanes rest on the concurrent

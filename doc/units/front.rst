@@ -353,12 +353,13 @@ Test                                Result
 Deskew, all loops off, lane skews   0 mismatches over 412 words, ``16 * code`` exact, rejected
 0, 108, 127 and 20 samples, 10 %    words entered as zeros, sideband delayed by exactly 10
 of words rejected with random codes clocks
-Loops on, X and Y at 30 and 35      Settled over 3,000 words. Residual DC below 0.6 % of rms,
-codes rms, DC offsets of 3 to 9     power within 0.7 % of target, quadrature skew below 0.008
-codes, Q gain 0.85 and 1.15, skew   rad, Q/I gain within 0.8 %, SNR of the affine fit 38.8 and
-8 and -5 degrees, lane skew         41.2 dB (8-bit codes). Loops at shifts DC 9, gain 7, I/Q 8
-Hold across 300 rejected words      Scale moved by 0.2 % and 0.5 %, DC by 0.4 % of rms, within
-with random codes                   the 1 % bound
+Loops on, X and Y at 30 and 35      Settled over 8,500 words, measured over 6,000 before and
+codes rms, DC offsets of 3 to 9     after the rejected burst. Residual DC below 0.4 % of rms,
+codes, Q gain 0.85 and 1.15, skew   power within 0.2 % of target, quadrature skew below 0.003
+8 and -5 degrees, lane skew         rad, Q/I gain within 0.2 %, SNR of the affine fit 37.5 to
+                                    39.1 dB (8-bit codes). Loops at shifts DC 9, gain 7, I/Q 8
+Hold across 300 rejected words      Scale moved by 0.18 % and 0.05 %, DC by 0.25 % of rms over
+with random codes                   200 words on each side, within the 1 % bound
 Farrow, bit exact                   0 mismatches against the model over 398 words, 12 delays
 Farrow SQNR, ideal delay            83.4 dB at 0, 45.1 at 0.25, 41.4 to 41.7 at 0.5 sample
 Farrow clamp                        Delays of 0.75, -1.0 and forced -0.63 sample clamp to 0.5,
@@ -373,6 +374,10 @@ Detector closed loop, 1024 points   Clock offset of 2.8 ppm, 12 blocks of upstre
 Detector closed loop, 256 points    48 blocks of delay: mean ``tau`` 0.0006, ``|phi|`` below
                                     0.036, word within 14 LSB of the need
 =================================== ============================================================
+
+The figures of the loops are those of the seed that ``make unit-front`` runs. ``make
+test-front-seeds`` runs the same part on seeds 1 to 10, outside CI, where the quadrature skew
+read at most 0.0066 rad and the hold's scale change at most 0.73 %.
 
 The closed loop starts from a phase of 0.3 sample with the word at mid-scale. While it acquires
 the offset the phase reaches 0.84 sample in the large build, where the Farrow clamps, before the
