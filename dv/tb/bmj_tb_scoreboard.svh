@@ -692,6 +692,11 @@ class bmj_tb_scoreboard;
   int                          pilot_mark_errors;
   int                          pilot_dump_fd;
 
+  // Edges at which both polarizations must show a mask on every valid word,
+  // after a COMMIT that left every pilot field as it was under a lock
+  longint                      pilot_hold           [$] [2];
+  int                          pilot_hold_words;
+
   // Pattern scenario, dump and lock checks
   bmj_tb_scenario              scenario;
   bmj_tb_lock_check            lock;
@@ -710,6 +715,7 @@ class bmj_tb_scoreboard;
     pilot_dump_fd        = 0;
     pilot_allowed        = 0;
     pilot_spacing_expect = 0;
+    pilot_hold_words     = 0;
     for (int p = 0; p < 2; p++) begin
       pilot_first_locked[p] = -1;
       pilot_run_words[p]    = 0;
@@ -731,6 +737,11 @@ class bmj_tb_scoreboard;
     foreach (pilot_quiet[i])
     if (sample >= pilot_quiet[i][0] && sample < pilot_quiet[i][1]) return pilot_quiet[i][1];
     return -1;
+  endfunction
+
+  function bit held(longint sample);
+    foreach (pilot_hold[i]) if (sample >= pilot_hold[i][0] && sample < pilot_hold[i][1]) return 1;
+    return 0;
   endfunction
 
   function void pilot_error(string message);
@@ -767,6 +778,16 @@ class bmj_tb_scoreboard;
     pilot_words_checked++;
     if (out_valid && pilot_dump_fd != 0)
       $fdisplay(pilot_dump_fd, "%h %h %h %h", mask[0], start[0], mask[1], start[1]);
+    if (out_valid && !in_reset && held(sample)) begin
+      pilot_hold_words++;
+      if (mask[0] == 0 || mask[1] == 0)
+        pilot_error($sformatf(
+                    "pilot masks 0x%h and 0x%h at %0d, both locked before a COMMIT of unchanged pilot settings",
+                    mask[0],
+                    mask[1],
+                    sample
+                    ));
+    end
     for (int p = 0; p < 2; p++) begin
       string name;
       int    spacing;

@@ -650,6 +650,20 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     super.new(env);
   endfunction
 
+  // Hooks for a test built on the scenario: the clocks from a channel's
+  // first stream to the stream that is scored, extra timed commands, and
+  // the commands of the test's own kinds
+  virtual function longint replay_delay(int c);
+    return 0;
+  endfunction
+
+  virtual function void add_test_events();
+  endfunction
+
+  virtual task run_test_event(timed_event_t item);
+    tb_error($sformatf("timed command of unknown kind %0d", item.kind));
+  endtask
+
   extern task finish_pilot();
   extern task poll_pilot_until(longint limit);
   extern task read_pilot_counters(int c);
@@ -704,8 +718,8 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     start   = edge_now() + 4;
     while ((start - env.resets.release_sample[0]) % cfg.block_clocks != 0) start++;
     for (int c = 0; c < cfg.num_channels; c++) begin
-      stream_start[c]         = start + stagger * c;
-      env.adc[c].start_sample = stream_start[c];
+      stream_start[c]         = start + stagger * c + replay_delay(c);
+      env.adc[c].start_sample = start + stagger * c;
       env.adc[c].start_scenario(scenario);
       if (c == 0 && scenario.get("adc_source") == 1) env.adc[c].check_against_adc_hex(4);
       env.scoreboard[c].scenario   = scenario;
@@ -761,6 +775,7 @@ class bmj_tb_test_scenario extends bmj_tb_test;
       for (int c = 0; c < NUM_CHANNELS_MAX; c++) next_pilot_poll[c] = 0;
     end
     add_window_snapshots();
+    add_test_events();
     if (cfg.slip_trace > 0) add_trace_snapshots(words);
     events.sort() with (item.at);
     if (scenario.has("lock_poll_words")) begin
@@ -893,10 +908,48 @@ class bmj_tb_test_scenario extends bmj_tb_test;
           committed = 1;
         if (!committed) add_event(stream_start[c] + m - 2, c, EVENT_COMMIT);
         if (next != ctrl) add_pilot_quiet(c, m, pilot_quiet_words(next));
+        else add_pilot_hold(c, m, i);
       end
       ctrl = next;
     end
     for (int c = 0; c < cfg.num_channels; c++) env.scoreboard[c].pilot_spacing_expect = spacing;
+  endfunction
+
+  // A COMMIT that leaves every pilot field as it was restarts nothing, so
+  // where the model holds both outputs locked across it, both masks must
+  // stay on every word from the two words before it to the next restart
+  function void add_pilot_hold(int c, int m, int change);
+    longint interval[2];
+    int     last;
+    last = scenario.get("clocks");
+    for (int i = change + 1; i < scenario.pilot_changes(); i++) begin
+      int next;
+      next = scenario.get($sformatf("pilot_change_%0d_clock", i));
+      if (scenario.pilot_ctrl(i) != scenario.pilot_ctrl(i - 1) && next < last) last = next;
+    end
+    for (int p = 0; p < 2; p++) begin
+      int lock_word;
+      lock_word = scenario.get_model($sformatf("pilot_lock_word_%0d", p));
+      if (lock_word < 0 || lock_word >= m - 2 || scenario.get_model(
+              $sformatf("pilot_losses_%0d", p)
+          ) != 0) begin
+        tb_error($sformatf(
+                 "unchanged pilot COMMIT at word %0d, but the model's output %0d is not locked across it",
+                 m,
+                 p
+                 ));
+        return;
+      end
+    end
+    interval[0] = stream_start[c] + m - 2 + cfg.latency;
+    interval[1] = stream_start[c] + last + cfg.latency;
+    env.scoreboard[c].pilot_hold.push_back(interval);
+    tb_info($sformatf(
+            "channel %0d: unchanged pilot COMMIT at word %0d, locked expected to word %0d",
+            c,
+            m,
+            last - 1
+            ));
   endfunction
 
   // Masks zero at the ports from the edge of word first to that of the first
@@ -997,6 +1050,10 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     bit [ 7:0] offset;
     if (item.at < edge_now() + 2) begin
       tb_error($sformatf("timed command for edge %0d comes too late", item.at));
+      return;
+    end
+    if (item.kind > EVENT_PILOT) begin
+      run_test_event(item);
       return;
     end
     offset = CH_CMD;
@@ -1159,6 +1216,16 @@ class bmj_tb_test_scenario extends bmj_tb_test;
     end
 
     if (pilot_on) finish_pilot();
+    for (int c = 0; c < cfg.num_channels; c++) begin
+      if (env.scoreboard[c].pilot_hold.size() == 0) continue;
+      tb_info($sformatf(
+              "channel %0d: %0d words checked locked after unchanged pilot COMMITs",
+              c,
+              env.scoreboard[c].pilot_hold_words
+              ));
+      if (env.scoreboard[c].pilot_hold_words == 0)
+        tb_error($sformatf("channel %0d: no word checked after an unchanged pilot COMMIT", c));
+    end
 
     // Gain of backpropagation over the plain channel, design against model
     if (plain_channel >= 0) begin
