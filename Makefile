@@ -181,7 +181,8 @@ $(LONG_TARGETS): long-%: test-top
 # and test-long-pilot all eleven.
 PILOT_CI_TESTS ?= ps_pilot_rot pilot_seq_change
 PILOT_TESTS    ?= pilot_no_pilots pilot_commit pilot_exchanged pilot_phase_noise \
-                  pilot_phase_step pilot_p64 ps_pilot_p16 ps_pilot_fo_p2 ps_pilot_fo_m2
+                  pilot_phase_step pilot_p64 ps_pilot_p16 ps_pilot_fo_p2 ps_pilot_fo_m2 \
+                  pilot_p64_m0 pilot_word_edges pilot_reset
 PILOT_TARGETS  := $(addprefix pilot-,$(PILOT_CI_TESTS) $(PILOT_TESTS))
 .PHONY: test-long-pilot $(PILOT_TARGETS)
 

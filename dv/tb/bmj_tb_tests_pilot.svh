@@ -181,12 +181,196 @@ class bmj_tb_test_pilot_regs extends bmj_tb_test;
   endtask
 endclass
 
+// ============================================================================
+// Channel reset under a lock
+// ============================================================================
+
+// Channel 1 runs the scenario to word CUT_WORD, locked, and is reset there
+// under traffic. Its scenario then runs again from word 0 and is scored
+// against the model like channel 0, so the new lock, the phase, the masks
+// and the events come from the model as for a first run.
+class bmj_tb_test_pilot_reset extends bmj_tb_test_scenario;
+  localparam int RESET_CHANNEL = 1;
+  localparam int CUT_WORD = 2700;
+  localparam int REPLAY_CLOCKS = 1500;
+  localparam int EVENT_RESET = 6;
+
+  longint first_start;
+  int     checks;
+
+  function new(bmj_tb_env env);
+    super.new(env);
+  endfunction
+
+  function void check(bit condition, string message);
+    checks++;
+    if (!condition) tb_error(message);
+  endfunction
+
+  virtual function longint replay_delay(int c);
+    return c == RESET_CHANNEL ? longint'(CUT_WORD + REPLAY_CLOCKS) : 0;
+  endfunction
+
+  // Pilot changes of the first run, its quiet masks, and the reset
+  virtual function void add_test_events();
+    int        c;
+    bit [31:0] ctrl;
+    c = RESET_CHANNEL;
+    if (cfg.num_channels <= c || cfg.block_clocks != 1) begin
+      tb_error("pilot_reset needs the small build");
+      return;
+    end
+    for (int p = 0; p < 2; p++) begin
+      int lock_word;
+      lock_word = scenario.get_model($sformatf("pilot_lock_word_%0d", p));
+      if (lock_word < 0 || lock_word + 64 > CUT_WORD || scenario.get_model(
+              $sformatf("pilot_losses_%0d", p)
+          ) != 0)
+        tb_error($sformatf("the model's output %0d is not locked by word %0d", p, CUT_WORD - 64));
+    end
+    first_start = stream_start[c] - replay_delay(c);
+    ctrl        = scenario.pilot_ctrl(-1);
+    add_first_quiet(0, pilot_quiet_words(ctrl));
+    for (int i = 0; i < scenario.pilot_changes(); i++) begin
+      int m;
+      m = scenario.get($sformatf("pilot_change_%0d_clock", i));
+      if (m >= CUT_WORD) break;
+      add_event(first_start + m - 48, c, EVENT_PILOT, i);
+      add_event(first_start + m - 2, c, EVENT_COMMIT);
+      if (scenario.pilot_ctrl(i) != ctrl)
+        add_first_quiet(m, pilot_quiet_words(scenario.pilot_ctrl(i)));
+      ctrl = scenario.pilot_ctrl(i);
+    end
+    add_event(first_start + CUT_WORD, c, EVENT_RESET);
+  endfunction
+
+  // Quiet masks of the first run, which end before the reset
+  function void add_first_quiet(int first, int words);
+    longint from;
+    longint cut;
+    longint interval[2];
+    from = first_start + first + cfg.latency;
+    cut  = first_start + CUT_WORD;
+    foreach (env.scoreboard[RESET_CHANNEL].pilot_quiet[i]) begin
+      if (env.scoreboard[RESET_CHANNEL].pilot_quiet[i][0] < cut &&
+          env.scoreboard[RESET_CHANNEL].pilot_quiet[i][1] > from)
+        env.scoreboard[RESET_CHANNEL].pilot_quiet[i][1] = from;
+    end
+    interval[0] = from;
+    interval[1] = words < 0 || from + longint'(words) > cut ? cut : from + longint'(words);
+    env.scoreboard[RESET_CHANNEL].pilot_quiet.push_back(interval);
+  endfunction
+
+  virtual task run_test_event(timed_event_t item);
+    if (item.kind != EVENT_RESET) begin
+      tb_error($sformatf("timed command of unknown kind %0d", item.kind));
+      return;
+    end
+    reset_under_lock(item.channel, item.at);
+  endtask
+
+  task reset_under_lock(int c, longint at);
+    bit     [31:0] value;
+    bit     [31:0] rdata;
+    bit            error;
+    longint        release_edge;
+
+    // Locked on both outputs, events and counters of the first run
+    command(c, CMD_SNAPSHOT);
+    env.apb.read(ch_addr(c, CH_PILOT_STATUS), value);
+    check(value[1:0] == 2'(PILOT_STATE_LOCKED) && value[17:16] == 2'(PILOT_STATE_LOCKED), $sformatf(
+          "channel %0d: PILOT_STATUS 0x%08h before the reset, both LOCKED expected", c, value));
+    env.apb.read(ch_addr(c, CH_LOCK_LOSSES), value);
+    check(value == 0, $sformatf("channel %0d: LOCK_LOSSES %0d before the reset", c, value));
+    env.apb.read(REG_IRQ2_STATUS, value);
+    check(value[8*c+PILOT_EVENT_LOCK] && !value[8*c+PILOT_EVENT_LOSS], $sformatf(
+          "channel %0d: IRQ2_STATUS 0x%08h before the reset, lock event alone expected", c, value));
+    while (edge_now() < at) env.clocks(1);
+
+    // Reset under traffic. The ADC model waits for the replay from the
+    // channel's scored stream start on.
+    env.port_vif.cb.ch_rst_n[c] <= 1'b0;
+    env.clocks(8);
+    env.adc[c].start_sample = stream_start[c];
+    env.adc[c].start_scenario(scenario);
+    env.clocks(rng.range(4, 20));
+    env.port_vif.cb.ch_rst_n[c] <= 1'b1;
+    release_edge = edge_now();
+    env.apb.access_at(release_edge + 4, 0, ch_addr(c, CH_PILOT_STATUS), 0, EXP_OK, rdata, error);
+    check(!error && rdata == 0, $sformatf(
+          "channel %0d: PILOT_STATUS 0x%08h (error %0d) in the first clock after the reset",
+          c,
+          rdata,
+          error
+          ));
+    env.clocks(1);
+    check(env.resets.release_sample[c] == release_edge + 4, $sformatf(
+          "channel %0d: released at %0d, the read completed at %0d",
+          c,
+          env.resets.release_sample[c],
+          release_edge + 4
+          ));
+
+    // The reset clears the counters and their snapshot, keeps the events
+    // and flags none of its own
+    env.apb.read(ch_addr(c, CH_PILOT_ERRORS), value);
+    check(value == 0, $sformatf("channel %0d: PILOT_ERRORS %0d after the reset", c, value));
+    env.apb.read(ch_addr(c, CH_LOCK_LOSSES), value);
+    check(value == 0, $sformatf("channel %0d: LOCK_LOSSES %0d after the reset", c, value));
+    env.apb.read(REG_IRQ2_STATUS, value);
+    check(value[8*c+PILOT_EVENT_LOCK] && !value[8*c+PILOT_EVENT_LOSS], $sformatf(
+          "channel %0d: IRQ2_STATUS 0x%08h after the reset, the lock event kept alone expected",
+          c,
+          value
+          ));
+
+    // Lock event cleared, so that the replay must flag its own lock
+    env.apb.write(REG_IRQ2_STATUS, 32'h1 << (8 * c + PILOT_EVENT_LOCK));
+    env.apb.read(REG_IRQ2_STATUS, value);
+    check(value[8*c+:3] == 0, $sformatf(
+          "channel %0d: IRQ2_STATUS 0x%08h after clearing the lock event", c, value));
+
+    // Pilot mode off until the conditions of use hold again, the settings
+    // of word 0, and a new coefficient bank
+    env.apb.write(ch_addr(c, CH_PILOT_CTRL), scenario.pilot_ctrl(-1));
+    command(c, CMD_COMMIT | CMD_APPLY);
+    wait_bank(c, clamp_disp(int'($signed(18'(scenario.get("reg_DISP"))))));
+
+    // The dumps that score.py reads hold the replay alone
+    env.scoreboard[c].close_dump();
+    env.scoreboard[c].open_dump(dump_paths[c]);
+    env.scoreboard[c].dump_lines = 0;
+    env.scoreboard[c].close_pilot_dump();
+    env.scoreboard[c].open_pilot_dump(pilot_dump_paths[c]);
+    check(edge_now() + 48 < stream_start[c], $sformatf(
+          "channel %0d: ready at edge %0d, the replay starts at %0d", c, edge_now(), stream_start[c]
+          ));
+    tb_info($sformatf(
+            "channel %0d: reset at word %0d of the first run, released at edge %0d, replay from edge %0d",
+            c,
+            CUT_WORD,
+            release_edge + 4,
+            stream_start[c]
+            ));
+  endtask
+
+  virtual task finish();
+    super.finish();
+    tb_info($sformatf("pilot reset test: %0d checks", checks));
+  endtask
+endclass
+
 function automatic bmj_tb_test create_pilot_test(string name, bmj_tb_env env);
-  bmj_tb_test_pilot_regs pilot_regs;
+  bmj_tb_test_pilot_regs  pilot_regs;
+  bmj_tb_test_pilot_reset pilot_reset;
   case (name)
     "pilot_regs": begin
       pilot_regs = new(env);
       return pilot_regs;
+    end
+    "pilot_reset": begin
+      pilot_reset = new(env);
+      return pilot_reset;
     end
     default: return null;
   endcase

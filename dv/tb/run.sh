@@ -98,6 +98,9 @@ tests=(
   "ps_pilot_p16     pilot scenario       55 ps_pilot_p16 -"
   "ps_pilot_fo_p2   pilot scenario       56 ps_pilot_fo_p2 -"
   "ps_pilot_fo_m2   pilot scenario       57 ps_pilot_fo_m2 -"
+  "pilot_p64_m0     pilot scenario       58 pilot_p64_m0 -"
+  "pilot_word_edges pilot scenario       59 pilot_word_edges -"
+  "pilot_reset      pilot pilot_reset    60 pilot_reset  -"
 )
 
 selected() {
