@@ -107,8 +107,9 @@ PLAN = {
         "exchanged_cp": ["x_exchanged", "y_exchanged"],
         "event_cp": ["lock", "loss"],
         "counter_cp": ["errors_zero", "errors_counted", "losses_zero", "losses_counted"],
-        "commit_cp": ["while_locked"],
-        "reset_cp": ["during_scan"],
+        "commit_cp": ["while_locked", "unchanged_while_locked"],
+        "reset_cp": ["during_scan", "while_locked"],
+        "lock_cp": ["both_same_word"],
     },
 }
 
@@ -141,8 +142,14 @@ SWEEP_BINS = {
 # Bins that only the pilot scenarios outside CI reach, left out unless --pilot
 PILOT_COMMIT_ONLY = ("only pilot_commit changes the pilot settings under a lock, and it runs "
                      "under make test-long-pilot outside CI")
+PILOT_UNCHANGED_ONLY = ("only pilot_word_edges commits unchanged pilot settings under a lock, "
+                        "and it runs under make test-long-pilot outside CI")
+PILOT_RESET_ONLY = ("only pilot_reset resets a channel under a lock, and it runs under "
+                    "make test-long-pilot outside CI")
 PILOT_BINS = {
     ("pilot_cg", "commit_cp", "while_locked"): PILOT_COMMIT_ONLY,
+    ("pilot_cg", "commit_cp", "unchanged_while_locked"): PILOT_UNCHANGED_ONLY,
+    ("pilot_cg", "reset_cp", "while_locked"): PILOT_RESET_ONLY,
 }
 
 

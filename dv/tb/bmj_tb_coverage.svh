@@ -33,7 +33,8 @@ typedef enum int {
   PILOT_POINT_EVENT,
   PILOT_POINT_COUNTER,
   PILOT_POINT_COMMIT,
-  PILOT_POINT_RESET
+  PILOT_POINT_RESET,
+  PILOT_POINT_LOCK
 } pilot_point_e;
 
 // Every point is an explicit bin. Enum coverpoints without bins get the
@@ -316,11 +317,17 @@ class bmj_tb_coverage;
     }
 
     commit_cp: coverpoint value iff (point == PILOT_POINT_COMMIT) {
-      bins while_locked = {1};
+      bins while_locked           = {1};
+      bins unchanged_while_locked = {2};
     }
 
     reset_cp: coverpoint value iff (point == PILOT_POINT_RESET) {
-      bins during_scan = {1};
+      bins during_scan  = {1};
+      bins while_locked = {2};
+    }
+
+    lock_cp: coverpoint value iff (point == PILOT_POINT_LOCK) {
+      bins both_same_word = {1};
     }
   endgroup
   // verilog_format: on

@@ -170,11 +170,14 @@ class bmj_tb_env;
       global_reset_noted = 0;
     end
 
-    // Channel resets during a scan
+    // Channel resets during a scan or under a lock
     for (int c = 0; c < cfg.num_channels; c++) begin
       if (resets.in_reset[c] && !was_in_reset[c] && !resets.global_in_reset) begin
-        coverage.pilot_cg.sample(PILOT_POINT_RESET, 0,
-                                 int'(pilot_search_read[c][0] || pilot_search_read[c][1]));
+        int kind;
+        kind = 0;
+        if (pilot_search_read[c][0] || pilot_search_read[c][1]) kind = 1;
+        if (pilot_locked[c][0] || pilot_locked[c][1]) kind = 2;
+        coverage.pilot_cg.sample(PILOT_POINT_RESET, 0, kind);
         pilot_locked[c]      = '{0, 0};
         pilot_search_read[c] = '{0, 0};
       end
@@ -210,6 +213,9 @@ class bmj_tb_env;
                                 port_vif.cb.fec_pilot_start_y[c], port_vif.cb.fec_pilot_start_x[c]
                                 });
       if (port_vif.cb.fec_frame_valid[c] && !resets.in_reset[c]) begin
+        if (!pilot_locked[c][0] && !pilot_locked[c][1] && port_vif.cb.fec_pilot_x[c] != 0 &&
+            port_vif.cb.fec_pilot_y[c] != 0)
+          coverage.pilot_cg.sample(PILOT_POINT_LOCK, 0, 1);
         pilot_locked[c][0] = port_vif.cb.fec_pilot_x[c] != 0;
         pilot_locked[c][1] = port_vif.cb.fec_pilot_y[c] != 0;
         for (int p = 0; p < 2; p++) if (pilot_locked[c][p]) pilot_search_read[c][p] = 0;
@@ -361,7 +367,8 @@ class bmj_tb_env;
     end
   endfunction
 
-  // A COMMIT that changes a pilot register restarts both polarizations
+  // A COMMIT that changes a pilot register restarts both polarizations, and
+  // one that changes none leaves a lock as it is
   function void observe_pilot_commit(int c);
     bit changed;
     changed = 0;
@@ -371,7 +378,11 @@ class bmj_tb_env;
       if (value != pilot_committed_regs[c][r]) changed = 1;
       pilot_committed_regs[c][r] = value;
     end
-    if (!changed) return;
+    if (!changed) begin
+      if (pilot_locked[c][0] || pilot_locked[c][1])
+        coverage.pilot_cg.sample(PILOT_POINT_COMMIT, 0, 2);
+      return;
+    end
     coverage.pilot_cg.sample(PILOT_POINT_COMMIT, 0, int'(pilot_locked[c][0] || pilot_locked[c][1]));
     pilot_search_read[c] = '{0, 0};
   endfunction
