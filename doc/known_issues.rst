@@ -267,7 +267,5 @@ none                                   The proof that the disabled pilot unit is
 none                                   The pilot scenarios compare the lock and loss events and the final ``PILOT_STATUS``
                                        with the model. ``PILOT_ERRORS`` and ``LOCK_LOSSES`` are read after every window
                                        snapshot but compared only with zero, where the model loses no lock or never locks,
-                                       because the model gives no count per window. ``P`` = 64 at ``M`` = 0, pilots placed
-                                       at the first and last symbol of a word with a frame start in mid-word, and a channel
-                                       reset while locked have no top-level scenario.
+                                       because the model gives no count per window.
 =====================================  ==========================================================================================

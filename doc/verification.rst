@@ -153,7 +153,12 @@ pilot keys also lists, for every restart of the settings at word ``B``, the word
 to the next restart where the restart turns pilot mode off, and the masks must be zero there. While a polarization
 stays locked at one position, exactly one start mark must come every ``P`` words at the same
 symbol, and the first within ``P`` words of the lock. score.py then checks the marks against the
-transmitter (section Pilot marks of the scenario format).
+transmitter (section Pilot marks of the scenario format). A COMMIT that leaves every pilot field as
+it was restarts nothing, so where a scenario makes one while the model holds both outputs locked
+from before it to the next restart, both masks must be nonzero on every valid word from the two
+words before its block to that restart or the end of the run, and at least one word must be
+checked. A restart would show as a word in SEARCH without a mask, so this also holds the phase
+source at the pilot phase, with no step to zero.
 
 At the end of a scenario with pilot keys the testbench reads ``IRQ2_STATUS``, whose lock event must
 be set where the model locks either output and whose loss event must be set exactly where the
@@ -679,6 +684,21 @@ ps_pilot_fo_p2,    small   56,   PS-16QAM at 3.2 bits and 18 dB, ``P`` = 32, +2 
 ps_pilot_fo_m2             57    with ``AVG_LOG2`` 10, uniform start, pilot mode enabled at word 5200;
                                  ``FOE_STEP`` after the window within ``Rs / (4 K)`` (83 MHz) of the
                                  offset, penalty and marks (group ``pilot``)
+pilot_p64_m0       small   58    QPSK at 16 dB, ``P`` = 64 at ``M`` = 0, where the quadrant test takes the
+                                 mean of the neighbouring pilot phases, pilot mode enabled at word 2000;
+                                 first lock, penalty, masks, starts and transmitted phase (group ``pilot``)
+pilot_word_edges   small   59    QPSK at 16 dB, ``P`` = 16, ``M`` = 2, the pilots of X on symbol 0 and those
+                                 of Y on symbol 63 of every word, their frames starting on symbols 32 and
+                                 31; lock, masks and starts of every locked word, and a COMMIT of unchanged
+                                 pilot settings at word 3000 under the lock, after which both masks must
+                                 stay on (group ``pilot``)
+pilot_reset        small   60    The ``pilot_reset`` test on a QPSK link at 16 dB with ``P`` = 16: channel 1
+                                 reset under traffic at word 2700 with both outputs locked,
+                                 ``PILOT_STATUS`` read in the first clock after the reset (zero), both
+                                 counters zero after it, the lock event kept and the loss event clear;
+                                 the lock event cleared, pilot mode off and the scenario run again from
+                                 word 0, scored and checked as channel 0 with a new lock event
+                                 (group ``pilot``)
 loops_reset        small   35    The model's ``loops_reset`` scenario, 32,768 words with every loop gain
                                  and step at its reset value, lock checks (group ``loops``)
 timing_drift,      small   12,   The model's ``timing_drift`` (+5 ppm) and ``timing_drift_neg`` (-8 ppm)
@@ -694,10 +714,27 @@ Any scenario folder of the model runs with ``+TEST=scenario +SCENARIO=folder``. 
 group runs under ``make test-long-pilot``, outside CI, each of its scenarios as a check named
 ``top-`` and the test. CI runs ``ps_pilot_rot`` and ``pilot_seq_change`` of it with the long
 scenarios. In the model, every one of them locks at the first-scan figure of the restart that
-enables pilot mode and passes the pilot check of ``score.py`` with its own marks. All eleven
+enables pilot mode and passes the pilot check of ``score.py`` with its own marks. All fourteen
 passed on the design, with penalties of 0.01 dB or less against the model, every locked word
 in the scoring windows on the transmitted quadrant, the first lock at the model's word and the
 pilot masks and start marks right in every locked word.
+
+The following table gives the figures of the three scenarios added last, each on both channels
+with the same result. The penalty is that of the scoring window against the model's SNR.
+
+====================  ===================  ============  =================================================
+Scenario              Penalty              First lock    Further results
+====================  ===================  ============  =================================================
+``pilot_p64_m0``      0.00 dB (15.66 dB    word 6,207    4,207 words after enabling, the first-scan figure;
+                      against 15.66 dB)                  X at position 45 and Y at position 4 as the model
+``pilot_word_edges``  0.01 dB (15.36 dB    word 2,319    X at position 0 and Y at position 15 as the model;
+                      against 15.37 dB)                  602 words of each channel checked with both masks
+                                                         after the unchanged COMMIT
+``pilot_reset``       0.00 dB (15.35 dB    word 2,319    Channel 1 reset at word 2,700 of its first run and
+                      against 15.36 dB)                  locked again at the model's word of the run from
+                                                         word 0; 10 checks of the reset passed, the lock event
+                                                         set again and no loss event
+====================  ===================  ============  =================================================
 
 Backpropagation unit test
 =========================
@@ -948,10 +985,15 @@ Group               Coverpoint                Bins
                                               as a count (4 bins)
 \                   ``commit_cp``             A COMMIT that changes a pilot register while the last valid word at
                                               the soft-symbol ports carries a pilot mask, so that a polarization
-                                              is locked
+                                              is locked, and a COMMIT that changes none in the same state
+                                              (2 bins)
 \                   ``reset_cp``              A channel reset after a read of SEARCH in ``PILOT_STATUS``, with no
                                               COMMIT of new pilot settings and no lock of that polarization at the
-                                              ports between the read and the reset
+                                              ports between the read and the reset, and a channel reset while the
+                                              last valid word at the ports carries a pilot mask (2 bins)
+\                   ``lock_cp``               A valid word at the ports that carries masks of both polarizations
+                                              after a valid word that carries neither, so that both lock in the
+                                              same word
 ==================  ========================  ===================================================================
 
 The following combinations are not bins, or are bins that the small build does not enforce, for
@@ -973,6 +1015,10 @@ Event 7 and the sweep bins other than the       A sweep to its result takes abou
 refused start (without ``--sweeps``)            so only the sweep tests outside CI reach them
 COMMIT of new pilot settings under a lock       Only ``pilot_commit`` changes the pilot settings under a lock,
 (without ``--pilot``)                           and it runs under ``make test-long-pilot`` outside CI
+COMMIT of unchanged pilot settings under a      Only ``pilot_word_edges`` makes one, and it runs under
+lock (without ``--pilot``)                      ``make test-long-pilot`` outside CI
+Channel reset under a lock (without             Only ``pilot_reset`` resets a locked channel, and it runs under
+``--pilot``)                                    ``make test-long-pilot`` outside CI
 ==============================================  ============================================================
 
 Enforcement
@@ -1012,22 +1058,24 @@ Group              Enforced  Hit       Left out
 ``dbp_word_cg``    4         4         0
 ``dbp_limit_cg``   20        20        0
 ``sweep_cg``       1         1         4
-``pilot_cg``       17        17        1
+``pilot_cg``       18        18        3
 ``port_chk``       2         2         0
 =================  ========  ========  ===========
 
 Over the file of ``pilot_regs`` alone the pilot group hits seven bins (OFF and SEARCH of both
-polarizations, both counters read as zero and the reset during a scan) and fails on the other ten.
-The reset during a scan comes from ``pilot_regs`` only, VERIFY, LOCKED and the lock event from
-``ps_pilot_rot`` and ``pilot_seq_change``, and the loss event, both counters read as a count and
-both outputs read exchanged from ``pilot_seq_change`` only, whose transmitter exchanges its
-sequences. VERIFY was read 13 times for each polarization, in the polls every 8 words. The COMMIT
-of new pilot settings under a lock is left out in CI. ``make tb-cover-pilot``
-(``cover_points.py --build small --pilot``) enforces it, and over the same 32 files and those of
-``pilot_commit`` and ``pilot_exchanged``, run in the same way, it hit all 18 bins of the pilot
-group, the COMMIT under a lock twice in ``pilot_commit``.
-Over the 32 files alone it fails on that bin. The other seven scenarios of
-``make test-long-pilot`` did not run for this table.
+polarizations, both counters read as zero and the reset during a scan) and fails on the other
+eleven. The reset during a scan comes from ``pilot_regs`` only, VERIFY, LOCKED, the lock event and
+both polarizations locking in the same word from ``ps_pilot_rot`` and ``pilot_seq_change``, and
+the loss event, both counters read as a count and both outputs read exchanged from
+``pilot_seq_change`` only, whose transmitter exchanges its sequences. VERIFY was read 13 times for
+each polarization, in the polls every 8 words. Three bins are left out in CI: a COMMIT of new
+pilot settings under a lock, a COMMIT of unchanged pilot settings under a lock and a channel reset
+under a lock. ``make tb-cover-pilot`` (``cover_points.py --build small --pilot``) enforces them,
+and over the same 32 files and those of the other twelve scenarios of ``make test-long-pilot``,
+44 files in all, run in the same way on the same binary, it hit all 21 bins of the pilot group:
+the COMMIT of new settings twice in ``pilot_commit``, the COMMIT of unchanged settings twice in
+``pilot_word_edges`` (once per channel) and the reset under a lock once in ``pilot_reset``. Over
+the 32 files alone it fails on those three bins.
 
 The ``dbp`` test alone hits every bin of the three backpropagation groups, and so do the other
 files without it. ``DBP_SATS`` read as a count and the backpropagation event seen in

@@ -87,7 +87,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make test-est-level`, `make test-front-level` | The estimator and the timing detector at input levels below nominal (outside CI) |
 | `make test-mimo-reduced` | The equalizer at one and two gradient symbols (outside CI) |
 | `make test-pilot-long` | The pilot unit at every shift and at dwells of 2 and 8 pilot frames (outside CI) |
-| `make test-long-pilot` | The eleven top-level pilot scenarios of the verification plan (outside CI) |
+| `make test-long-pilot` | The fourteen top-level pilot scenarios of the verification plan (outside CI) |
 | `make unit-pilot-scan` | The pilot scan against the reference model, with its dwell results read inside the design (outside CI) |
 | `make test-model`, `make model-step-check`, `make model-scenarios` | The model's self-tests, the step-halving check of the fiber link and the backpropagation scenarios with the model's SNRs and gains (outside CI) |
 | `make synth` | Full-size synthesis and timing of every unit, part and glue row (outside CI) |
