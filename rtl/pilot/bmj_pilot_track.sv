@@ -24,6 +24,7 @@ module bmj_pilot_track
 
   localparam int SUM_W = WINDOW_W;
   localparam int COUNT_W = WINDOW_COUNT_W;
+  localparam int LANE_SLOTS = 8;  // values of the 3-bit lane count
 
   typedef struct packed {
     logic signed [PILOT_PRODUCT_W-1:0] re;
@@ -176,6 +177,30 @@ module bmj_pilot_track
     end
   end
 
+  // New entries, newest first, stacked on the lines. The stack starts with
+  // LANE_SLOTS entries, so the read at d + LANE_SLOTS - lanes stays inside it
+  // for every value of the 3-bit lane count.
+  sum_entry_t   sum_stack  [  SUM_LINE_LEN + LANE_SLOTS];
+  pilot_entry_t pilot_stack[PILOT_LINE_LEN + LANE_SLOTS];
+
+  always_comb begin
+    for (int k = 0; k < LANE_SLOTS; k++) begin
+      if (LANE_SLOTS - 1 - k < PILOT_LANES) begin
+        sum_stack[k]   = sum_new[(LANE_SLOTS-1-k)%PILOT_LANES];
+        pilot_stack[k] = pilot_new[(LANE_SLOTS-1-k)%PILOT_LANES];
+      end else begin
+        sum_stack[k]   = '0;
+        pilot_stack[k] = '0;
+      end
+    end
+    for (int d = 0; d < SUM_LINE_LEN; d++) begin
+      sum_stack[LANE_SLOTS+d] = sum_line_s3[d];
+    end
+    for (int d = 0; d < PILOT_LINE_LEN; d++) begin
+      pilot_stack[LANE_SLOTS+d] = pilot_line_s3[d];
+    end
+  end
+
   // Newest pilot at index 0, so pilot g - d sits at index d
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,18 +208,10 @@ module bmj_pilot_track
       pilot_line_s3 <= '{default: '0};
     end else begin
       for (int d = 0; d < SUM_LINE_LEN; d++) begin
-        if (d < lanes) begin
-          sum_line_s3[d] <= sum_new[int'(lanes)-1-d];
-        end else begin
-          sum_line_s3[d] <= sum_line_s3[d-int'(lanes)];
-        end
+        sum_line_s3[d] <= sum_stack[d+LANE_SLOTS-int'(lanes)];
       end
       for (int d = 0; d < PILOT_LINE_LEN; d++) begin
-        if (d < lanes) begin
-          pilot_line_s3[d] <= pilot_new[int'(lanes)-1-d];
-        end else begin
-          pilot_line_s3[d] <= pilot_line_s3[d-int'(lanes)];
-        end
+        pilot_line_s3[d] <= pilot_stack[d+LANE_SLOTS-int'(lanes)];
       end
     end
   end
@@ -247,55 +264,207 @@ module bmj_pilot_track
   // --------------------------------------------------------------------------
   // Stages 4 to 10: window phases
   // --------------------------------------------------------------------------
+  // Angles are turns times 2**20, rounded to the phase at the end
+  localparam int CORDIC_ITERATIONS = 11;
+  localparam int CORDIC_STAGES = CORDIC_LATENCY - 1;
+  localparam int CORDIC_GUARD_W = 2;
+  localparam int CORDIC_XY_W = WINDOW_W + CORDIC_GUARD_W + 2;
+  localparam int CORDIC_Z_W = PHASE_W + 4;
+  localparam int TABLE_SHIFT = ATAN_FRAC - CORDIC_Z_W;
+  localparam int ANGLE_SHIFT = CORDIC_Z_W - PHASE_W;
+  localparam logic [CORDIC_Z_W-1:0] HALF_TURN = CORDIC_Z_W'(1) << (CORDIC_Z_W - 1);
+  localparam logic [CORDIC_Z_W-1:0] ROUND_HALF = CORDIC_Z_W'(1) << (ANGLE_SHIFT - 1);
+
+  if (2 * CORDIC_STAGES != CORDIC_ITERATIONS + 1) begin : g_bad_stages
+    $error("bmj_pilot_track: the last CORDIC stage must hold exactly one micro-rotation");
+  end
+
+  // Arctangent step rounded to the angle's fraction
+  function automatic logic [CORDIC_Z_W-1:0] atan_step(input int iteration);
+    logic [ATAN_FRAC:0] entry;
+    entry = (ATAN_FRAC + 1)'(ATAN_TURNS[iteration]) + (ATAN_FRAC + 1)'(1 << (TABLE_SHIFT - 1));
+    return CORDIC_Z_W'(entry >> TABLE_SHIFT);
+  endfunction
+
   theta_t cordic_theta_s10   [PILOT_LANES];
   logic   cordic_occupied_s10[PILOT_LANES];
 
+  // Register r of a lane, at stage r + 4, holds the results of
+  // micro-rotation 2r - 1 for both directions, the direction taken and the
+  // direction of micro-rotation 2r. The next stage picks one result, so the
+  // sign of the first micro-rotation's result never waits in front of the
+  // second one's carry chain.
   for (genvar i = 0; i < PILOT_LANES; i++) begin : g_cordic
-    bmj_cordic_vec #(
-        .IN_W               (WINDOW_W),
-        .ANGLE_W            (PHASE_W),
-        .ITERATIONS         (11),
-        .GUARD_W            (2),
-        .ANGLE_GUARD_W      (4),
-        .ROTATIONS_PER_STAGE(2)
-    ) u_cordic (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (occupied_s3[i]),
-        .in_re    (window_s3[i].re),
-        .in_im    (window_s3[i].im),
-        .out_valid(cordic_occupied_s10[i]),
-        .out_angle(cordic_theta_s10[i])
-    );
+    logic signed [CORDIC_XY_W-1:0] re_wide;
+    logic signed [CORDIC_XY_W-1:0] im_wide;
+    logic signed [CORDIC_XY_W-1:0] x_half_q;
+    logic signed [CORDIC_XY_W-1:0] y_half_q;
+    logic        [ CORDIC_Z_W-1:0] z_half_q;
+    logic signed [CORDIC_XY_W-1:0] x_up_q     [1:CORDIC_STAGES-2];
+    logic signed [CORDIC_XY_W-1:0] x_down_q   [1:CORDIC_STAGES-2];
+    logic signed [CORDIC_XY_W-1:0] y_up_q     [1:CORDIC_STAGES-2];
+    logic signed [CORDIC_XY_W-1:0] y_down_q   [1:CORDIC_STAGES-2];
+    logic        [ CORDIC_Z_W-1:0] z_q        [1:CORDIC_STAGES-1];
+    logic                          odd_up_q   [1:CORDIC_STAGES-1];
+    logic                          even_up_q  [1:CORDIC_STAGES-1];
+    logic signed [CORDIC_XY_W-1:0] x_in       [  CORDIC_STAGES-1];
+    logic signed [CORDIC_XY_W-1:0] y_in       [  CORDIC_STAGES-1];
+    logic        [ CORDIC_Z_W-1:0] z_in       [    CORDIC_STAGES];
+    logic                          even_up    [    CORDIC_STAGES];
+    logic        [ CORDIC_Z_W-1:0] z_last;
+    theta_t                        angle_q;
+    logic        [CORDIC_STAGES:0] occupied_q;
+
+    // Half-turn stage, register at stage 4
+    assign re_wide = CORDIC_XY_W'(window_s3[i].re) <<< CORDIC_GUARD_W;
+    assign im_wide = CORDIC_XY_W'(window_s3[i].im) <<< CORDIC_GUARD_W;
+
+    always_ff @(posedge clk) begin
+      if (re_wide < 0) begin
+        x_half_q <= -re_wide;
+        y_half_q <= -im_wide;
+        z_half_q <= HALF_TURN + ROUND_HALF;
+      end else begin
+        x_half_q <= re_wide;
+        y_half_q <= im_wide;
+        z_half_q <= ROUND_HALF;
+      end
+    end
+
+    // Picked inputs of each stage
+    always_comb begin
+      x_in[0]    = x_half_q;
+      y_in[0]    = y_half_q;
+      z_in[0]    = z_half_q;
+      even_up[0] = (y_half_q >= 0);
+      for (int r = 1; r < CORDIC_STAGES; r++) begin
+        z_in[r]    = odd_up_q[r] ? z_q[r] + atan_step(2 * r - 1) : z_q[r] - atan_step(2 * r - 1);
+        even_up[r] = even_up_q[r];
+      end
+      for (int r = 1; r < CORDIC_STAGES - 1; r++) begin
+        x_in[r] = odd_up_q[r] ? x_up_q[r] : x_down_q[r];
+        y_in[r] = odd_up_q[r] ? y_up_q[r] : y_down_q[r];
+      end
+    end
+
+    // Micro-rotations 2k and 2k + 1, register k + 1 at stage k + 5
+    for (genvar k = 0; k < CORDIC_STAGES - 1; k++) begin : g_pair
+      localparam int FIRST = 2 * k;
+      localparam int SECOND = 2 * k + 1;
+
+      logic signed [CORDIC_XY_W-1:0] x_first;
+      logic signed [CORDIC_XY_W-1:0] y_first;
+      logic        [ CORDIC_Z_W-1:0] z_first;
+      logic signed [CORDIC_XY_W-1:0] y_up;
+      logic signed [CORDIC_XY_W-1:0] y_down;
+
+      always_comb begin
+        if (even_up[k]) begin
+          x_first = x_in[k] + (y_in[k] >>> FIRST);
+          y_first = y_in[k] - (x_in[k] >>> FIRST);
+          z_first = z_in[k] + atan_step(FIRST);
+        end else begin
+          x_first = x_in[k] - (y_in[k] >>> FIRST);
+          y_first = y_in[k] + (x_in[k] >>> FIRST);
+          z_first = z_in[k] - atan_step(FIRST);
+        end
+        y_up   = y_first - (x_first >>> SECOND);
+        y_down = y_first + (x_first >>> SECOND);
+      end
+
+      always_ff @(posedge clk) begin
+        z_q[k+1]       <= z_first;
+        odd_up_q[k+1]  <= (y_first >= 0);
+        even_up_q[k+1] <= (y_first >= 0) ? (y_up >= 0) : (y_down >= 0);
+      end
+
+      // Only the directions are needed after the last pair
+      if (k < CORDIC_STAGES - 2) begin : g_xy
+        always_ff @(posedge clk) begin
+          x_up_q[k+1]   <= x_first + (y_first >>> SECOND);
+          x_down_q[k+1] <= x_first - (y_first >>> SECOND);
+          y_up_q[k+1]   <= y_up;
+          y_down_q[k+1] <= y_down;
+        end
+      end
+    end
+
+    // Last micro-rotation, angle only, register at stage 10
+    always_comb begin
+      if (even_up[CORDIC_STAGES-1]) begin
+        z_last = z_in[CORDIC_STAGES-1] + atan_step(CORDIC_ITERATIONS - 1);
+      end else begin
+        z_last = z_in[CORDIC_STAGES-1] - atan_step(CORDIC_ITERATIONS - 1);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      angle_q <= PHASE_W'(z_last >> ANGLE_SHIFT);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        occupied_q <= '0;
+      end else begin
+        occupied_q <= {occupied_q[CORDIC_STAGES-1:0], occupied_s3[i]};
+      end
+    end
+
+    assign cordic_occupied_s10[i] = occupied_q[CORDIC_STAGES];
+    assign cordic_theta_s10[i]    = angle_q;
   end
 
   // --------------------------------------------------------------------------
   // Stages 5 to 8: quadrant test, M of 1 or more
   // --------------------------------------------------------------------------
-  sum_t                             error_s5    [PILOT_LANES];
-  product_t                         z_s5        [PILOT_LANES];
-  logic                             takes_s5    [PILOT_LANES];
-  logic signed [QUAD_PRODUCT_W-1:0] prod_rr_s6  [PILOT_LANES];
-  logic signed [QUAD_PRODUCT_W-1:0] prod_ii_s6  [PILOT_LANES];
-  logic signed [QUAD_PRODUCT_W-1:0] prod_ir_s6  [PILOT_LANES];
-  logic signed [QUAD_PRODUCT_W-1:0] prod_ri_s6  [PILOT_LANES];
-  logic                             takes_s6    [PILOT_LANES];
-  logic signed [    QUAD_SUM_W-1:0] vr_s7       [PILOT_LANES];
-  logic signed [    QUAD_SUM_W-1:0] vi_s7       [PILOT_LANES];
-  logic                             takes_s7    [PILOT_LANES];
-  logic                             quad_fail_s8[PILOT_LANES];
+  // Each product is formed from the two halves of the error, and the halves
+  // are added into vr and vi a stage later, to keep the 40-bit carry out of
+  // the multiply stage.
+  localparam int ERROR_LOW_W = SUM_W / 2;
+  localparam int HIGH_PRODUCT_W = PILOT_PRODUCT_W + SUM_W - ERROR_LOW_W;
+  localparam int LOW_PRODUCT_W = PILOT_PRODUCT_W + ERROR_LOW_W + 1;
+
+  typedef struct packed {
+    logic signed [HIGH_PRODUCT_W-1:0] high;
+    logic signed [LOW_PRODUCT_W-1:0]  low;
+  } split_product_t;
+
+  function automatic split_product_t split_product(logic signed [PILOT_PRODUCT_W-1:0] factor,
+                                                   logic signed [SUM_W-1:0] error);
+    split_product_t product;
+    product.high = factor * $signed(error[SUM_W-1:ERROR_LOW_W]);
+    product.low  = factor * $signed({1'b0, error[ERROR_LOW_W-1:0]});
+    return product;
+  endfunction
+
+  function automatic logic signed [QUAD_SUM_W-1:0] whole_product(split_product_t product);
+    return (QUAD_SUM_W'(product.high) <<< ERROR_LOW_W) + QUAD_SUM_W'(product.low);
+  endfunction
+
+  sum_t                            error_s5    [PILOT_LANES];
+  product_t                        z_s5        [PILOT_LANES];
+  logic                            takes_s5    [PILOT_LANES];
+  split_product_t                  part_rr_s6  [PILOT_LANES];
+  split_product_t                  part_ii_s6  [PILOT_LANES];
+  split_product_t                  part_ir_s6  [PILOT_LANES];
+  split_product_t                  part_ri_s6  [PILOT_LANES];
+  logic                            takes_s6    [PILOT_LANES];
+  logic signed    [QUAD_SUM_W-1:0] vr_s7       [PILOT_LANES];
+  logic signed    [QUAD_SUM_W-1:0] vi_s7       [PILOT_LANES];
+  logic                            takes_s7    [PILOT_LANES];
+  logic                            quad_fail_s8[PILOT_LANES];
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < PILOT_LANES; i++) begin
       error_s5[i].re <= window_s4[i].re - SUM_W'(z_s4[i].re);
       error_s5[i].im <= window_s4[i].im - SUM_W'(z_s4[i].im);
       z_s5[i]        <= z_s4[i];
-      prod_rr_s6[i]  <= z_s5[i].re * error_s5[i].re;
-      prod_ii_s6[i]  <= z_s5[i].im * error_s5[i].im;
-      prod_ir_s6[i]  <= z_s5[i].im * error_s5[i].re;
-      prod_ri_s6[i]  <= z_s5[i].re * error_s5[i].im;
-      vr_s7[i]       <= QUAD_SUM_W'(prod_rr_s6[i]) + QUAD_SUM_W'(prod_ii_s6[i]);
-      vi_s7[i]       <= QUAD_SUM_W'(prod_ir_s6[i]) - QUAD_SUM_W'(prod_ri_s6[i]);
+      part_rr_s6[i]  <= split_product(z_s5[i].re, error_s5[i].re);
+      part_ii_s6[i]  <= split_product(z_s5[i].im, error_s5[i].im);
+      part_ir_s6[i]  <= split_product(z_s5[i].im, error_s5[i].re);
+      part_ri_s6[i]  <= split_product(z_s5[i].re, error_s5[i].im);
+      vr_s7[i]       <= whole_product(part_rr_s6[i]) + whole_product(part_ii_s6[i]);
+      vi_s7[i]       <= whole_product(part_ir_s6[i]) - whole_product(part_ri_s6[i]);
     end
   end
 
@@ -363,9 +532,10 @@ module bmj_pilot_track
   // --------------------------------------------------------------------------
   // An empty window takes the phase of the previous tracked pilot, and the
   // first tracked pilot of a candidate takes zero.
-  center_entry_t center_line_s11[CENTER_LINE_LEN];
-  center_entry_t center_new     [    PILOT_LANES];
-  center_entry_t center_next    [CENTER_LINE_LEN];
+  center_entry_t center_line_s11[             CENTER_LINE_LEN];
+  center_entry_t center_new     [                 PILOT_LANES];
+  center_entry_t center_stack   [CENTER_LINE_LEN + LANE_SLOTS];
+  center_entry_t center_next    [             CENTER_LINE_LEN];
 
   always_comb begin
     theta_t previous_theta;
@@ -388,11 +558,17 @@ module bmj_pilot_track
         previous_tracked = center_new[i].tracked;
       end
     end
+    for (int k = 0; k < LANE_SLOTS; k++) begin
+      center_stack[k] = '0;
+    end
+    for (int d = 0; d < CENTER_LINE_LEN; d++) begin
+      center_stack[LANE_SLOTS+d] = center_line_s11[d];
+    end
     for (int d = 0; d < CENTER_LINE_LEN; d++) begin
       if (d < lanes) begin
-        center_next[d] = center_new[d];
+        center_next[d] = (d < PILOT_LANES) ? center_new[d%PILOT_LANES] : '0;
       end else begin
-        center_next[d] = center_line_s11[d-int'(lanes)];
+        center_next[d] = center_stack[d+LANE_SLOTS-int'(lanes)];
       end
     end
   end
