@@ -2,10 +2,10 @@ rtl/pkg/bmj_pkg.sv
 rtl/pilot/bmj_pilot_pkg.sv
 rtl/common/bmj_delay.sv
 rtl/common/bmj_delay_ctl.sv
-rtl/common/bmj_cordic_vec.sv
 rtl/cd/bmj_sincos_rom.sv
 rtl/pilot/bmj_pilot_scan_tree.sv
 rtl/pilot/bmj_pilot_scan.sv
+rtl/pilot/bmj_pilot_cordic.sv
 rtl/pilot/bmj_pilot_track.sv
 rtl/pilot/bmj_pilot_ctrl.sv
 rtl/pilot/bmj_pilot_phase.sv

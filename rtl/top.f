@@ -56,6 +56,7 @@ rtl/foe/bmj_foe_est.sv
 rtl/foe/bmj_foe.sv
 rtl/pilot/bmj_pilot_scan_tree.sv
 rtl/pilot/bmj_pilot_scan.sv
+rtl/pilot/bmj_pilot_cordic.sv
 rtl/pilot/bmj_pilot_track.sv
 rtl/pilot/bmj_pilot_ctrl.sv
 rtl/pilot/bmj_pilot_phase.sv

@@ -264,154 +264,26 @@ module bmj_pilot_track
   // --------------------------------------------------------------------------
   // Stages 4 to 10: window phases
   // --------------------------------------------------------------------------
-  // Angles are turns times 2**20, rounded to the phase at the end
   localparam int CORDIC_ITERATIONS = 11;
-  localparam int CORDIC_STAGES = CORDIC_LATENCY - 1;
-  localparam int CORDIC_GUARD_W = 2;
-  localparam int CORDIC_XY_W = WINDOW_W + CORDIC_GUARD_W + 2;
-  localparam int CORDIC_Z_W = PHASE_W + 4;
-  localparam int TABLE_SHIFT = ATAN_FRAC - CORDIC_Z_W;
-  localparam int ANGLE_SHIFT = CORDIC_Z_W - PHASE_W;
-  localparam logic [CORDIC_Z_W-1:0] HALF_TURN = CORDIC_Z_W'(1) << (CORDIC_Z_W - 1);
-  localparam logic [CORDIC_Z_W-1:0] ROUND_HALF = CORDIC_Z_W'(1) << (ANGLE_SHIFT - 1);
-
-  if (2 * CORDIC_STAGES != CORDIC_ITERATIONS + 1) begin : g_bad_stages
-    $error("bmj_pilot_track: the last CORDIC stage must hold exactly one micro-rotation");
-  end
-
-  // Arctangent step rounded to the angle's fraction
-  function automatic logic [CORDIC_Z_W-1:0] atan_step(input int iteration);
-    logic [ATAN_FRAC:0] entry;
-    entry = (ATAN_FRAC + 1)'(ATAN_TURNS[iteration]) + (ATAN_FRAC + 1)'(1 << (TABLE_SHIFT - 1));
-    return CORDIC_Z_W'(entry >> TABLE_SHIFT);
-  endfunction
 
   theta_t cordic_theta_s10   [PILOT_LANES];
   logic   cordic_occupied_s10[PILOT_LANES];
 
-  // Register r of a lane, at stage r + 4, holds the results of
-  // micro-rotation 2r - 1 for both directions, the direction taken and the
-  // direction of micro-rotation 2r. The next stage picks one result, so the
-  // sign of the first micro-rotation's result never waits in front of the
-  // second one's carry chain.
   for (genvar i = 0; i < PILOT_LANES; i++) begin : g_cordic
-    logic signed [CORDIC_XY_W-1:0] re_wide;
-    logic signed [CORDIC_XY_W-1:0] im_wide;
-    logic signed [CORDIC_XY_W-1:0] x_half_q;
-    logic signed [CORDIC_XY_W-1:0] y_half_q;
-    logic        [ CORDIC_Z_W-1:0] z_half_q;
-    logic signed [CORDIC_XY_W-1:0] x_up_q     [1:CORDIC_STAGES-2];
-    logic signed [CORDIC_XY_W-1:0] x_down_q   [1:CORDIC_STAGES-2];
-    logic signed [CORDIC_XY_W-1:0] y_up_q     [1:CORDIC_STAGES-2];
-    logic signed [CORDIC_XY_W-1:0] y_down_q   [1:CORDIC_STAGES-2];
-    logic        [ CORDIC_Z_W-1:0] z_q        [1:CORDIC_STAGES-1];
-    logic                          odd_up_q   [1:CORDIC_STAGES-1];
-    logic                          even_up_q  [1:CORDIC_STAGES-1];
-    logic signed [CORDIC_XY_W-1:0] x_in       [  CORDIC_STAGES-1];
-    logic signed [CORDIC_XY_W-1:0] y_in       [  CORDIC_STAGES-1];
-    logic        [ CORDIC_Z_W-1:0] z_in       [    CORDIC_STAGES];
-    logic                          even_up    [    CORDIC_STAGES];
-    logic        [ CORDIC_Z_W-1:0] z_last;
-    theta_t                        angle_q;
-    logic        [CORDIC_STAGES:0] occupied_q;
-
-    // Half-turn stage, register at stage 4
-    assign re_wide = CORDIC_XY_W'(window_s3[i].re) <<< CORDIC_GUARD_W;
-    assign im_wide = CORDIC_XY_W'(window_s3[i].im) <<< CORDIC_GUARD_W;
-
-    always_ff @(posedge clk) begin
-      if (re_wide < 0) begin
-        x_half_q <= -re_wide;
-        y_half_q <= -im_wide;
-        z_half_q <= HALF_TURN + ROUND_HALF;
-      end else begin
-        x_half_q <= re_wide;
-        y_half_q <= im_wide;
-        z_half_q <= ROUND_HALF;
-      end
-    end
-
-    // Picked inputs of each stage
-    always_comb begin
-      x_in[0]    = x_half_q;
-      y_in[0]    = y_half_q;
-      z_in[0]    = z_half_q;
-      even_up[0] = (y_half_q >= 0);
-      for (int r = 1; r < CORDIC_STAGES; r++) begin
-        z_in[r]    = odd_up_q[r] ? z_q[r] + atan_step(2 * r - 1) : z_q[r] - atan_step(2 * r - 1);
-        even_up[r] = even_up_q[r];
-      end
-      for (int r = 1; r < CORDIC_STAGES - 1; r++) begin
-        x_in[r] = odd_up_q[r] ? x_up_q[r] : x_down_q[r];
-        y_in[r] = odd_up_q[r] ? y_up_q[r] : y_down_q[r];
-      end
-    end
-
-    // Micro-rotations 2k and 2k + 1, register k + 1 at stage k + 5
-    for (genvar k = 0; k < CORDIC_STAGES - 1; k++) begin : g_pair
-      localparam int FIRST = 2 * k;
-      localparam int SECOND = 2 * k + 1;
-
-      logic signed [CORDIC_XY_W-1:0] x_first;
-      logic signed [CORDIC_XY_W-1:0] y_first;
-      logic        [ CORDIC_Z_W-1:0] z_first;
-      logic signed [CORDIC_XY_W-1:0] y_up;
-      logic signed [CORDIC_XY_W-1:0] y_down;
-
-      always_comb begin
-        if (even_up[k]) begin
-          x_first = x_in[k] + (y_in[k] >>> FIRST);
-          y_first = y_in[k] - (x_in[k] >>> FIRST);
-          z_first = z_in[k] + atan_step(FIRST);
-        end else begin
-          x_first = x_in[k] - (y_in[k] >>> FIRST);
-          y_first = y_in[k] + (x_in[k] >>> FIRST);
-          z_first = z_in[k] - atan_step(FIRST);
-        end
-        y_up   = y_first - (x_first >>> SECOND);
-        y_down = y_first + (x_first >>> SECOND);
-      end
-
-      always_ff @(posedge clk) begin
-        z_q[k+1]       <= z_first;
-        odd_up_q[k+1]  <= (y_first >= 0);
-        even_up_q[k+1] <= (y_first >= 0) ? (y_up >= 0) : (y_down >= 0);
-      end
-
-      // Only the directions are needed after the last pair
-      if (k < CORDIC_STAGES - 2) begin : g_xy
-        always_ff @(posedge clk) begin
-          x_up_q[k+1]   <= x_first + (y_first >>> SECOND);
-          x_down_q[k+1] <= x_first - (y_first >>> SECOND);
-          y_up_q[k+1]   <= y_up;
-          y_down_q[k+1] <= y_down;
-        end
-      end
-    end
-
-    // Last micro-rotation, angle only, register at stage 10
-    always_comb begin
-      if (even_up[CORDIC_STAGES-1]) begin
-        z_last = z_in[CORDIC_STAGES-1] + atan_step(CORDIC_ITERATIONS - 1);
-      end else begin
-        z_last = z_in[CORDIC_STAGES-1] - atan_step(CORDIC_ITERATIONS - 1);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      angle_q <= PHASE_W'(z_last >> ANGLE_SHIFT);
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        occupied_q <= '0;
-      end else begin
-        occupied_q <= {occupied_q[CORDIC_STAGES-1:0], occupied_s3[i]};
-      end
-    end
-
-    assign cordic_occupied_s10[i] = occupied_q[CORDIC_STAGES];
-    assign cordic_theta_s10[i]    = angle_q;
+    bmj_pilot_cordic #(
+        .IN_W      (SUM_W),
+        .ANGLE_W   (PHASE_W),
+        .ITERATIONS(CORDIC_ITERATIONS),
+        .LATENCY   (CORDIC_LATENCY)
+    ) u_cordic (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (occupied_s3[i]),
+        .in_re    (window_s3[i].re),
+        .in_im    (window_s3[i].im),
+        .out_valid(cordic_occupied_s10[i]),
+        .out_angle(cordic_theta_s10[i])
+    );
   end
 
   // --------------------------------------------------------------------------
