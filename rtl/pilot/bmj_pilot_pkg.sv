@@ -35,7 +35,6 @@ package bmj_pilot_pkg;
   localparam int PILOT_PRODUCT_W = 18;
   localparam int WINDOW_W = 22;
   localparam int WINDOW_COUNT_W = 4;
-  localparam int QUAD_PRODUCT_W = 40;
   localparam int QUAD_SUM_W = 41;
   localparam int INTERP_W = 22;
   localparam int FRAME_ERRORS_W = 7;
