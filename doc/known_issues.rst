@@ -245,10 +245,6 @@ none                                   The equalizer's blind start is specified 
                                        the floating-point model, so a shaped link starts on uniform symbols (MIMO equalizer,
                                        section Start on shaped 16QAM). On that start the model reached only 14.7 to 14.8 dB over
                                        words 4,000 to 5,990 at Es/N0 = 18 dB, and the cause is not known.
-none                                   ``bmj_pilot_track`` has three array reads whose index the synthesis cannot bound, where
-                                       simulation would give an unknown value and a netlist any value. The indices stay in range
-                                       in every run, the tracking's layout was proved equal to its RTL and the unit's netlist
-                                       passes its testbench, but the reads are not padded as the interpolation's now are.
 none                                   The ADC interface test's quadrature-skew check after the rejected burst sits near its
                                        limit. With the sideband's new field drawn from the random stream, the stimulus changed
                                        and the check read 0.0104 against its limit of 0.01 on an unchanged design. The field is
