@@ -12,6 +12,10 @@
 # LEF views in STA_LEFS, the fast corner runs the hold repair of layout on the
 # netlist before it reports, and writes the padded netlist for the slow
 # corner.
+#
+# The reset has no buffer tree before placement, so recovery and removal are
+# left out of the data checks that decide the row, and are reported on their
+# own at the end of the summary. Layout times them in full.
 
 set corner $::env(STA_CORNER)
 set out    $::env(STA_OUT)
@@ -34,6 +38,7 @@ if {$repair} {
 read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
+set sta_recovery_removal_checks_enabled 0
 
 # ----------------------------------------------------------------------------
 # Hold repair
@@ -90,3 +95,29 @@ report_checks -path_delay $check -group_path_count 40 -endpoint_path_count 1 \
   -format end > $out/sta_${corner}_ends.txt
 report_checks -path_delay $check -group_path_count 3 -fields {fanout} \
   -digits 1 > $out/sta_${corner}_paths.txt
+
+# ----------------------------------------------------------------------------
+# Recovery and removal
+# ----------------------------------------------------------------------------
+# Recovery at the slow corner, removal at the fast one, from any start. A
+# unit without asynchronous pins writes none.
+set sta_recovery_removal_checks_enabled 1
+set async_pins [all_registers -async_pins]
+set async_worst none
+if {[llength $async_pins]} {
+  foreach path_end [find_timing_paths -path_delay $check -to $async_pins \
+                      -group_path_count 1 -endpoint_path_count 1] {
+    set slack [get_property $path_end slack]
+    if {$async_worst eq "none" || $slack < $async_worst} {
+      set async_worst $slack
+    }
+  }
+  report_checks -path_delay $check -to $async_pins -group_path_count 3 -fields {fanout} \
+    -digits 1 > $out/sta_${corner}_async.txt
+}
+if {$async_worst ne "none"} {
+  set async_worst [format %.1f $async_worst]
+}
+set summary [open $out/sta_${corner}.txt a]
+puts $summary "async_${check}_ps $async_worst"
+close $summary
