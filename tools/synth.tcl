@@ -2,13 +2,14 @@
 # synth.tcl
 # gatesyn script for one unit at the slow corner
 # ============================================================================
-# Words: top=T list=F.f out=DIR sdc=C.sdc lib=L.. lef=L.. param=N=V..
+# Words: top=T list=F.f out=DIR sdc=C.sdc.. lib=L.. lef=L.. param=N=V..
 #        box=MODULE.. [stages=1] [threads=N]
 
 # ----------------------------------------------------------------------------
 # Arguments
 # ----------------------------------------------------------------------------
 set libs   {}
+set sdcs   {}
 set lefs   {}
 set params {}
 set boxes  {}
@@ -20,7 +21,7 @@ foreach word $argv {
     top    { set top $value }
     list   { set file_list $value }
     out    { set out $value }
-    sdc    { set sdc $value }
+    sdc    { lappend sdcs $value }
     lib    { lappend libs $value }
     lef    { lappend lefs $value }
     param  { lappend params $value }
@@ -86,7 +87,9 @@ read_rtl {*}$rtl_options {*}$sources
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-read_sdc $sdc
+foreach sdc $sdcs {
+  read_sdc $sdc
+}
 if {$stages} {
   synthesize -stages $out/stages
 } else {

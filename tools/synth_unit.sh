@@ -6,9 +6,11 @@
 # Usage: tools/synth_unit.sh UNIT BUILD_DIR
 # A word box=MODULE among the parameters keeps that module a black box.
 # Needs WC_LIBS, BC_LIBS and LEFS in the environment (tools/synth.mk).
-# Exits 1 if a tool fails or any slack is negative. synth_result.txt gives
-# the digest of the inputs (unit_digest.sh) and the status: pass, fail, or
-# stale where an input changed during the run.
+# Exits 1 if a tool fails or any slack of the data pins is negative.
+# Recovery and removal at the asynchronous pins are given in the summary but
+# do not decide, because the reset has no buffer tree before layout.
+# synth_result.txt gives the digest of the inputs (unit_digest.sh) and the
+# status: pass, fail, or stale where an input changed during the run.
 set -euo pipefail
 unit=$1
 out=$2/$unit
@@ -38,7 +40,7 @@ trap 'finish $?' EXIT
 # ----------------------------------------------------------------------------
 # Synthesis at the slow corner
 # ----------------------------------------------------------------------------
-words=(top="$top" list="$list" out="$out" sdc=syn/constraints.sdc)
+words=(top="$top" list="$list" out="$out" sdc=syn/constraints.sdc sdc=syn/synth_reset.sdc)
 for lib in $WC_LIBS; do words+=(lib="$lib"); done
 for lef in $LEFS; do words+=(lef="$lef"); done
 for param in ${params:-}; do
@@ -125,15 +127,18 @@ out_setup=$(port_slack register_output_max_ps "$out/sta_slow.txt")
 thru_setup=$(port_slack input_output_max_ps "$out/sta_slow.txt")
 in_hold=$(port_slack input_register_min_ps "$out/sta_fast.txt")
 out_hold=$(port_slack register_output_min_ps "$out/sta_fast.txt")
+recovery=$(port_slack async_max_ps "$out/sta_slow.txt")
+removal=$(port_slack async_min_ps "$out/sta_fast.txt")
 
-printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s %8s %7s\n' \
+printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s %8s %7s %8s %8s\n' \
   "$unit" "$top" "$cells" "$registers" "$area" "${est_slack:-?}" "${gs_setup:-?}" \
   "${setup:-?}" "${hold:-?}" "$synth_secs" "$sta_secs" "$rss_mb" "${in_setup:-?}" \
   "${out_setup:-?}" "${thru_setup:-?}" "${in_hold:-?}" "${out_hold:-?}" "${hold_before:-?}" \
-  "${hold_buffers:-?}" | tee "$out/summary.txt"
+  "${hold_buffers:-?}" "${recovery:-?}" "${removal:-?}" | tee "$out/summary.txt"
 echo "$estimate" >>"$out/summary.txt"
 
-# A slack that could not be read fails, as does a negative one
+# A data slack that could not be read fails, as does a negative one.
+# Recovery and removal are left to layout.
 awk -v e="${est_slack:-x}" -v s="${setup:-x}" -v h="${hold:-x}" 'BEGIN {
   number = "^-?[0-9.]+$"
   ok = (e ~ number || e == "none") && (h ~ number) && (s ~ number)

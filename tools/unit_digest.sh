@@ -34,7 +34,7 @@ list_files() {
   done <"$1"
 }
 
-scripts=(tools/synth_unit.sh tools/synth.tcl syn/sta.tcl syn/constraints.sdc)
+scripts=(tools/synth_unit.sh tools/synth.tcl syn/sta.tcl syn/constraints.sdc syn/synth_reset.sdc)
 case $step in
   synth) ;;
   pnr)
