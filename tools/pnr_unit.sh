@@ -13,7 +13,8 @@
 # the parent's own cells with the box pins as ports (glue_ports.py), and
 # eqcheck proves the routed glue, joined again to the boxes, against the RTL.
 # pnr_result.txt gives the digest of the inputs (unit_digest.sh) and the
-# status: pass, fail, or stale where an input changed during the run. Only
+# status: pass, fail, or stale where an input changed during the run. A run
+# ended by a signal fails. Only
 # the routed netlist, the reports and the logs are kept, unless PNR_KEEP=1.
 set -euo pipefail
 unit=$1
@@ -27,7 +28,8 @@ digest=$(tools/unit_digest.sh pnr "$unit")
 
 finish() {
   local status=$1 state=pass
-  [ "$status" = 0 ] || state=fail
+  trap - EXIT
+  [ "$status" = 0 ] && [ -z "$signal" ] || state=fail
   if [ "$(tools/unit_digest.sh pnr "$unit" || true)" != "$digest" ]; then
     echo "pnr_unit.sh: an input of $unit changed during the run" >&2
     state=stale
@@ -42,7 +44,11 @@ finish() {
   fi
   [ "$state" = pass ] || exit 1
 }
+signal=
 trap 'finish $?' EXIT
+trap 'signal=HUP; exit 129' HUP
+trap 'signal=INT; exit 130' INT
+trap 'signal=TERM; exit 143' TERM
 
 # ----------------------------------------------------------------------------
 # Synthesis with stages for the equivalence check

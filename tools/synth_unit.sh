@@ -10,7 +10,8 @@
 # Recovery and removal at the asynchronous pins are given in the summary but
 # do not decide, because the reset has no buffer tree before layout.
 # synth_result.txt gives the digest of the inputs (unit_digest.sh) and the
-# status: pass, fail, or stale where an input changed during the run.
+# status: pass, fail, or stale where an input changed during the run. A run
+# ended by a signal fails.
 set -euo pipefail
 unit=$1
 out=$2/$unit
@@ -27,7 +28,8 @@ mkdir -p "$out"
 
 finish() {
   local status=$1 state=pass
-  [ "$status" = 0 ] || state=fail
+  trap - EXIT
+  [ "$status" = 0 ] && [ -z "$signal" ] || state=fail
   if [ "$(tools/unit_digest.sh synth "$unit" || true)" != "$digest" ]; then
     echo "synth_unit.sh: an input of $unit changed during the run" >&2
     state=stale
@@ -35,7 +37,11 @@ finish() {
   printf 'digest %s\nstatus %s\n' "$digest" "$state" >"$out/synth_result.txt"
   [ "$state" = pass ] || exit 1
 }
+signal=
 trap 'finish $?' EXIT
+trap 'signal=HUP; exit 129' HUP
+trap 'signal=INT; exit 130' INT
+trap 'signal=TERM; exit 143' TERM
 
 # ----------------------------------------------------------------------------
 # Synthesis at the slow corner
