@@ -14,13 +14,14 @@
 # eqcheck proves the routed glue, joined again to the boxes, against the RTL.
 # pnr_result.txt gives the digest of the inputs (unit_digest.sh) and the
 # status: pass, fail, or stale where an input changed during the run. A run
-# ended by a signal fails. Only
+# ended by a signal fails. BUILD_DIR may be relative or absolute. Only
 # the routed netlist, the reports and the logs are kept, unless PNR_KEEP=1.
 set -euo pipefail
 unit=$1
 build=$2
-out=$build/$unit
 root=$PWD
+[[ $build == /* ]] || build=$root/$build
+out=$build/$unit
 export TMPDIR=/tmp
 
 read -r _ top list params < <(awk -v u="$unit" '$1 == u' syn/units.txt)
@@ -68,7 +69,7 @@ fi
 # Reference for the equivalence check
 # ----------------------------------------------------------------------------
 # eqcheck wants its inputs one folder below the folder it runs in.
-eq=$root/$out/eq
+eq=$out/eq
 rm -rf "$eq"
 mkdir -p "$eq/in"
 ref_words=(--top "$top" --ignore-assertions -o "$eq/in/ref.v" --findings "$eq/in/ref.findings")
@@ -88,7 +89,7 @@ gatesyn ref "${ref_words[@]}" $(grep -v '^\s*$' "$list") 2>"$eq/ref.log"
 # The netlist and constraints stand in for the flow's own synthesis, which
 # make must then leave alone (-o). The flow's make gets none of the caller's
 # make variables.
-work=$root/$out/flow
+work=$out/flow
 results=$work/results/asap7/$top/base
 reports=$work/reports/asap7/$top/base
 rm -rf "$work"
@@ -105,14 +106,14 @@ cp syn/constraints.sdc "$results/1_2_yosys.sdc"
 start=$(date +%s)
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  DESIGN_NAME="$top" VERILOG_FILES="$root/$layout_netlist" \
+  DESIGN_NAME="$top" VERILOG_FILES="$layout_netlist" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${PNR_CORES:-4}" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   finish >"$out/flow.log" 2>&1
 pnr_secs=$(( $(date +%s) - start ))
 
 # Wiring, design rules and both corners on the extracted parasitics
-RESULTS=$results OUT=$root/$out laypnr -exit tools/signoff.tcl >"$out/signoff.log" 2>&1
+RESULTS=$results OUT=$out laypnr -exit tools/signoff.tcl >"$out/signoff.log" 2>&1
 
 # ----------------------------------------------------------------------------
 # Equivalence of the routed netlist
