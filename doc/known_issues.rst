@@ -197,9 +197,6 @@ none                                   The synthesis estimate of ``dbp`` leaves 
 none                                   ``adc_if_s16`` passes its layout, but its synthesis estimate misses the clock by 36 ps on
                                        the polarization loop's product paths, while the netlist's timing gives 181.8 ps of slack
                                        and the routed design 183.0 ps. The large-build ``adc_if`` row meets the estimate.
-none                                   ``make pnr`` fails at its signoff step when ``BUILD`` is an absolute path, because
-                                       ``pnr_unit.sh`` joins the repository root and the unit's folder for the signoff output.
-                                       A relative ``BUILD``, the default, works.
 none                                   The digests that let ``make synth`` and ``make pnr`` reuse a result cover the sources, the
                                        unit's row, the scripts, the constraints and the unit's layout settings, but not the tool
                                        versions or thread counts, so a tool upgrade does not mark results stale.
@@ -224,13 +221,16 @@ none                                   Pilot-aided carrier recovery is built, wi
                                        runs are not complete, so release 1.2 is not marked and the version register reads 1.1.
                                        ``make synth`` fails on the row ``pilot``, the whole unit in one piece (1,282,213 cells):
                                        its synthesis estimate misses by 6 ps on a tracking CORDIC path, where two
-                                       micro-rotations share a stage, and the recovery check of its reset net fails by 5,720 ps,
+                                       micro-rotations share a stage, and the recovery check of its reset net failed by 5,720 ps,
                                        because synthesis drives 6,629 reset and set pins through two inverters that layout would
-                                       replace by a tree. The unit's rows in parts (scan, tracking, phase, rotation, controller
-                                       and the rest with those as boxes) pass, the closest the tracking at an estimate of 1 ps and
-                                       the scan at 3 ps. ``make pnr`` lays out the tracking, phase, rotation and controller
-                                       rows; the scan (202,802 cells) and the rest (200,642 cells, most of it the two-word data
-                                       delay) have no reduced size yet, so they are not laid out.
+                                       replace by a tree. A synthesis row is now decided on its data pins alone, with recovery
+                                       and removal reported and left to layout, and the row has not run again since. The unit's
+                                       rows in parts (scan, tracking, phase, rotation, controller and the rest with those as
+                                       boxes) pass, the closest the tracking at an estimate of 1 ps and the scan at 3 ps. ``make
+                                       pnr`` lays out the tracking, phase, rotation and controller rows. The scan (202,802 cells)
+                                       has no size parameter, because its candidate lanes and correlators follow package
+                                       constants, and the rest (200,642 cells, most of it the two-word data delay) has no
+                                       reduced size yet, so neither is laid out.
 none                                   The targets outside CI that ran on the release 1.1 tree have not run again on the tree
                                        with the pilot unit, which changed the latency, the equalizer's gradient symbols and
                                        update delay, the frequency-offset unit, the phase search and the FEC framer:
