@@ -40,10 +40,11 @@ export CORE_UTILIZATION = 25
 endif
 
 # The overlap-save framer and discard have 24,648 ports, a capture
-# controller of the estimator 12,305 and the rest of the estimator some
-# 10,000 box pins, more than the default pin layers hold around a die of
-# their size. Their pins take two layers each way, one track apart.
-ifneq ($(filter bmj_os_framer bmj_os_discard bmj_est_capture bmj_est,$(DESIGN_NAME)),)
+# controller of the estimator 12,305, the rest of the estimator some 10,000
+# box pins and the rest of the pilot unit 15,408, more than the default pin
+# layers hold around a die of their size. Their pins take two layers each
+# way, one track apart.
+ifneq ($(filter bmj_os_framer bmj_os_discard bmj_est_capture bmj_est bmj_pilot,$(DESIGN_NAME)),)
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
