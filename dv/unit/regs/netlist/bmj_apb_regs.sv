@@ -39,7 +39,7 @@ module bmj_apb_regs #(
     input  bmj_pkg::ch_stat_t [NUM_CHANNELS-1:0]                      ch_stat
 );
 
-  localparam int NUM_COUNTERS = 8;
+  localparam int NUM_COUNTERS = 10;
   localparam int CNT_W = 32;
 
   // ----------------------------------------------------------------------------
