@@ -358,7 +358,7 @@ run_regs() {
     fi
     gls_synthesize "$dir" bmj_apb_regs rtl/regs.f bmj_apb_regs_gates "${params[@]}"
     found=$(regs_preload_map "$dir")
-    [ "$found" = "  // $(( channels * 8 )) counters, $(( channels * 8 * 32 )) bits" ] ||
+    [ "$found" = "  // $(( channels * 10 )) counters, $(( channels * 10 * 32 )) bits" ] ||
       fail "count flops of $build: $found"
     python3 dv/unit/regs/check_header.py --svh "$dir/bmj_cde_regs.svh" >"$dir/header.log" 2>&1 ||
       { cat "$dir/header.log"; fail "register header check failed"; }
