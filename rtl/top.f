@@ -60,6 +60,7 @@ rtl/pilot/bmj_pilot_track.sv
 rtl/pilot/bmj_pilot_ctrl.sv
 rtl/pilot/bmj_pilot_phase.sv
 rtl/pilot/bmj_pilot_rotate.sv
+rtl/pilot/bmj_pilot_data_delay.sv
 rtl/pilot/bmj_pilot.sv
 rtl/bps/bmj_bps_dist.sv
 rtl/bps/bmj_bps_window_phase.sv

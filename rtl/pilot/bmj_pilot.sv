@@ -207,11 +207,12 @@ module bmj_pilot
   cpx_t   [SYMS-1:0] y_s17;
   theta_t [SYMS-1:0] phase_s17;
 
-  bmj_delay #(
+  bmj_pilot_data_delay #(
       .WIDTH (SYMS * (4 * SAMPLE_W + PHASE_W)),
       .STAGES(DATA_STAGES)
   ) u_data_delay (
       .clk     (clk),
+      .rst_n   (rst_n),
       .in_data ({x_s1, y_s1, phase_s1}),
       .out_data({x_s17, y_s17, phase_s17})
   );
