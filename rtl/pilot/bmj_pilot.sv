@@ -241,26 +241,101 @@ module bmj_pilot
   end
 
   // --------------------------------------------------------------------------
-  // Sideband and description
+  // Sideband
   // --------------------------------------------------------------------------
+  // Only the marks that later units read as control are reset. The other
+  // fields of the words that leave in the first LAT_PILOT clocks after a
+  // reset are undefined, as their symbols are.
+  side_t side_fields;
+  logic  side_valid;
+  logic  side_first;
+
   bmj_delay_ctl #(
+      .WIDTH (2),
+      .STAGES(LAT_PILOT)
+  ) u_side_mark_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data ({in_side.valid, in_side.first}),
+      .out_data({side_valid, side_first})
+  );
+
+  bmj_delay #(
       .WIDTH ($bits(side_t)),
       .STAGES(LAT_PILOT)
   ) u_side_delay (
       .clk     (clk),
-      .rst_n   (rst_n),
       .in_data (in_side),
-      .out_data(out_side)
+      .out_data(side_fields)
+  );
+
+  always_comb begin
+    out_side       = side_fields;
+    out_side.valid = side_valid;
+    out_side.first = side_first;
+  end
+
+  // --------------------------------------------------------------------------
+  // Description
+  // --------------------------------------------------------------------------
+  // The state and the change and loss flags are reset. The other fields run
+  // without reset and are cleared until the line has filled after a reset,
+  // because the description of every word must be zero until then.
+  typedef struct packed {
+    pilot_state_e state;
+    logic         change;
+    logic         loss;
+  } info_marks_t;
+
+  info_marks_t [POLS-1:0] info_marks_s16;
+  info_marks_t [POLS-1:0] info_marks;
+  pilot_info_t [POLS-1:0] info_fields;
+  logic                   info_filled;
+
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      info_marks_s16[p].state  = info_s16[p].state;
+      info_marks_s16[p].change = info_s16[p].change;
+      info_marks_s16[p].loss   = info_s16[p].loss;
+    end
+  end
+
+  bmj_delay_ctl #(
+      .WIDTH (POLS * $bits(info_marks_t)),
+      .STAGES(INFO_STAGES)
+  ) u_info_mark_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (info_marks_s16),
+      .out_data(info_marks)
   );
 
   bmj_delay_ctl #(
+      .WIDTH (1),
+      .STAGES(INFO_STAGES)
+  ) u_info_fill (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (1'b1),
+      .out_data(info_filled)
+  );
+
+  bmj_delay #(
       .WIDTH (POLS * $bits(pilot_info_t)),
       .STAGES(INFO_STAGES)
   ) u_info_delay (
       .clk     (clk),
-      .rst_n   (rst_n),
       .in_data (info_s16),
-      .out_data(out_info)
+      .out_data(info_fields)
   );
+
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      out_info[p]        = info_filled ? info_fields[p] : '0;
+      out_info[p].state  = info_marks[p].state;
+      out_info[p].change = info_marks[p].change;
+      out_info[p].loss   = info_marks[p].loss;
+    end
+  end
 
 endmodule
