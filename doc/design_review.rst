@@ -271,3 +271,47 @@ mid-word, the scan time of ``D * P^2`` words, correlators of adders only, the re
 and the larger gradient delay, the stability of decision-directed updates at the longer delay,
 the phase convention and the sum of three phases, exchanged outputs with separate positions, and
 pilot counters that advance on invalid words.
+
+Pilot code review
+=================
+
+The pilot unit, its wiring into the channel and the known issues were reviewed once the unit had
+passed its tests at unit and top level. The following table lists the findings. The checks are
+named as in the table above.
+
+=====  ==============================================================  ========  ====================================================  ==============================================
+ID     Failing case                                                    Severity  Fix                                                   Covered by
+=====  ==============================================================  ========  ====================================================  ==============================================
+C14    Synthesis of the whole pilot unit missed its estimate by 6 ps   Medium    The tracking has a CORDIC of its own, which           ``make synth`` (``pilot``, ``pilot_track``);
+       on a tracking CORDIC stage that holds two micro-rotations, and            registers both results of a stage's second micro-     ``make gls-units`` (``pilot``); ``unit-pilot``
+       the row failed its recovery check by 5,720 ps on 6,629 reset              rotation and decides the next direction a stage
+       pins that synthesis drives through two inverters.                         earlier. A synthesis row is decided on its data
+                                                                                 pins, with recovery and removal reported beside,
+                                                                                 and layout keeps both checks. The sideband delay
+                                                                                 resets only valid and first, and the description
+                                                                                 delay only the state and the change and loss flags.
+C15    The data and phase delay shifted 18 words of 5,120 bits, some   Medium    The delay is a circular buffer in 80 register files   ``unit-pilot``; ``make synth`` (``pilot_rest``);
+       92,000 flip-flops per channel, on every clock.                            behind the RAM wrapper, one row written a clock and   ``formal`` (pilot_delay); ``make pnr``
+                                                                                 read through a register, with the same latency.       (``pilot_rest_glue``)
+C16    Five array reads of the tracking's running sums, pilots and     Low       The lines read from stacks padded with one entry for  ``make synth`` (``pilot_track``, no read past an
+       window phases could pass an array end, where simulation gives             every value of the lane count.                        array end); ``unit-pilot``
+       an unknown value and a netlist any value.
+C17    A change of phase source inside a gap of invalid words let the  Medium    A change flag seen on an invalid word is kept until   ``unit-carrier`` (``pilot_change_gap``, a
+       first valid word after the gap count slips, because its first             the next valid word, which then counts no slip.       change before, inside and after gaps of one
+       jump is taken from the last valid estimate before the gap.                                                                      and three words); the bound checker's slip rule
+C18    The pilot scenarios at ``P`` = 64 and ``M`` = 0, with pilots    Low       Three scenarios and three cover bins were added.      ``top-pilot_p64_m0``, ``top-pilot_word_edges``
+       at the first and last symbol of a word, and across a channel                                                                    (an unchanged COMMIT under a lock),
+       reset under a lock did not run, and no test checked that a                                                                      ``top-pilot_reset``; ``make tb-cover-pilot``
+       COMMIT of unchanged settings leaves a lock alone.
+C19    Mutant M42 of the pilot scan survived, so the mutant check      Low       M42 is proved equivalent with eqy at a sequence of    ``mutants``
+       failed.                                                                   four symbols, with a control that must be refuted.
+C20    The ADC test's quadrature-skew check read 0.0104 against its    Low       The I/Q correction wanders by about 0.008 rad RMS     ``unit-front``; ``make test-front-seeds`` (ten
+       0.01 limit on another random draw.                                        over some 256 words, so the levels are measured over  seeds, outside CI)
+                                                                                 6,000 words, with the limit unchanged.
+C21    The pilot document claimed that the step test acts alone at     Low       The document is corrected, the testbench prints       ``unit-pilot``
+       ``M`` of 1 or more, the pilot testbench printed negative                  signed values and the run keeps the whole report.
+       components as unsigned, and its run kept 12 report lines.
+C22    Two pilot checkers shared a port header, the two FEC framer     Low       One checker, one port include and one recipe.         ``unit-pilot``, ``unit-carrier``, ``lint``
+       testbenches repeated their ports, and two make recipes
+       differed only in a name.
+=====  ==============================================================  ========  ====================================================  ==============================================
