@@ -12,6 +12,7 @@ rtl/chk/bmj_foe_chk.sv
 rtl/chk/bmj_mimo_chk.sv
 rtl/chk/bmj_mimo_grad_delay_chk.sv
 rtl/chk/bmj_pilot_chk.sv
+rtl/chk/bmj_pilot_data_delay_chk.sv
 rtl/chk/bmj_os_discard_chk.sv
 rtl/chk/bmj_os_framer_chk.sv
 rtl/chk/bmj_ted_chk.sv

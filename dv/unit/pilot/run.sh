@@ -37,7 +37,7 @@ scenarios=$(python3 "$here/pilot_test.py" list --set "$set_name")
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
-checkers=(rtl/chk/bmj_pilot_chk.sv rtl/chk/bmj_pilot_scan_chk.sv)
+checkers=(rtl/chk/bmj_pilot_chk.sv rtl/chk/bmj_pilot_data_delay_chk.sv rtl/chk/bmj_pilot_scan_chk.sv)
 verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
   -f rtl/pilot.f "${checkers[@]}" "$here/tb_pilot.sv" --top-module tb_pilot "${cov_opts[@]}" \
   --Mdir "$build/obj" -o tb_pilot > "$build/build.log" 2>&1 || {
