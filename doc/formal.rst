@@ -7,10 +7,11 @@ Bermejo-CDE formal verification
 Design
 ======
 
-Five SymbiYosys harnesses prove, at small sizes, the properties that simulation misses most
+Six SymbiYosys harnesses prove, at small sizes, the properties that simulation misses most
 easily: that a coefficient bank swaps only at a block boundary, that no sample is dropped or
-duplicated across a swap, that an estimator grant arrives within its bound, and that the disabled
-backpropagation and pilot units are exact delays of their inputs. Each harness sits in its own folder under
+duplicated across a swap, that an estimator grant arrives within its bound, that the disabled
+backpropagation and pilot units are exact delays of their inputs, and that the register-file
+delay inside the pilot unit is an exact delay. Each harness sits in its own folder under
 ``dv/formal`` with one ``.sby`` file, whose task list names every task of the harness.
 ``dv/formal/run.sh BUILD_DIR`` runs the harnesses one after another. It runs all tasks of a
 harness in one SymbiYosys call, because the tasks share one status database, with at most
@@ -23,8 +24,8 @@ stopped, and its unfinished tasks fail. ``make formal`` calls it.
 The Yosys front end reads SystemVerilog through its built-in slang reader. Its proofs take
 immediate assertions only, so the harnesses state their properties as immediate assertions on
 registered observers. Every property is checked in every clock out of reset after the first
-clock, which the harnesses spend in reset. Section 6 lists the concurrent SVA in the bound
-checkers of ``rtl/chk`` that carry the same properties in every simulation.
+clock, which the harnesses spend in reset. Section Concurrent assertions lists the concurrent SVA
+in the bound checkers of ``rtl/chk`` that carry the same properties in every simulation.
 
 Every proof task but one is unbounded. The pilot harness is a bounded model check, which passes
 when no assertion fails in any run of its depth in clocks from reset and says nothing of later
@@ -43,33 +44,39 @@ Proofs
 The following table lists every task that ``make formal`` runs, with the engine and depth of its
 ``.sby`` file.
 
-==========  ==========  ==========================================  ===========  =========================================
-Harness     Task        Property                                    Size         Kind
-==========  ==========  ==========================================  ===========  =========================================
-cd          prove       Swap only at a block boundary, bank         256 points   Unbounded (PDR, ``abc pdr``)
-                        ownership
-cd          cover       A swap is reached                           256 points   Cover, depth 40 (``smtbmc``)
-cd_swap     prove256    No word dropped, repeated, reordered or     256 points   Unbounded (k-induction, k = 8,
-                        late across a swap                                       ``smtbmc yices``)
-cd_swap     prove1024   The same, blocks of four clock words        1024 points  Unbounded (k-induction, k = 8,
-                                                                                 ``smtbmc yices``)
-cd_swap     cover256    A swap block right behind a checked word    256 points   Cover, depth 25 (``smtbmc yices``)
-cd_swap     cover1024   The same                                    1024 points  Cover, depth 72 (``smtbmc yices``)
-est         prove2      Scheduler grant bound                       2 channels   Unbounded (PDR, ``abc pdr``)
-est         prove3      Scheduler grant bound                       3 channels   Unbounded (PDR, ``abc pdr``)
-est         prove4      Scheduler grant bound                       4 channels   Unbounded (PDR, ``abc pdr``)
-est         cover       A full wait, a full drain and a grant       3 channels   Cover, depth 40 (``smtbmc``)
-                        after every other channel are reached
-est         cover4      The same                                    4 channels   Cover, depth 50 (``smtbmc``)
-dbp         prove       Disabled unit is an exact delay, sideband   8 samples    Unbounded (k-induction, k = 2,
-                        delayed by ``LAT_DBP``                                   ``smtbmc yices``)
-dbp         cover       A disabled word between enabled ones, and   8 samples    Cover, depth 17 (``smtbmc yices``)
-                        a saturation event
-pilot       bmc         Disabled unit is an exact delay, sideband   2 of 64      Bounded, depth 28 (``smtbmc yices``)
-                        delayed by ``LAT_PILOT``, no description    symbols
-pilot       cover       A disabled word behind enabled ones, and a  2 of 64      Cover, depth 28 (``smtbmc yices``)
-                        valid disabled word                         symbols
-==========  ==========  ==========================================  ===========  =========================================
+===========  ==========  ==========================================  ===========  =========================================
+Harness      Task        Property                                    Size         Kind
+===========  ==========  ==========================================  ===========  =========================================
+cd           prove       Swap only at a block boundary, bank         256 points   Unbounded (PDR, ``abc pdr``)
+                         ownership
+cd           cover       A swap is reached                           256 points   Cover, depth 40 (``smtbmc``)
+cd_swap      prove256    No word dropped, repeated, reordered or     256 points   Unbounded (k-induction, k = 8,
+                         late across a swap                                       ``smtbmc yices``)
+cd_swap      prove1024   The same, blocks of four clock words        1024 points  Unbounded (k-induction, k = 8,
+                                                                                  ``smtbmc yices``)
+cd_swap      cover256    A swap block right behind a checked word    256 points   Cover, depth 25 (``smtbmc yices``)
+cd_swap      cover1024   The same                                    1024 points  Cover, depth 72 (``smtbmc yices``)
+est          prove2      Scheduler grant bound                       2 channels   Unbounded (PDR, ``abc pdr``)
+est          prove3      Scheduler grant bound                       3 channels   Unbounded (PDR, ``abc pdr``)
+est          prove4      Scheduler grant bound                       4 channels   Unbounded (PDR, ``abc pdr``)
+est          cover       A full wait, a full drain and a grant       3 channels   Cover, depth 40 (``smtbmc``)
+                         after every other channel are reached
+est          cover4      The same                                    4 channels   Cover, depth 50 (``smtbmc``)
+dbp          prove       Disabled unit is an exact delay, sideband   8 samples    Unbounded (k-induction, k = 2,
+                         delayed by ``LAT_DBP``                                   ``smtbmc yices``)
+dbp          cover       A disabled word between enabled ones, and   8 samples    Cover, depth 17 (``smtbmc yices``)
+                         a saturation event
+pilot        bmc         Disabled unit is an exact delay, sideband   2 of 64      Bounded, depth 28 (``smtbmc yices``)
+                         delayed by ``LAT_PILOT``, no description    symbols
+pilot        cover       A disabled word behind enabled ones, and a  2 of 64      Cover, depth 28 (``smtbmc yices``)
+                         valid disabled word                         symbols
+pilot_delay  prove       Data delay is an exact delay of 18 clocks   769 bits     Unbounded (k-induction, k = 24,
+                         for every word that entered out of reset                 ``smtbmc yices``)
+pilot_delay  prove5120   The same                                    5,120 bits   Unbounded (k-induction, k = 20,
+                                                                                  ``smtbmc yices``)
+pilot_delay  cover       A compared word, and one after a reset in   769 bits     Cover, depth 24 (``smtbmc yices``)
+                         mid-run
+===========  ==========  ==========================================  ===========  =========================================
 
 Bank swap at a block boundary
 =============================
@@ -263,6 +270,15 @@ delay whatever those outputs do stays one with the real modules, so the cut make
 weaker, and it removes the correlators and CORDICs that kept the solver from finishing. The
 design is flattened and its constant logic removed before the usual preparation.
 
+The data and phase delay (``bmj_pilot_data_delay``) is replaced as well. The harness reads a
+stand-in of the same name and ports from its own folder instead of the unit's module. The
+stand-in is a line of flops with a count of the clocks since the last reset. Once the count has
+reached ``STAGES`` (18), its output is the input of exactly 18 clocks earlier, and before that it
+is a free value in every clock. That is what the proof of section Pilot data delay shows of the
+unit's module, so every behaviour of the module is one of the stand-in, and the bypass proof
+rests on that proof and loses nothing against one of the whole unit to the same depth. With the 80 register files of the module in the model, the solver grew past 7 GB by step
+26 of 28, so the task could not pass within the time limit of ``dv/formal/run.sh``.
+
 The check is bounded at 28 clocks, so it covers the flush after a reset and the first four words
 that leave after it, with every pattern of resets within that span. The symbols tied to zero are
 compared too, but a zero passes any rotation unchanged, so the proof says nothing of their lanes.
@@ -273,8 +289,63 @@ close an induction. The concurrent assertions of ``bmj_pilot_chk`` carry the sam
 properties through every clock of every simulation of the unit. The cover task reaches a disabled
 word that leaves behind an enabled one, and a valid disabled word.
 
-At 36 clocks the solver took more than two minutes a step from step 26 on, so the bound is 28,
-which ran in about five minutes beside other jobs (``make formal``).
+At 36 clocks the solver took more than two minutes a step from step 26 on, so the bound is 28.
+With the stand-in for the data delay the task ran in 391 s beside other jobs, most of it in steps
+26 and 27, and its solver peaked at 0.93 GB (``make formal``).
+
+Pilot data delay
+================
+
+``bmj_pilot_data_delay`` holds the symbols and phases of the pilot unit for 18 clocks in a
+circular buffer of 32 rows of register files behind ``bmj_ram_1r1w``. Every group of ten register
+files has its own copy of the pointers and the read enable. The harness drives the module alone at
+the unit's 18 stages. The ``prove`` task uses a width of 769 bits, the smallest at which two
+groups both sit in register files (ten and three, with the third one padded), because the wrapper
+keeps a RAM of 4,096 bits or fewer in flops. The ``prove5120`` task uses the unit's width of 5,120
+bits (80 register files in eight groups). The input word and the reset are free after a first
+clock in reset. A reference delay line holds the inputs of the last 18 clocks and a
+count of the clocks since the last reset. In every clock out of reset in which the count has
+reached 18, the harness asserts that ``out_data`` equals the input of exactly 18 clocks earlier.
+The first word compared is the one that entered in the first clock out of reset, so the proof
+covers every word that enters out of reset. The output in the first 18 clocks after a reset is
+not defined and is not checked.
+
+Helper assertions on the pointers let the induction close. In every group the read enable is high
+in every clock out of reset but the first, the write pointer equals that of group 0, and the read
+pointer is 16 rows behind the write pointer, modulo 32, at the row written 16 clocks earlier.
+They are proved with the rest. The contents of the register files need no helper, because no
+word stays in the buffer and its read register longer than 18 clocks, which is less than the k of
+either task.
+
+The first word is compared in step 20, so the base case of ``prove`` (k = 24) compares words in
+four clocks. The base case of ``prove5120`` (k = 20) compares none, because at k = 24 its base
+case took more than two minutes a step from step 20 on. Its induction step, which starts from any
+state that meets the helper assertions, carries the full-width proof, and the two cases together
+are a complete proof.
+
+The register-file model gives an unknown word after a clock without a read and after a read of
+the row written at the same edge. The harness turns every unknown constant of the design into a free
+value in every clock before the usual preparation, so that no proof can rest on such a word being
+read as zero. The cover task reaches a compared word, and a compared word after a second reset.
+
+The proof was shown to fail on faults planted in copies of the module. These are deliberate test
+bugs, and none is in the product. The following table lists them with the outcome of the proof
+task and of a bounded run to depth 24, at 769 bits, of a copy of the harness without the helper
+assertions. Step 20 is the first clock in which a word is compared.
+
+================================  ==========================================  ==============================
+Fault (copy of the RTL)           ``prove`` and ``prove5120``                 Without the helpers, depth 24
+================================  ==========================================  ==============================
+Read pointer one row off in       Both failed, read pointer helper in the     Exact delay failed at step 20
+every group (``READ_START`` plus  base case at step 2
+one)
+Read pointer of the last group    Both failed, read pointer helper in the     Exact delay failed at step 20
+one row off at reset              base case at step 2
+Read register left out, so a      ``prove`` failed, exact delay in the base   Exact delay failed at step 20
+delay of 17 clocks                case at step 20. ``prove5120`` failed its
+                                  induction step and ended undecided, which
+                                  ``dv/formal/run.sh`` counts as a failure.
+================================  ==========================================  ==============================
 
 Concurrent assertions
 =====================
@@ -393,6 +464,31 @@ own beside ``bmj_pilot_chk``. Since the two were merged, the checker has run wit
 ``disabled_exact_delay`` on a plain delay line with a flipped phase bit, a deliberate test bug
 outside the project.
 
+The following table lists the assertions of ``bmj_pilot_data_delay_chk``, which carry the
+properties of the data delay proof. The checker is bound to ``bmj_pilot_data_delay`` and compares
+against the inputs of exactly ``STAGES`` clocks earlier, counted from the last reset.
+
+============================  ===========================================================
+Assertion                     Property
+============================  ===========================================================
+``exact_delay``               ``out_data`` is the input of 18 clocks earlier, for every
+                              word whose bits are known
+``read_lead``                 In every group the read pointer is 16 rows behind the
+                              write pointer, modulo 32
+``copies_agree``              Every group's write pointer and read enable equal those of
+                              group 0
+``read_after_first_clock``    The read enable is high in every clock out of reset but
+                              the first
+============================  ===========================================================
+
+The checker is bound in every run that reads the checker list and in the unit testbench of the
+pilot unit. When it was added it ran without firing in the 16 scenarios of ``make unit-pilot``.
+It was also run in a short Verilator testbench outside the project that drove random words of
+5,120 bits through the module for 400 clocks, with a reset in mid-run. It did not fire on the
+module, and on copies with the first and the last fault of the data delay proof (deliberate test
+bugs) it fired ``read_lead`` and ``exact_delay``. It has not yet run in the top-level tests or in
+the second simulator.
+
 The assertions ``bank_valid_with_block``, ``drain_only_with_grant`` and
 ``wait_clocks_within_bound`` were run with no failure in the unit testbenches of both units in
 Verilator (``make unit-est`` and ``make unit-cd``) and in the second simulator, and in the four
@@ -432,29 +528,35 @@ and Yosys. The harnesses ran one after another, and the tasks of each harness ra
 processes at a time. A time is the task's own wall time, so tasks that shared the two processes
 took longer than they would alone.
 
-==========  ==========  ======  ==========
-Harness     Task        Result  Time (s)
-==========  ==========  ======  ==========
-cd          prove       PASS    6
-cd          cover       PASS    15
-cd_swap     prove256    PASS    20
-cd_swap     prove1024   PASS    26
-cd_swap     cover256    PASS    36
-cd_swap     cover1024   PASS    80
-dbp         prove       PASS    317
-dbp         cover       PASS    286
-est         prove2      PASS    3
-est         prove3      PASS    23
-est         prove4      PASS    13
-est         cover       PASS    4
-est         cover4      PASS    14
-==========  ==========  ======  ==========
+===========  ==========  ======  ==========
+Harness      Task        Result  Time (s)
+===========  ==========  ======  ==========
+cd           prove       PASS    5
+cd           cover       PASS    13
+cd_swap      prove256    PASS    19
+cd_swap      prove1024   PASS    23
+cd_swap      cover256    PASS    33
+cd_swap      cover1024   PASS    74
+dbp          prove       PASS    90
+dbp          cover       PASS    67
+est          prove2      PASS    2
+est          prove3      PASS    18
+est          prove4      PASS    10
+est          cover       PASS    3
+est          cover4      PASS    12
+pilot        bmc         PASS    391
+pilot        cover       PASS    89
+pilot_delay  prove       PASS    18
+pilot_delay  prove5120   PASS    136
+pilot_delay  cover       PASS    5
+===========  ==========  ======  ==========
 
-All 13 tasks passed. The pilot harness was added later and was not in this run. The whole run
-took 7 min 18 s of wall time and 843 s of task time, on a
-machine that other jobs held at a load average of 11 to 18. A run with the time limit set to 15 s
-passed the five tasks that finished within it, reported each of the eight others as a failure and
-exited with status 1.
+All 18 tasks passed. The whole run took 12 min 7 s of wall time and 1,008 s of task time, on a
+machine that other jobs held at a load average of about 20. The largest process of the run, the
+solver of the pilot ``bmc`` task, peaked at 0.93 GB, and the solver of ``prove5120`` at 0.19 GB
+in a separate run of that task. In an earlier run of the first 13 tasks, with the time limit set
+to 15 s, the five tasks that finished within it passed, each of the eight others was reported as
+a failure, and the run exited with status 1.
 
 The word-conservation proof was checked against faults put into copies of the multiplier. In the
 small build, a swap block that reads the old bank, a cleared valid mark on the

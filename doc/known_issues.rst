@@ -255,7 +255,9 @@ none                                   The proof that the disabled pilot unit is
                                        reset, which covers the first four words that leave after a reset, with symbols 0 and 63
                                        free and the others tied to zero. Later words and the other lanes rest on the concurrent
                                        assertions of ``bmj_pilot_chk`` in simulation (Bermejo-CDE formal verification,
-                                       section Pilot bypass).
+                                       section Pilot bypass). The data and phase delay inside the unit is proved an exact delay
+                                       on its own and without a bound, and the bypass proof reads a stand-in for it (section
+                                       Pilot data delay).
 none                                   The pilot scenarios compare the lock and loss events and the final ``PILOT_STATUS``
                                        with the model. ``PILOT_ERRORS`` and ``LOCK_LOSSES`` are read after every window
                                        snapshot but compared only with zero, where the model loses no lock or never locks,

@@ -143,7 +143,7 @@ have not run again on this tree (known issues).
 | Cover points of the test plan, top-level runs | all hit | 137 of 137 enforced bins (small build), 17 of them pilot bins; the bins of the large build, of sweeps to their result and of a pilot COMMIT under a lock are left out in CI, with their reasons; with the sweeps to their result 125 of 125, measured before the pilot bins were added | `make coverage`, `make tb-cover-sweep` |
 | Cover bin that only the pilot scenarios outside CI reach | all hit | 1 of 1 (COMMIT of new pilot settings under a lock, in `pilot_commit`), over the CI runs and `pilot_commit` and `pilot_exchanged`; the other seven pilot scenarios did not run for it | `make tb-cover-pilot` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
-| Formal proofs | all proved | 15 of 15 tasks, the pilot bypass bounded at 28 clocks | `make formal` |
+| Formal proofs | all proved | 18 of 18 tasks, the pilot bypass bounded at 28 clocks, the pilot data delay unbounded | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 29 killed, 9 proved equivalent (M16 and M42 from runs of their own), 2 waived, of 40 | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 16.1 minutes on 8 cores of an otherwise idle host, and 116 CPU minutes, so about 58 minutes on 2, estimated | `make ci` |
 
