@@ -39,6 +39,13 @@ ifeq ($(DESIGN_NAME),bmj_ram_1r1w)
 export CORE_UTILIZATION = 25
 endif
 
+# The rest of the pilot unit places the 80 register files of its data delay.
+# At the default utilization the macros and their channels left 5,397 um^2
+# of rows for 5,888 um^2 of cells and port buffers, and at 25% 44,681 um^2.
+ifeq ($(DESIGN_NAME),bmj_pilot)
+export CORE_UTILIZATION = 25
+endif
+
 # The overlap-save framer and discard have 24,648 ports, a capture
 # controller of the estimator 12,305, the rest of the estimator some 10,000
 # box pins and the rest of the pilot unit 15,408, more than the default pin
@@ -54,6 +61,12 @@ endif
 # all loaded straight from its ports. At 45% the rows ran out of room for
 # the hold cells, and the ports filled 99% of the pin slots.
 ifeq ($(DESIGN_NAME),bmj_os_discard)
+export CORE_UTILIZATION = 25
+endif
+
+# At 45% the framer's ports filled 78% of the pin slots, and the router left
+# a short between two of them at the die edge on M6. At 25% they fill 58%.
+ifeq ($(DESIGN_NAME),bmj_os_framer)
 export CORE_UTILIZATION = 25
 endif
 
