@@ -85,8 +85,11 @@ module bmj_bps_chk
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
+  // Case equality, because the pilot unit leaves the fields other than valid
+  // and first unknown on its words out of reset, and the delay must carry an
+  // unknown bit exactly as it came. The description is known on every word.
   a_side_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) out_side == side_q[LAT_BPS-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) out_side === side_q[LAT_BPS-1]);
 
   a_pilot_info_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_pilot_info == info_q[LAT_BPS-1]);
