@@ -842,3 +842,9 @@ Field             Meaning
 ``grad_pos``      Place of the word in the equalizer's update period, 0 to 15, written by the
                   equalizer and zero before it
 ================  ============================================================================
+
+Only ``valid`` and ``first`` are defined on every word. The other fields of a word with ``valid``
+low are undefined. The pilot unit resets only the two marks of its sideband delay, so the words
+that leave it in the first ``LAT_PILOT`` clocks after a reset carry unknown values in the other
+fields in a four-state simulation. Every later unit must delay them exactly as they came, and no
+value of them on a word with ``valid`` low may reach a register that holds state across words.

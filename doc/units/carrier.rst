@@ -40,7 +40,10 @@ pipelines, accumulators, phase and quadrant registers, pilot descriptions and ma
 The data of a word marked invalid (``out_side.valid`` low, or ``out_frame_valid`` low at the FEC
 framer) is undefined. The words that leave a unit in the first 12, 32 and 3 clocks after a reset
 ends (the latencies above) entered its data path before the reset ended and are marked invalid,
-so their data is undefined whatever the length of the reset.
+so their data is undefined whatever the length of the reset. The sideband fields other than
+``valid`` and ``first`` are undefined on every invalid word, and the words that come from the
+pilot unit in its first ``LAT_PILOT`` clocks after a reset carry them unknown (Bermejo-CDE
+interface specification, section Block sideband).
 
 Layout at reduced size uses the parameters in the following table. Their defaults are the package
 values, which every shipped build uses. A reduced value keeps all control logic and takes the first
