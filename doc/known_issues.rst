@@ -251,6 +251,12 @@ none                                   The ADC interface test measures the level
                                        ``make test-front-seeds`` runs seeds 1 to 10 outside CI, and CI runs seed 17. The hold
                                        check across the burst, still on 200-word windows, read a scale change of up to 0.0073
                                        against its limit of 0.01 on those seeds, so it keeps a narrow margin.
+none                                   The pilot unit resets only the valid and first marks of the sideband, so after the
+                                       power-up reset its first words carry unknown values in the other fields. In the second
+                                       simulator no unknown reached a control output of the MIMO, the phase search or the FEC
+                                       framer in four runs with a probe on their ports, but internal accumulators were observed
+                                       only through those outputs. After a reset in traffic the same fields hold stale known
+                                       values, so four-state simulation cannot show a control use of them there.
 none                                   The proof that the disabled pilot unit is an exact delay is bounded at 28 clocks from
                                        reset, which covers the first four words that leave after a reset, with symbols 0 and 63
                                        free and the others tied to zero. Later words and the other lanes rest on the concurrent
