@@ -78,9 +78,12 @@ class bmj_tb_env;
     resets        = new(cfg.num_channels);
     regs          = new(cfg);
     coverage      = new();
+    // A random initial state would leave the previous word's settings
+    // undefined, so the first checked word is compared with nothing
     for (int c = 0; c < NUM_CHANNELS_MAX; c++) begin
-      adc[c]        = new(c, cfg);
-      scoreboard[c] = new(c, cfg);
+      adc[c]             = new(c, cfg);
+      scoreboard[c]      = new(c, cfg);
+      last_adcif_side[c] = '0;
     end
     farrow_offset = cfg.latency - LAT_MIMO - LAT_FOE - LAT_PILOT - LAT_BPS - LAT_FEC;
     dbp_offset    = farrow_offset - LAT_FARROW - DBP_LATENCY;
@@ -408,12 +411,19 @@ class bmj_tb_env;
     side_t side;
     side_t farrow;
     bit    expected;
-    if (!bmj_tb_probe_hub::adcif_side[c].exists(at)) return;
+    // The previous word is compared only when it was itself checked
+    if (!bmj_tb_probe_hub::adcif_side[c].exists(at)) begin
+      last_adcif_side[c] = '0;
+      return;
+    end
     side   = bmj_tb_probe_hub::adcif_side[c][at];
     farrow = bmj_tb_probe_hub::farrow_side[c][at];
     bmj_tb_probe_hub::adcif_side[c].delete(at);
     bmj_tb_probe_hub::farrow_side[c].delete(at);
-    if (at - scoreboard[c].first_sample < cfg.latency + 2) return;
+    if (at - scoreboard[c].first_sample < cfg.latency + 2) begin
+      last_adcif_side[c] = '0;
+      return;
+    end
     probe_valid_checked[c]++;
     expected = scoreboard[c].expected_valid(at, LAT_ADC_IF);
     if (side.valid !== expected) begin
