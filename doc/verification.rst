@@ -127,8 +127,10 @@ inverse scaling schedules and the modulation of one whole committed set. A COMMI
 clock after its transfer completes, so that set is the newest COMMIT completed at least a block
 and a clock before the word, or a newer one completed at least two clocks before it. In the small
 build this leaves exactly one set for every word.
-A set may change only on a first word of a block. The modulation change of a scenario is checked
-exactly on every channel. The COMMIT completes two clocks before the edge that samples word ``m``
+A set may change only on a first word of a block. Each word is compared with the word checked
+in the clock before it, and the first word checked is compared with none. The small build's block
+is one word, so this rule can fail only in the large build. The modulation change of a scenario
+is checked exactly on every channel. The COMMIT completes two clocks before the edge that samples word ``m``
 of the channel's own stream, and words ``m - 1`` and ``m`` must carry the old and the new
 modulation.
 
