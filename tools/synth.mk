@@ -10,7 +10,8 @@ SYN_UNITS ?= $(shell awk '/^\# Reduced sizes/ {exit} !/^\#/ && NF {print $$1}' s
 PNR_UNITS ?= regs cd_coef fec_framer bps_dist os_framer os_discard ram_hold ram_capture \
              ram_spectrum ram_window farrow_s4 adc_if_s16 cd_mult_b8 fft_fwd16 fft_inv16 \
              est_capture est_rest_glue channel_glue top_glue ted_b32 foe_s8 bps_s16 mimo_s4_g1_glue \
-             mimo_slice_s1 dbp_s8 pilot_rotate pilot_phase pilot_track pilot_ctrl pilot_rest_glue
+             mimo_slice_s1 dbp_s8 pilot_rotate pilot_phase pilot_track pilot_ctrl pilot_rest_glue \
+             pilot_scan
 
 # Units run side by side, each on SYNTH_THREADS or PNR_CORES threads
 FLOW_JOBS ?= 1
