@@ -85,6 +85,7 @@ the tail of its log, which is kept in `build/logs/`. The following table lists t
 | `make test-est-large` | The estimator's accuracy corners and sweep time in the large build (outside CI) |
 | `make test-est-lanes` | One small-build estimator case with a narrower engine (`EST_ENGINE_LANES`, 16 by default) (outside CI) |
 | `make test-est-level`, `make test-front-level` | The estimator and the timing detector at input levels below nominal (outside CI) |
+| `make test-front-seeds` | The ADC interface test on seeds 1 to 10 (outside CI) |
 | `make test-mimo-reduced` | The equalizer at one and two gradient symbols (outside CI) |
 | `make test-pilot-long` | The pilot unit at every shift and at dwells of 2 and 8 pilot frames (outside CI) |
 | `make test-long-pilot` | The fourteen top-level pilot scenarios of the verification plan (outside CI) |
@@ -103,114 +104,141 @@ the proofs in `doc/formal.rst` and the review findings in `doc/design_review.rst
 
 ## Measured results
 
-The following table gives the measured figures, each with the target that measured it. The
-figures of `make test`, `make coverage`, `make formal`, `make mutants` and `make ci` are of this
-tree, which adds pilot-aided carrier recovery to release 1.1, and so are the rows of the pilot
-scenarios and of `latency_large`. Every other figure of a target outside CI is of its run on the
-design RTL of release 1.1 (commit 1668a41), before the pilot unit changed the latency, the
-equalizer, the frequency-offset unit, the phase search and the FEC framer, and those targets
-have not run again on this tree (known issues).
+The following table gives the measured figures, each with the target that measured it. Every
+figure of a target outside CI is of the closing runs of release 1.2, which took the design RTL of
+commit 8d1736c (Release status), and so are the figures of the small-build top-level tests and
+scenarios of `make test`, which those runs ran again. The unit-test figures of `make test` and the
+figures of `make coverage`, `make formal`, `make mutants` and `make ci` are of CI on this tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, small build | 150 clocks or fewer | 145 clocks, on every word of the seventeen small-build top-level tests and the fifteen long scenarios of CI | `make test` |
-| Latency, large build | 200 clocks or fewer | 161 clocks on every word of `latency_large` on this tree, and 137 on every word of the 15 large-build tests of release 1.1 | `make tb-test-large` |
+| Latency, small build | 150 clocks or fewer | 145 clocks, on every word of the seventeen small-build top-level tests and the 34 scenarios (20 long and 14 pilot) | `make test`, `make test-long-extra`, `make test-long-pilot` |
+| Latency, large build | 200 clocks or fewer | 161 clocks on every word of the 14 large-build tests that passed in the closing run (the 15th, `random_xinit_large`, failed there on a testbench fault, Release status) | `make tb-test-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB, with both SNRs at 17.28 dB to two places | `make test` |
-| SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.00 dB (17.32 dB against 17.32 dB) on all four channels, with the backpropagation unit disabled | `make tb-test-large` |
-| Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,951 (24,576), MIMO mode 4,103 (4,352), equalizer 10,240 (12,288), frequency 8,199 (12,416), the later of the two channels | `make tb-test-loops` |
-| SNR penalty, 16QAM, Es/N0 18 dB, random rotation, Y output 40 degrees from X at the start of DD (in the model) | 0.3 dB or less | 0.01 dB (17.30 dB against 17.31 dB) | `make long-qam16_xy_phase` |
-| Timing loop under clock drift (+5 and -8 ppm, small build), from word 3,072 | `synth_word` within 2,048 of the need and its 512-word means within 256, `TED_TAU` within 4,096 and its mean within 1,024, word never saturated | word within 1,307 and 1,160 of the need, means within 100 and 141, `TED_TAU` at most 1,765, means -214 to 325 | `make long-timing_drift`, `make long-timing_drift_neg` |
-| SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.83 dB against 16.84 dB) and at -2 GHz (16.74 dB against 16.75 dB) | `make tb-test-large` |
-| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.02 dB in every scoring window of the 13 CI scenarios on both channels on this tree, and at most 0.01 dB in the other seven on release 1.1 | `make test`, `make test-long-extra` |
-| SNR penalty, PS-16QAM at 3.2 bits with a pilot every 32 symbols, Es/N0 18 dB, random rotation, small build | 0.3 dB or less, the transmitted phase after lock | 0.01 dB (15.72 dB against 15.73 dB) on both channels, every locked word of the scoring window on the transmitted quadrant, first lock at word 6,303 as in the model (bound 7,384) | `make test` (`pilot-ps_pilot_rot`) |
-| Pilot scenarios: no pilots, COMMITs under traffic, exchanged outputs, a sequence change, phase noise, a quarter-turn step, P = 64, P = 16 at position 0, ±2 GHz with ring select | 0.3 dB or less, masks and phase against the model | all eleven pass, penalties 0.01 dB or less, pilot masks and start marks right in every locked word, no slip in pilot mode under phase noise where the model's receiver without pilots slips nine times in the scoring window, `FOE_STEP` 0 and 24 from the applied offset at +2 and -2 GHz against the 256 of the specified residual | `make test-long-pilot` |
-| Pilot unit against its reference model, bit for bit | every word | 16 cases, 41,616 clocks, every output word equal, 29 cover bins hit, also on the synthesized netlist of the whole unit | `make unit-pilot`, `make gls-tb` |
+| SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB (17.24 dB against 17.25 dB) on all four channels, with the backpropagation unit disabled | `make tb-test-large` |
+| Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,951 (24,576), MIMO mode 4,103 (4,352), equalizer 10,240 (12,288), frequency 6,663 (12,416), the later of the two channels | `make tb-test-loops` |
+| SNR penalty, 16QAM, Es/N0 18 dB, random rotation, Y output 40 degrees from X at the start of DD (in the model) | 0.3 dB or less | 0.02 dB (17.21 dB against 17.23 dB) | `make long-qam16_xy_phase` |
+| Timing loop under clock drift (+5 and -8 ppm, small build), from word 3,072 | `synth_word` within 2,048 of the need and its 512-word means within 256, `TED_TAU` within 4,096 and its mean within 1,024, word never saturated | word within 1,307 and 1,160 of the need, means within 100 and 141, `TED_TAU` at most 1,765, means -215 to 281, word from 0x52F3 to 0x9F6B | `make long-timing_drift`, `make long-timing_drift_neg` |
+| SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.66 dB against 16.67 dB), and none at -2 GHz (16.69 dB against 16.69 dB), on all four channels with no slip | `make tb-test-large` |
+| SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.02 dB in every scoring window of the 20 scenarios on both channels | `make test`, `make test-long-extra` |
+| SNR penalty, PS-16QAM at 3.2 bits with a pilot every 32 symbols, Es/N0 18 dB, random rotation, small build | 0.3 dB or less, the transmitted phase after lock | 0.01 dB (15.72 dB against 15.73 dB) on both channels, every locked word of the scoring window on the transmitted phase, first lock at word 6,303 as in the model (bound 7,384) | `make test` (`pilot-ps_pilot_rot`) |
+| Pilot scenarios: a shaped link with a random rotation, no pilots, COMMITs under traffic, exchanged outputs, a sequence change, phase noise, a quarter-turn step, P = 64, P = 64 at M = 0, P = 16 at position 0, pilots at the first and last symbol of a word with an unchanged COMMIT, a channel reset under a lock, ±2 GHz with ring select | 0.3 dB or less, masks and phase against the model | all fourteen pass, penalties 0.01 dB or less, pilot masks and start marks right in every locked word, no slip under phase noise, `FOE_STEP` 0 and 24 from the applied offset at +2 and -2 GHz against the 256 of the specified residual | `make test-long-pilot` |
+| Pilot unit against its reference model, bit for bit | every word | 16 cases, 41,616 clocks, every output word equal, 29 cover bins hit; on the synthesized netlist of the whole unit (1,116,569 cells) the testbench had not finished when this README was written | `make unit-pilot`, `make gls-tb` |
+| Pilot scan against the reference model | every scan result | 137 scans, 133 scan results and 5,851 dwell results checked over 316,622 clocks | `make unit-pilot-scan` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
-| Estimator sweep, small build | within 333,000 clocks | 101,951 clocks, in the unit test and in top-level sweeps under traffic (result 4,260 ps/nm for 4,250 applied, the second channel after one wait in 203,620 clocks of its bound of 203,982) | `make test`, `make tb-test-sweep` |
-| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks in a top-level sweep under traffic on four channels (result -31,260 ps/nm for -31,250 applied, equal to the model, latency 137 clocks on every word), and the same count in the unit test on the tree before the backpropagation unit | `make tb-test-sweep-large`, `make test-est-large` |
+| Estimator sweep, small build | within 333,000 clocks | 101,951 clocks at most over the 200 trials, and in a top-level sweep under traffic (result 4,260 ps/nm for 4,250 applied, equal to the model, latency 145 clocks on every word); `sweep_all`, the small-build sweeps of both channels in grant order, had not finished when this README was written | `make trials`, `make tb-test-sweep` |
+| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks at most over the 200 trials; the top-level sweep under traffic on four channels (`sweep_large`) had not finished when this README was written | `make trials`, `make tb-test-sweep-large` |
 | Estimator grant wait, four channels requesting while one resets (256 points) | no channel waits for more than three other sweeps | at most three (three reached), every grant in round-robin order; proved on the scheduler with four channels | `make test` (`unit-est-grant`), `make formal` |
-| Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks | `make test-est-lanes` |
+| Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks on release 1.1, not run again for release 1.2 | `make test-est-lanes` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more in the unit test, 57.9 dB or more at the top level | `make test` |
 | Backpropagation rotation SQNR against the exact formula, unit test | 50 dB or more | 65.1 dB or more over each case at 128 and at 8 samples per clock, 62.7 dB or more in every sixteenth of the turn that holds 1,000 samples | `make unit-dbp` |
 | Backpropagation output at the top level against the formula on the discard output | 50 dB or more | 64.8 to 67.4 dB on every channel of the small-build tests, and bit for bit on every word with the unit disabled | `make test` |
 | Backpropagation gain, 16QAM over one 80 km span at +12 dBm, small build (channel 0 with the unit, channel 1 without) | model gain 1 dB or more, design gain at least the model's less 0.3 dB, penalty 0.3 dB or less | model gain 3.21 dB, design gain 3.21 dB; 19.08 dB against 19.07 dB with the unit, 15.87 dB against 15.86 dB without | `make test` (`long-dbp_nl`) |
-| Backpropagation gain, the same link, large build | the same | model gain 3.24 dB, design gain 3.23 dB; 19.13 dB against 19.13 dB with the unit, 15.90 dB against 15.90 dB without | `make tb-test-large` (`dbp_nl_large`) |
+| Backpropagation gain, the same link, large build | the same | model gain 3.22 dB, design gain 3.21 dB; 19.09 dB against 19.11 dB with the unit, 15.88 dB against 15.88 dB without | `make tb-test-large` (`dbp_nl_large`) |
 | Backpropagation turned on and `XI` scaled by four in one COMMIT, 16QAM in DD under traffic, small build | no lost word, no slip, latency held, 0.3 dB or less | every word at 145 clocks, no slip, penalty 0.01 dB or less before, between and after | `make test` (`long-dbp_xi_step`) |
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
 | Line and branch coverage of the RTL, unit tests | 90% | 95.35% of lines, 93.90% of branches (pilot unit 98.63% and 98.59%) | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 137 of 137 enforced bins (small build), 17 of them pilot bins; the bins of the large build, of sweeps to their result and of a pilot COMMIT under a lock are left out in CI, with their reasons; with the sweeps to their result 125 of 125, measured before the pilot bins were added | `make coverage`, `make tb-cover-sweep` |
-| Cover bin that only the pilot scenarios outside CI reach | all hit | 1 of 1 (COMMIT of new pilot settings under a lock, in `pilot_commit`), over the CI runs and `pilot_commit` and `pilot_exchanged`; the other seven pilot scenarios did not run for it | `make tb-cover-pilot` |
-| Cover bins that only the large build reaches | all hit | 10 of 10 | `make tb-cover-large` |
+| Cover bins that only the pilot scenarios outside CI reach | all hit | 3 of 3 (a COMMIT of new pilot settings under a lock in `pilot_commit`, a COMMIT of unchanged settings under a lock in `pilot_word_edges` and a channel reset under a lock in `pilot_reset`), and with them 141 of 141 enforced bins, 21 of them pilot bins, over the 51 small-build tests and scenarios of the closing runs | `make tb-cover-pilot` |
+| Cover bins that only the large build reaches | all hit | 10 of 10 (the wait of a held COMMIT and block phases 1 to 3), over the data of the 14 large-build tests that passed | `make tb-cover-large` |
 | Formal proofs | all proved | 18 of 18 tasks, the pilot bypass bounded at 28 clocks, the pilot data delay unbounded | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 29 killed, 9 proved equivalent (M16 and M42 from runs of their own), 2 waived, of 40 | `make mutants` |
 | CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 16.1 minutes on 8 cores of an otherwise idle host, and 116 CPU minutes, so about 58 minutes on 2, estimated | `make ci` |
 
-Every unit of the large build, the MIMO, phase search and pilot unit in parts registered at
-their boundaries, the whole pilot unit, the estimator, the backpropagation unit, the channel glue
-and the top-level glue are synthesized and timed at 333.33 MHz on ASAP7 (`make synth`, table in
-`tools/README.rst`). All 33 rows ran on the design RTL of this tree, and 32 met setup at the slow
-corner, hold at the fast corner and the synthesis estimate. The whole pilot unit in one piece
-misses the estimate by 6 ps and the recovery check of its reset net, which synthesis drives
-through two inverters (known issues); its parts pass, the closest the tracking at an estimate of
-1 ps and the scan at 3 ps. The registers that drive RAM macro pins in the estimator and the MIMO
-miss hold by up to 2.2 ps before layout, and their rows are timed after the hold repair that
-layout runs (known issues). `make synth` and `make pnr` reuse a unit's passed result whose inputs
-are unchanged and run units side by side.
+Every unit of the large build, the MIMO, phase search and pilot unit in parts registered at their
+boundaries, the whole pilot unit, the estimator, the backpropagation unit, the channel glue and
+the top-level glue are synthesized and timed at 333.33 MHz on ASAP7 (`make synth`, table in
+`tools/README.rst`). A row is decided on its data pins, by setup at the slow corner, hold at the
+fast corner and the synthesis estimate of the layout, and the recovery and removal of its reset
+pins are reported beside them and left to layout, which checks both. All 33 rows ran on the design
+RTL of release 1.2 and pass, the whole pilot unit (1,126,945 cells) with an estimate of 4 ps.
+Nineteen rows meet the estimate by less than the 90 ps spread between estimate and layout, the
+closest the frequency-offset unit at 1 ps and the register block at 2 ps, and their netlist
+timings leave at least 85.7 ps of setup slack (known issues). The registers that drive RAM macro
+pins in the estimator, the MIMO and the pilot unit miss hold by up to 2.2 ps before layout, and
+their rows are timed after the hold repair that layout runs (known issues). `make synth` and
+`make pnr` reuse a unit's passed result whose inputs are unchanged and run units side by side.
 
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
-each, and the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). All 25 rows of release 1.1 passed on its design RTL, with every net routed,
-no routing or rule fault, positive setup and hold slack at both corners, and the routed netlist
-proved equal to its RTL. On this tree the pilot unit's tracking, phase, rotation and controller,
-the FEC framer, the register block and the window RAM at its new depth were laid out again and
-pass in the same way. The pilot scan and the rest of the pilot unit are not laid out, and the
-layouts of the other changed units are of release 1.1 (known issues).
+each, the pilot unit as its tracking, phase, rotation and controller with the rest as glue, and
+the channel and top glue with their units' pins as ports (sizes and results in
+`tools/README.rst`). All rows ran on the design RTL of release 1.2. Every row but `bps_s16`, whose
+equivalence check had not finished when this README was written, passed with every net routed, no
+routing or rule fault, positive setup and hold slack at both corners, and the routed netlist
+proved equal to its RTL. The pilot scan was laid out whole (202,802 cells) in the same runs, named
+in the row list because the default list of `make pnr` leaves it out. The overlap-save framer and
+the rest of the pilot unit pass at 25% utilization, after their first layouts failed (a short
+between two framer ports at the die edge, and the pilot glue's cells at 109% of the rows left by
+its register files). The smallest hold slack is 4.7 ps at the fast corner, in the pilot glue
+(known issues).
 
 `make gls` simulates the synthesized netlists from unknown state. Its reset check drives random
 inputs and marks through twelve reset pulses and compares the valid and first marks of the
-datapath units with their inputs delayed by the unit latency. On this tree it passes on the whole
-pilot unit, its scan and tracking, the FEC framer, the register block, the frequency-offset unit,
-the phase search and the MIMO rows; its other rows passed on release 1.1. The pilot unit's
-testbench passes with the whole unit as a netlist of 1.28 million cells (`make gls-tb`).
-`make gls-planted` runs the same check on copies with a planted missing reset in the FEC framer,
-the overlap-save framer and discard and the Farrow interpolator, deliberate test bugs that it
-caught on release 1.1. The register, FEC, dispersion, RAM, ADC, timing-detector,
-frequency-estimator, Farrow, backpropagation and estimator testbenches passed with their units as
-netlists on release 1.1 (`make gls-tb`), and so did the small-build top-level test `latency` with
-11.3 million netlist cells (`make gls-top`, 16.8 GB).
+datapath units with their inputs delayed by the unit latency. It passed on every row with the
+design RTL of release 1.2, `mimo_s4` in a rerun after the kernel's memory limit ended its first
+synthesis. The register, dispersion, RAM, estimator, timing-detector, Farrow and backpropagation
+testbenches passed with their units as netlists (`make gls-tb`). The FEC, ADC, frequency-offset
+and pilot testbenches first refused to start for lack of free memory and were run again. The FEC
+and frequency-offset testbenches then passed, and the rerun of the ADC and pilot testbenches had
+not finished when this README was written. `make gls-routed` passed the reset check on the routed
+register block, coefficient generator and FEC framer, and the FEC and dispersion testbenches on
+their routed netlists. `make gls-planted` runs the reset check on copies with a planted missing
+reset in the FEC framer, the overlap-save framer and discard and the Farrow interpolator,
+deliberate test bugs that it caught, the Farrow's in a rerun after the kernel's memory limit ended
+the first run. `make gls-top`, the small-build test `latency` with unit netlists in place, had not
+finished when this README was written, and its last pass was on release 1.1 (11.3 million netlist
+cells, 16.8 GB).
 
 ## Release status
 
-The `VERSION` register reads 0x00010001, the number of release 1.1. Release 1.1 adds single-step
-digital backpropagation to every channel of both builds, with its registers, statistic and second
-interrupt pair, and the fixes of the code reviews since release 1.0: the estimator's grant bound
-proved and simulated at four channels, `pready` formed from a flop of its own, netlist reset
-checks that drive random inputs through reset, timing-drift scenarios checked against stated
-limits, a 16QAM scenario with a controlled X/Y phase at the start of DD, kept copies of the
-backpropagation taps and `XI` for every 16 samples, a phase search whose running sums, quadrant
-and slip count take valid words only, so that a short reset leaves nothing of earlier words in
-them, and the FEC framer's reset test with random inputs through reset.
+The `VERSION` register reads 0x00010002, the number of release 1.2. Release 1.2 adds pilot-aided
+carrier recovery for shaped 16QAM to every channel of both builds: the pilot unit between the
+frequency-offset unit and the phase search, its registers, events and ports, ring select in the
+frequency-offset unit, the phase search's locked words, the equalizer's CMA radius register,
+moving gradient symbols and longer return, and the pilot masks at the FEC ports. The latency is
+145 clocks in the small build and 161 in the large build. It also carries the fixes of the pilot
+code review: a tracking CORDIC that registers the second micro-rotation of a stage, a reset of the
+control marks alone in the pilot sideband and description delays, the data and phase delay as a
+circular buffer in register files, array reads that stay inside their arrays, no slip counted on a
+phase-source change inside a gap of invalid words, three more pilot scenarios with their cover
+bins, mutant M42 proved equivalent, the ADC test's levels measured over long windows, and the
+corrected pilot document and testbench.
 
-Release 1.1 is marked at commit 370af7b. Its closing runs took the design RTL of commit 1668a41,
-the version register included, and later commits up to the mark changed documents, the pilot
-models and a result-state check of the synthesis and layout scripts only. `make synth`,
-`make pnr`, `make gls` (with `make gls-top`), `make gls-planted`, `make tb-test-large` (all 15
-tests), `make tb-cover-large`, `make test-long-extra`, `make tb-test-loops`, `make tb-test-sweep`,
-`make tb-test-sweep-large` (`sweep_large`), `make test-large`, `make test-long-sim2` and
-`make trials` ran on it and passed, and so did CI. `sweep_all_large`, the large-build sweep of
-every channel in grant order, takes about six hours and cannot finish within one session on this
-machine, so it has not run and is listed. The known issues of release 1.1 held no data corruption
-or hang.
+Release 1.2 is marked at the commit that carries this README. Its closing runs took the design RTL
+of commit 8d1736c, the version register included. The `rtl/` folder of the mark differs from it
+only in the bound checkers of `rtl/chk`. Later commits added a checker of the pilot data delay,
+which no closing run had, and made the phase search checker compare its delayed sideband with case
+equality. The second simulator first failed that comparison on the unknown sideband fields that
+the pilot unit's reset leaves, and only its runs with the corrected checker count. A later commit
+also fixed the testbench's within-block settings check, which read its own uninitialized state on
+the first checked word under random initial values, and so failed `random_xinit_large` in the
+closing run of `make tb-test-large`. The fixed testbench passed `random_xinit_large` on a large
+build of the same design RTL and caught a settings change planted inside a block.
 
-This tree adds pilot-aided carrier recovery for shaped 16QAM to every channel of both builds: the
-pilot unit between the frequency-offset unit and the phase search, its registers, events and
-ports, ring select in the frequency-offset unit, the phase search's locked words, the
-equalizer's CMA radius register, moving gradient symbols and longer return, and the pilot masks
-at the FEC ports. The latency is 145 clocks in the small build and 161 in the large build. It is
-not a release: the version register still reads 1.1, and the closing runs of release 1.2 are not
-complete (known issues). CI passes on it, and so do the eleven pilot scenarios.
+The closing runs that passed are `make synth` (33 of 33 rows), `make pnr` (every row but
+`bps_s16`, and the pilot scan), `make plants` (6 of 6 planted test bugs caught),
+`make unit-pilot-scan`, `make test-pilot-long`, `make test-top`, `make test-long`,
+`make test-long-extra`, `make test-long-pilot` (14 scenarios), `make tb-cover-pilot`,
+`make tb-test-loops`, `make trials`, `make gls-units`, `make gls-routed`, `make gls-planted` and
+`make tb-cover-large`. `make tb-test-large` passed 14 of its 15 tests, and `random_xinit_large`
+failed on the testbench fault described above. `make test-long-sim2`, `make test-large`,
+`make tb-test-sweep-large` (`sweep_large`), `make tb-test-sweep` (`sweep` passed, `sweep_all` not
+finished), `make gls-tb` for the ADC and pilot testbenches, the equivalence check of `bps_s16` in
+`make pnr` and `make gls-top` had not finished when this README was written. `sweep_all_large`,
+the large-build sweep of every channel in grant order, takes about six hours and cannot finish
+within one session on this machine, so it has not run and is listed.
+
+The known issues of release 1.2 list no data corruption or hang.
+
+Release 1.1 added single-step digital backpropagation to every channel of both builds and the
+fixes of the code reviews since release 1.0. It is marked at commit 370af7b, and its closing runs
+took the design RTL of commit 1668a41. `make synth`, `make pnr`, `make gls` (with `make gls-top`),
+`make gls-planted`, `make tb-test-large` (all 15 tests), `make tb-cover-large`,
+`make test-long-extra`, `make tb-test-loops`, `make tb-test-sweep`, `make tb-test-sweep-large`
+(`sweep_large`), `make test-large`, `make test-long-sim2` and `make trials` ran on it and passed,
+and so did CI.
 
 ## Known issues
 
