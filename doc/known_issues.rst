@@ -32,11 +32,15 @@ Check                                  Issue and reason
                                        coefficient, so the penalty check is unaffected.
 none                                   Registers that drive RAM macro pins miss hold before layout, because the macro's hold time
                                        (50 ps) exceeds a flip-flop's clock-to-output time at the fast corner: the estimator by
-                                       1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest``,
-                                       ``mimo_s4``, ``mimo_s4_g1`` and ``mimo_s4_g1_glue``). ``make synth`` reports hold after
-                                       layout's own hold repair on a copy of the netlist, with the slack before the repair beside
-                                       it. The routed capture controller meets hold by 6.3 ps, the routed window RAM by 32.7 ps
-                                       and the routed MIMO glue by 10.4 ps.
+                                       1.4 ps at its capture RAMs, the MIMO by 2.2 ps at its gradient delay (``mimo_rest``) and
+                                       the pilot unit by 2.2 ps at the register files of its data delay (``pilot``,
+                                       ``pilot_rest``). ``make synth`` reports hold after layout's own hold repair on a copy of
+                                       the netlist, with the slack before the repair beside it, and after the repair the
+                                       estimator meets hold by 0.1 ps, the MIMO by 9.4 ps and the pilot unit by 4.0 ps. The
+                                       routed window RAM meets hold by 36.1 ps and the routed MIMO glue by 10.6 ps, and the
+                                       routed capture controller and pilot glue end below the hold pad of layout (below). The
+                                       frequency-offset unit at eight symbols (``foe_s8``) also missed hold by 6.6 ps before the
+                                       repair, between two registers of its CORDIC, and its routed design meets it by 16.3 ps.
 none                                   The reset-gain scenario (``make tb-test-loops``, outside CI, about 17 minutes) runs QPSK
                                        in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
@@ -76,20 +80,27 @@ none                                   Layout (``make pnr``) covers every unit, 
                                        discard, four RAM wrapper sizes, the Farrow (4 samples), ADC interface (16 samples),
                                        multiplier (8 bin lanes), both FFTs (256 points, 16 lanes), timing detector (32 bin
                                        lanes), frequency estimator (8 symbols), phase search (16 symbols, 4 test phases),
-                                       backpropagation unit (8 samples), the MIMO and the estimator in two parts each, and the
-                                       channel and top glue. The MIMO parts are
-                                       its glue at 4 symbols and one gradient symbol with the filter slice as a box
-                                       (``mimo_s4_g1_glue``) and the filter slice at one output symbol (``mimo_slice_s1``), which
-                                       each symbol of a 4-symbol slice repeats. The whole MIMO at that width (``mimo_s4_g1``,
-                                       713,474 cells) was not laid out, because one 4-symbol filter slice alone is 478,134 cells.
-                                       The whole estimator at its smallest (345,011 cells) was not laid out.
+                                       backpropagation unit (8 samples), the MIMO and the estimator in two parts each, the pilot
+                                       unit as its scan, tracking, phase, rotation and controller with the rest as glue, and the
+                                       channel and top glue. The MIMO parts are its glue at 4 symbols and one gradient symbol
+                                       with the filter slice as a box (``mimo_s4_g1_glue``) and the filter slice at one output
+                                       symbol (``mimo_slice_s1``), which each symbol of a 4-symbol slice repeats. The whole MIMO
+                                       at that width (``mimo_s4_g1``, 713,474 cells) was not laid out, because one 4-symbol
+                                       filter slice alone is 478,134 cells. The whole estimator at its smallest (345,011 cells)
+                                       and the whole pilot unit (1,126,945 cells) were not laid out. The pilot scan has no size
+                                       parameter and was laid out whole (202,802 cells), but the default row list of ``make pnr``
+                                       leaves it out, so it is laid out only when named in ``PNR_UNITS``.
 none                                   The glue layouts time only the parent's own cells, with the box pins as ports. Wires from
                                        box to box and from a parent port to a box, and paths inside the boxes, are not timed
                                        there, and the boundary to each unit is timed only through the port delays of the
                                        constraints. ``est_rest_glue`` places the estimator's transforms at 8 lanes, which are
-                                       laid out only at 16 lanes, and its sine tables are timed in ``cd_coef``. ``mimo_s4_g1_glue``
-                                       times the filter slice's tap, window and output pins only through port delays, and the
-                                       slice's own paths are timed in ``mimo_slice_s1`` at one output symbol.
+                                       laid out only at 16 lanes, and its sine tables are timed in ``cd_coef``.
+                                       ``mimo_s4_g1_glue`` times the filter slice's tap, window and output pins only through port
+                                       delays, and the slice's own paths are timed in ``mimo_slice_s1`` at one output symbol.
+                                       ``pilot_rest_glue`` times the rest of the pilot unit, its controller and the register
+                                       files of its data delay included, with the scans, tracking, phase and rotations as boxes,
+                                       whose own paths are timed in ``pilot_scan``, ``pilot_track``, ``pilot_phase`` and
+                                       ``pilot_rotate``.
 none                                   The MIMO at fewer than four gradient symbols (``UPDATE_SYMBOLS``), a layout size only, is
                                        simulated outside CI (``make test-mimo-reduced``, about 5.5 CPU minutes) in two scenarios,
                                        16QAM through CMA, RDE and DD at one gradient symbol and QPSK through CMA and DD at two,
@@ -102,16 +113,17 @@ none                                   The estimator testbench runs a narrower e
                                        sweep took 407,447 clocks, over the 333,000 limit, because the sweep time grows as the
                                        lane count falls. The estimator's scheduler does not elaborate at ``NUM_CHANNELS=1``,
                                        which no build uses.
-none                                   The discard still carries about 104,000 hold-repair buffers after the port hold delay,
-                                       from skew across its own clock tree, and its 25% utilization was set for the older hold
-                                       load.
+none                                   The discard still carries about 91,000 hold-repair buffers (91,491 in the layout of
+                                       release 1.2) after the port hold delay, from skew across its own clock tree, and its 25%
+                                       utilization was set for the older hold load.
 none                                   No netlist of the whole top exists. ``make gls-top`` runs the small-build test ``latency``
                                        with 11.3 million cells of unit netlists (every channel unit but the FFTs, the MIMO, the
-                                       phase search and the backpropagation unit, with the register block and the estimator) at
-                                       a peak of 16.8 GB of the 23 GB host. The channel's and the top's own cells stay RTL there,
-                                       the FFT unit testbench
-                                       (20 transforms) and the MIMO and phase-search testbenches are not run on netlists, and
-                                       netlists run without delays.
+                                       pilot unit, the phase search and the backpropagation unit, with the register block and the
+                                       estimator) at a peak of 16.8 GB of the 23 GB host. The channel's and the top's own cells
+                                       stay RTL there, the FFT unit testbench (20 transforms) and the MIMO and phase-search
+                                       testbenches are not run on netlists, and netlists run without delays. These figures are of
+                                       release 1.1, because the run on the design RTL of release 1.2 had not finished when this
+                                       list was written.
 none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, FFT and MIMO are
                                        left out, and the estimator's in the top-level runs, because they connect names inside
                                        their units. The estimator's checker runs on its netlist in the unit test.
@@ -160,14 +172,14 @@ none                                   The first delay commutators of the 1024-p
                                        flops, not RAM behind the wrapper. Each delays two words of 256 lanes, and the register-
                                        file macro is 64 rows deep, so a macro version would take 256 macros of which two rows are
                                        used. Every other array over 4,096 bits maps onto macros.
-none                                   On two threads of a loaded host the equivalence checks of ``fft_fwd16`` and ``bps_s16``
-                                       took up to 2,479 s and 2,883 s of their 3,600 s budget in earlier runs, and ``fft_fwd16``
-                                       took 2,290 s in the release run. A busier host can push them past it, which ends as no
-                                       answer and fails the row. In the release run the first equivalence check of ``fft_inv16``
-                                       ran out of the budget that way (3,602 s, no answer) and the kernel's memory limit ended
-                                       the first layout of ``bps_s16``. Both passed when run again on three threads with fewer
-                                       jobs beside them (307 s and 457 s of equivalence check).
-none                                   Backpropagation on a long link gains little in the model: 0.11 dB on ``dbp_long`` (seven
+none                                   On two threads of a loaded host the equivalence checks of the 16-lane transforms and of
+                                       ``bps_s16`` take the longest. In the layout of release 1.2 ``fft_inv16`` took 1,200 s and
+                                       ``fft_fwd16`` 1,036 s of their 3,600 s budget, and the check of ``bps_s16`` had not
+                                       finished when this list was written. In earlier runs ``fft_fwd16`` and ``bps_s16`` took up
+                                       to 2,479 s and 2,883 s. A busier host can push them past the budget, which ends as no
+                                       answer and fails the row, as the first check of ``fft_inv16`` did in the layout of release
+                                       1.1 (3,602 s).
+none                                   Backpropagation on a long link gains little in the model: 0.10 dB on ``dbp_long`` (seven
                                        100 km spans, 11,900 ps/nm, small build) and 0.00 dB on ``dbp_long_large`` (36 spans of
                                        80 km, 48,960 ps/nm), each at its best launch power. These scenarios report the gain and
                                        check the penalty with no floor on the gain, and they run only outside CI
@@ -179,18 +191,15 @@ none                                   ``dbp_xi_step`` cannot by itself catch a 
                                        search follows within its quadrant. A larger ``XI`` made the model itself slip. The
                                        top-level probe, which checks ``qbar`` on every word, catches that fault (planted fault
                                        P26).
-none                                   The synthesis estimate of ``dbp`` leaves 35 ps, and that of ``dbp_s8`` 22 ps, on the
-                                       paths from the tap registers into the tap products, within the 90 ps spread between
-                                       estimate and layout. Each tap register drove the products of every sample, with 60 ps
-                                       and 12 ps to spare. The unit now keeps one copy of the taps and of ``XI`` for every 16
-                                       samples, and the netlist holds all of them, but synthesis builds the multipliers' tap
-                                       recoding once per copy and shares it across the copy's products, so each recoded net
-                                       still drives 140 to 400 pins and the estimate did not widen. The netlist timing of those
-                                       paths gives 470.1 ps. A product structure that recodes the sample rather than the tap
-                                       has not been tried.
-none                                   ``adc_if_s16`` passes its layout, but its synthesis estimate misses the clock by 36 ps on
-                                       the polarization loop's product paths, while the netlist's timing gives 181.8 ps of slack
-                                       and the routed design 183.0 ps. The large-build ``adc_if`` row meets the estimate.
+none                                   The synthesis estimate of ``dbp`` leaves 37 ps, and that of ``dbp_s8`` 19 ps, on the paths
+                                       from the tap registers into the tap products, within the 90 ps spread between estimate and
+                                       layout. Each tap register drove the products of every sample, with 60 ps and 12 ps to
+                                       spare. The unit now keeps one copy of the taps and of ``XI`` for every 16 samples, and the
+                                       netlist holds all of them, but synthesis builds the multipliers' tap recoding once per
+                                       copy and shares it across the copy's products, so each recoded net still drives 140 to 400
+                                       pins and the estimate did not widen. The netlist's worst setup slack is 420.4 ps, and the
+                                       routed ``dbp_s8`` leaves 484.2 ps. A product structure that recodes the sample rather than
+                                       the tap has not been tried.
 none                                   The digests that let ``make synth`` and ``make pnr`` reuse a result cover the sources, the
                                        unit's row, the scripts, the constraints and the unit's layout settings, but not the tool
                                        versions or thread counts, so a tool upgrade does not mark results stale.
@@ -211,29 +220,30 @@ none                                   The estimator's grant bound and order wit
                                        estimator alone at 256 points (``unit-est-grant``). They are not checked at the top level
                                        or with the large build's sweep and drain, because ``sweep_all_large`` takes about six
                                        hours and has not run.
-none                                   Pilot-aided carrier recovery is built, wired and tested in both builds, but its closing
-                                       runs are not complete, so release 1.2 is not marked and the version register reads 1.1.
-                                       ``make synth`` fails on the row ``pilot``, the whole unit in one piece (1,282,213 cells):
-                                       its synthesis estimate misses by 6 ps on a tracking CORDIC path, where two
-                                       micro-rotations share a stage, and the recovery check of its reset net failed by 5,720 ps,
-                                       because synthesis drives 6,629 reset and set pins through two inverters that layout would
-                                       replace by a tree. A synthesis row is now decided on its data pins alone, with recovery
-                                       and removal reported and left to layout, and the row has not run again since. The unit's
-                                       rows in parts (scan, tracking, phase, rotation, controller and the rest with those as
-                                       boxes) pass, the closest the tracking at an estimate of 1 ps and the scan at 3 ps. ``make
-                                       pnr`` lays out the tracking, phase, rotation and controller rows. The scan (202,802 cells)
-                                       has no size parameter, because its candidate lanes and correlators follow package
-                                       constants, and the rest (200,642 cells, most of it the two-word data delay) has no
-                                       reduced size yet, so neither is laid out.
-none                                   The targets outside CI that ran on the release 1.1 tree have not run again on the tree
-                                       with the pilot unit, which changed the latency, the equalizer's gradient symbols and
-                                       update delay, the frequency-offset unit, the phase search and the FEC framer:
-                                       ``make tb-test-large`` (but ``latency_large``, which passed at 161 clocks),
-                                       ``make tb-cover-large``, ``make test-long-extra``, ``make tb-test-loops``,
-                                       ``make tb-test-sweep``, ``make tb-test-sweep-large``, ``make test-large``,
-                                       ``make test-long-sim2``, ``make trials``, ``make gls-top``, ``make gls-routed``,
-                                       ``make gls-planted`` and the layout rows of the changed units other than the FEC framer,
-                                       the register block and the window RAM.
+none                                   Nineteen of the 33 rows of ``make synth`` meet the synthesis estimate of the layout by
+                                       less than 90 ps, the spread seen between estimate and layout, so each is a close call:
+                                       ``foe`` (1 ps), ``regs`` (2 ps), ``fft_inv`` and ``pilot_scan`` (3 ps each), ``fft_fwd``,
+                                       ``bps_rest`` and ``pilot`` (4 ps each), ``cd_coef`` (6 ps), ``mimo_rest`` (7 ps), ``ted``
+                                       and ``bps_dist`` (9 ps each), ``fec_framer`` and ``farrow`` (10 ps each), ``mimo_slice``
+                                       (12 ps), ``adc_if`` (13 ps), ``cd_mult`` (16 ps), ``est`` (17 ps), ``pilot_track`` (19 ps)
+                                       and ``dbp`` (37 ps). Their netlist timings leave at least 85.7 ps of setup slack
+                                       (``pilot_scan``), and the laid-out rows leave at least 201.7 ps after layout
+                                       (``est_rest_glue``). ``adc_if_s16``, whose estimate missed the clock by 36 ps on release
+                                       1.1, meets it by 10 ps.
+none                                   Layout pads hold to 10 ps past zero so that the fast corner keeps a margin after the last
+                                       detailed-route repair, but three routed rows end below the pad: the rest of the pilot unit
+                                       (``pilot_rest_glue``) meets hold by 4.7 ps at the fast corner, the estimator's capture
+                                       controller (``est_capture``) by 6.3 ps at the fast corner and the estimator glue
+                                       (``est_rest_glue``) by 8.7 ps at the slow corner. No slack is negative, so the rows pass.
+                                       In the pilot glue 53,258 of the 108,251 routed cells are repair buffers.
+none                                   The closing runs of release 1.2 did not include ``make test-est-large``,
+                                       ``make test-est-lanes``, ``make test-est-level``, ``make test-front-level``,
+                                       ``make test-front-seeds``, ``make test-mimo-reduced``, ``make tb-cover-sweep`` or the
+                                       model's targets, so the figures given for them are of earlier trees. Of the closing runs,
+                                       ``make test-long-sim2``, ``make test-large``, ``make tb-test-sweep-large``
+                                       (``sweep_large``), ``make tb-test-sweep`` (``sweep`` passed, ``sweep_all`` not finished),
+                                       ``make gls-tb`` for the ADC and pilot testbenches, the equivalence check of ``bps_s16`` in
+                                       ``make pnr`` and ``make gls-top`` had not finished when this list was written.
 none                                   The equalizer's blind start is specified for QPSK and uniform 16QAM only, because on
                                        shaped 16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in
                                        the floating-point model, so a shaped link starts on uniform symbols (MIMO equalizer,
