@@ -123,7 +123,7 @@ figures of `make coverage`, `make formal`, `make mutants` and `make ci` are of C
 | SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.02 dB in every scoring window of the 20 scenarios on both channels | `make test`, `make test-long-extra` |
 | SNR penalty, PS-16QAM at 3.2 bits with a pilot every 32 symbols, Es/N0 18 dB, random rotation, small build | 0.3 dB or less, the transmitted phase after lock | 0.01 dB (15.72 dB against 15.73 dB) on both channels, every locked word of the scoring window on the transmitted phase, first lock at word 6,303 as in the model (bound 7,384) | `make test` (`pilot-ps_pilot_rot`) |
 | Pilot scenarios: a shaped link with a random rotation, no pilots, COMMITs under traffic, exchanged outputs, a sequence change, phase noise, a quarter-turn step, P = 64, P = 64 at M = 0, P = 16 at position 0, pilots at the first and last symbol of a word with an unchanged COMMIT, a channel reset under a lock, ±2 GHz with ring select | 0.3 dB or less, masks and phase against the model | all fourteen pass, penalties 0.01 dB or less, pilot masks and start marks right in every locked word, no slip under phase noise, `FOE_STEP` 0 and 24 from the applied offset at +2 and -2 GHz against the 256 of the specified residual | `make test-long-pilot` |
-| Pilot unit against its reference model, bit for bit | every word | 16 cases, 41,616 clocks, every output word equal, 29 cover bins hit; on the synthesized netlist of the whole unit (1,116,569 cells) the testbench had not finished when this README was written | `make unit-pilot`, `make gls-tb` |
+| Pilot unit against its reference model, bit for bit | every word | 16 cases, 41,616 clocks, every output word equal, 29 cover bins hit; the same cases pass on the synthesized netlist of the whole unit (1,116,569 cells) | `make unit-pilot`, `make gls-tb` |
 | Pilot scan against the reference model | every scan result | 137 scans, 133 scan results and 5,851 dwell results checked over 316,622 clocks | `make unit-pilot-scan` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks at most over the 200 trials, and in a top-level sweep under traffic (result 4,260 ps/nm for 4,250 applied, equal to the model, latency 145 clocks on every word); `sweep_all`, the small-build sweeps of both channels in grant order, had not finished when this README was written | `make trials`, `make tb-test-sweep` |
@@ -164,15 +164,14 @@ their rows are timed after the hold repair that layout runs (known issues). `mak
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, the pilot unit as its tracking, phase, rotation and controller with the rest as glue, and
 the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). All rows ran on the design RTL of release 1.2. Every row but `bps_s16`, whose
-equivalence check had not finished when this README was written, passed with every net routed, no
-routing or rule fault, positive setup and hold slack at both corners, and the routed netlist
-proved equal to its RTL. The pilot scan was laid out whole (202,802 cells) in the same runs, named
-in the row list because the default list of `make pnr` leaves it out. The overlap-save framer and
-the rest of the pilot unit pass at 25% utilization, after their first layouts failed (a short
-between two framer ports at the die edge, and the pilot glue's cells at 109% of the rows left by
-its register files). The smallest hold slack is 4.7 ps at the fast corner, in the pilot glue
-(known issues).
+`tools/README.rst`). All 30 rows of its list ran on the design RTL of release 1.2 and passed, with
+every net routed, no routing or rule fault, positive setup and hold slack at both corners, and the
+routed netlist proved equal to its RTL. The pilot scan was laid out whole (202,802 cells) in the
+same runs, named in the row list because the default list of `make pnr` leaves it out. The
+overlap-save framer and the rest of the pilot unit pass at 25% utilization, after their first
+layouts failed (a short between two framer ports at the die edge, and the pilot glue's cells at
+109% of the rows left by its register files). The smallest hold slack is 4.7 ps at the fast
+corner, in the pilot glue (known issues).
 
 `make gls` simulates the synthesized netlists from unknown state. Its reset check drives random
 inputs and marks through twelve reset pulses and compares the valid and first marks of the
@@ -180,16 +179,14 @@ datapath units with their inputs delayed by the unit latency. It passed on every
 design RTL of release 1.2, `mimo_s4` in a rerun after the kernel's memory limit ended its first
 synthesis. The register, dispersion, RAM, estimator, timing-detector, Farrow and backpropagation
 testbenches passed with their units as netlists (`make gls-tb`). The FEC, ADC, frequency-offset
-and pilot testbenches first refused to start for lack of free memory and were run again. The FEC
-and frequency-offset testbenches then passed, and the rerun of the ADC and pilot testbenches had
-not finished when this README was written. `make gls-routed` passed the reset check on the routed
-register block, coefficient generator and FEC framer, and the FEC and dispersion testbenches on
-their routed netlists. `make gls-planted` runs the reset check on copies with a planted missing
-reset in the FEC framer, the overlap-save framer and discard and the Farrow interpolator,
-deliberate test bugs that it caught, the Farrow's in a rerun after the kernel's memory limit ended
-the first run. `make gls-top`, the small-build test `latency` with unit netlists in place, had not
-finished when this README was written, and its last pass was on release 1.1 (11.3 million netlist
-cells, 16.8 GB).
+and pilot testbenches first refused to start for lack of free memory and passed when run again.
+`make gls-routed` passed the reset check on the routed register block, coefficient generator and
+FEC framer, and the FEC and dispersion testbenches on their routed netlists. `make gls-planted`
+runs the reset check on copies with a planted missing reset in the FEC framer, the overlap-save
+framer and discard and the Farrow interpolator, deliberate test bugs that it caught, the Farrow's
+in a rerun after the kernel's memory limit ended the first run. `make gls-top`, the small-build
+test `latency` with unit netlists in place, had not finished when this README was written, and its
+last pass was on release 1.1 (11.3 million netlist cells, 16.8 GB).
 
 ## Release status
 
@@ -203,8 +200,9 @@ code review: a tracking CORDIC that registers the second micro-rotation of a sta
 control marks alone in the pilot sideband and description delays, the data and phase delay as a
 circular buffer in register files, array reads that stay inside their arrays, no slip counted on a
 phase-source change inside a gap of invalid words, three more pilot scenarios with their cover
-bins, mutant M42 proved equivalent, the ADC test's levels measured over long windows, and the
-corrected pilot document and testbench.
+bins, mutant M42 proved equivalent, the ADC test's levels measured over long windows, the
+corrected pilot document and testbench, and one pilot checker and port include where there were
+two.
 
 Release 1.2 is marked at the commit that carries this README. Its closing runs took the design RTL
 of commit 8d1736c, the version register included. The `rtl/` folder of the mark differs from it
@@ -217,18 +215,17 @@ the first checked word under random initial values, and so failed `random_xinit_
 closing run of `make tb-test-large`. The fixed testbench passed `random_xinit_large` on a large
 build of the same design RTL and caught a settings change planted inside a block.
 
-The closing runs that passed are `make synth` (33 of 33 rows), `make pnr` (every row but
-`bps_s16`, and the pilot scan), `make plants` (6 of 6 planted test bugs caught),
-`make unit-pilot-scan`, `make test-pilot-long`, `make test-top`, `make test-long`,
-`make test-long-extra`, `make test-long-pilot` (14 scenarios), `make tb-cover-pilot`,
-`make tb-test-loops`, `make trials`, `make gls-units`, `make gls-routed`, `make gls-planted` and
-`make tb-cover-large`. `make tb-test-large` passed 14 of its 15 tests, and `random_xinit_large`
-failed on the testbench fault described above. `make test-long-sim2`, `make test-large`,
-`make tb-test-sweep-large` (`sweep_large`), `make tb-test-sweep` (`sweep` passed, `sweep_all` not
-finished), `make gls-tb` for the ADC and pilot testbenches, the equivalence check of `bps_s16` in
-`make pnr` and `make gls-top` had not finished when this README was written. `sweep_all_large`,
-the large-build sweep of every channel in grant order, takes about six hours and cannot finish
-within one session on this machine, so it has not run and is listed.
+The closing runs that passed are `make synth` (33 of 33 rows), `make pnr` (all 30 rows, and the
+pilot scan), `make plants` (6 of 6 planted test bugs caught), `make unit-pilot-scan`,
+`make test-pilot-long`, `make test-top`, `make test-long`, `make test-long-extra`,
+`make test-long-pilot` (14 scenarios), `make tb-cover-pilot`, `make tb-test-loops`, `make trials`,
+`make gls-units`, `make gls-routed`, `make gls-planted`, `make tb-cover-large` and `make gls-tb`
+(the eleven testbenches it runs). `make tb-test-large` passed 14 of its 15 tests, and
+`random_xinit_large` failed on the testbench fault described above. `make test-long-sim2`,
+`make test-large`, `make tb-test-sweep-large` (`sweep_large`), `make tb-test-sweep` (`sweep`
+passed, `sweep_all` not finished) and `make gls-top` had not finished when this README was
+written. `sweep_all_large`, the large-build sweep of every channel in grant order, takes about six
+hours and cannot finish within one session on this machine, so it has not run and is listed.
 
 The known issues of release 1.2 list no data corruption or hang.
 
