@@ -153,8 +153,8 @@ none                                   The sweep tests check ``EST_DISP``, ``BUS
 none                                   Signal components past the dispersion band edge are not compensated. A frequency offset
                                        moves the roll-off of a 21.33 GBd signal with 0.2 roll-off past the reset edge by up to 2
                                        GHz. ``qam16_fo_p2_large`` and ``qam16_fo_m2_large`` (``make tb-test-large``) run 16QAM at
-                                       ±2 GHz and 50,000 ps/nm with a 0.01 dB penalty and no slips, but they are scored against a
-                                       model with the same band edge, about 0.5 dB below zero offset.
+                                       ±2 GHz and 50,000 ps/nm with penalties of 0.01 dB or less and no slips, but they are
+                                       scored against a model with the same band edge, about 0.5 dB below zero offset.
 ``unit-est-level``                     Below the nominal tap level the estimator's trial costs depart from the floating-point
                                        model by more than the unit test's 2%: by 3.1% and 3.6% at 1/16 of the level (a
                                        ``GAIN_TARGET`` of 8) on the two signals of ``make test-est-level``, which therefore
@@ -173,12 +173,11 @@ none                                   The first delay commutators of the 1024-p
                                        file macro is 64 rows deep, so a macro version would take 256 macros of which two rows are
                                        used. Every other array over 4,096 bits maps onto macros.
 none                                   On two threads of a loaded host the equivalence checks of the 16-lane transforms and of
-                                       ``bps_s16`` take the longest. In the layout of release 1.2 ``fft_inv16`` took 1,200 s and
-                                       ``fft_fwd16`` 1,036 s of their 3,600 s budget, and the check of ``bps_s16`` had not
-                                       finished when this list was written. In earlier runs ``fft_fwd16`` and ``bps_s16`` took up
-                                       to 2,479 s and 2,883 s. A busier host can push them past the budget, which ends as no
-                                       answer and fails the row, as the first check of ``fft_inv16`` did in the layout of release
-                                       1.1 (3,602 s).
+                                       ``bps_s16`` take the longest. In the layout of release 1.2 the longest were ``fft_inv16``
+                                       (1,200 s), ``fft_fwd16`` (1,036 s) and ``bps_s16`` (613 s) of their 3,600 s budget. In
+                                       earlier runs ``fft_fwd16`` and ``bps_s16`` took up to 2,479 s and 2,883 s. A busier host
+                                       can push them past the budget, which ends as no answer and fails the row, as the first
+                                       check of ``fft_inv16`` did in the layout of release 1.1 (3,602 s).
 none                                   Backpropagation on a long link gains little in the model: 0.10 dB on ``dbp_long`` (seven
                                        100 km spans, 11,900 ps/nm, small build) and 0.00 dB on ``dbp_long_large`` (36 spans of
                                        80 km, 48,960 ps/nm), each at its best launch power. These scenarios report the gain and
@@ -226,7 +225,7 @@ none                                   Nineteen of the 33 rows of ``make synth``
                                        ``bps_rest`` and ``pilot`` (4 ps each), ``cd_coef`` (6 ps), ``mimo_rest`` (7 ps), ``ted``
                                        and ``bps_dist`` (9 ps each), ``fec_framer`` and ``farrow`` (10 ps each), ``mimo_slice``
                                        (12 ps), ``adc_if`` (13 ps), ``cd_mult`` (16 ps), ``est`` (17 ps), ``pilot_track`` (19 ps)
-                                       and ``dbp`` (37 ps). Their netlist timings leave at least 85.7 ps of setup slack
+                                       and ``dbp`` (37 ps, below). Their netlist timings leave at least 85.7 ps of setup slack
                                        (``pilot_scan``), and the laid-out rows leave at least 201.7 ps after layout
                                        (``est_rest_glue``). ``adc_if_s16``, whose estimate missed the clock by 36 ps on release
                                        1.1, meets it by 10 ps.
@@ -241,9 +240,8 @@ none                                   The closing runs of release 1.2 did not i
                                        ``make test-front-seeds``, ``make test-mimo-reduced``, ``make tb-cover-sweep`` or the
                                        model's targets, so the figures given for them are of earlier trees. Of the closing runs,
                                        ``make test-long-sim2``, ``make test-large``, ``make tb-test-sweep-large``
-                                       (``sweep_large``), ``make tb-test-sweep`` (``sweep`` passed, ``sweep_all`` not finished),
-                                       ``make gls-tb`` for the ADC and pilot testbenches, the equivalence check of ``bps_s16`` in
-                                       ``make pnr`` and ``make gls-top`` had not finished when this list was written.
+                                       (``sweep_large``), ``make tb-test-sweep`` (``sweep`` passed, ``sweep_all`` not finished)
+                                       and ``make gls-top`` had not finished when this list was written.
 none                                   The equalizer's blind start is specified for QPSK and uniform 16QAM only, because on
                                        shaped 16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in
                                        the floating-point model, so a shaped link starts on uniform symbols (MIMO equalizer,
