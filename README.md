@@ -184,9 +184,9 @@ and pilot testbenches first refused to start for lack of free memory and passed 
 FEC framer, and the FEC and dispersion testbenches on their routed netlists. `make gls-planted`
 runs the reset check on copies with a planted missing reset in the FEC framer, the overlap-save
 framer and discard and the Farrow interpolator, deliberate test bugs that it caught, the Farrow's
-in a rerun after the kernel's memory limit ended the first run. `make gls-top`, the small-build
-test `latency` with unit netlists in place, had not finished when this README was written, and its
-last pass was on release 1.1 (11.3 million netlist cells, 16.8 GB).
+in a rerun after the kernel's memory limit ended the first run. The small-build top-level test
+`latency` passed with eleven units as netlists, 11.4 million netlist cells, at a simulator peak of
+15.5 GB (`make gls-top`).
 
 ## Release status
 
@@ -219,13 +219,13 @@ The closing runs that passed are `make synth` (33 of 33 rows), `make pnr` (all 3
 pilot scan), `make plants` (6 of 6 planted test bugs caught), `make unit-pilot-scan`,
 `make test-pilot-long`, `make test-top`, `make test-long`, `make test-long-extra`,
 `make test-long-pilot` (14 scenarios), `make tb-cover-pilot`, `make tb-test-loops`, `make trials`,
-`make gls-units`, `make gls-routed`, `make gls-planted`, `make tb-cover-large` and `make gls-tb`
-(the eleven testbenches it runs). `make tb-test-large` passed 14 of its 15 tests, and
-`random_xinit_large` failed on the testbench fault described above. `make test-long-sim2`,
-`make test-large`, `make tb-test-sweep-large` (`sweep_large`), `make tb-test-sweep` (`sweep`
-passed, `sweep_all` not finished) and `make gls-top` had not finished when this README was
-written. `sweep_all_large`, the large-build sweep of every channel in grant order, takes about six
-hours and cannot finish within one session on this machine, so it has not run and is listed.
+`make gls-units`, `make gls-routed`, `make gls-planted`, `make tb-cover-large`, `make gls-tb` (the
+eleven testbenches it runs) and `make gls-top`. `make tb-test-large` passed 14 of its 15 tests,
+and `random_xinit_large` failed on the testbench fault described above. `make test-long-sim2`,
+`make test-large`, `make tb-test-sweep-large` (`sweep_large`) and `sweep_all` of
+`make tb-test-sweep`, whose `sweep` passed, had not finished when this README was written.
+`sweep_all_large`, the large-build sweep of every channel in grant order, takes about six hours
+and cannot finish within one session on this machine, so it has not run and is listed.
 
 The known issues of release 1.2 list no data corruption or hang.
 
