@@ -117,13 +117,11 @@ none                                   The discard still carries about 91,000 ho
                                        release 1.2) after the port hold delay, from skew across its own clock tree, and its 25%
                                        utilization was set for the older hold load.
 none                                   No netlist of the whole top exists. ``make gls-top`` runs the small-build test ``latency``
-                                       with 11.3 million cells of unit netlists (every channel unit but the FFTs, the MIMO, the
+                                       with 11.4 million cells of unit netlists (every channel unit but the FFTs, the MIMO, the
                                        pilot unit, the phase search and the backpropagation unit, with the register block and the
-                                       estimator) at a peak of 16.8 GB of the 23 GB host. The channel's and the top's own cells
+                                       estimator) at a peak of 15.5 GB of the 23 GB host. The channel's and the top's own cells
                                        stay RTL there, the FFT unit testbench (20 transforms) and the MIMO and phase-search
-                                       testbenches are not run on netlists, and netlists run without delays. These figures are of
-                                       release 1.1, because the run on the design RTL of release 1.2 had not finished when this
-                                       list was written.
+                                       testbenches are not run on netlists, and netlists run without delays.
 none                                   On netlists, the checkers of the ADC interface, dispersion multiplier, FFT and MIMO are
                                        left out, and the estimator's in the top-level runs, because they connect names inside
                                        their units. The estimator's checker runs on its netlist in the unit test.
@@ -240,8 +238,8 @@ none                                   The closing runs of release 1.2 did not i
                                        ``make test-front-seeds``, ``make test-mimo-reduced``, ``make tb-cover-sweep`` or the
                                        model's targets, so the figures given for them are of earlier trees. Of the closing runs,
                                        ``make test-long-sim2``, ``make test-large``, ``make tb-test-sweep-large``
-                                       (``sweep_large``), ``make tb-test-sweep`` (``sweep`` passed, ``sweep_all`` not finished)
-                                       and ``make gls-top`` had not finished when this list was written.
+                                       (``sweep_large``) and ``sweep_all`` of ``make tb-test-sweep``, whose ``sweep`` passed, had
+                                       not finished when this list was written.
 none                                   The equalizer's blind start is specified for QPSK and uniform 16QAM only, because on
                                        shaped 16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in
                                        the floating-point model, so a shaped link starts on uniform symbols (MIMO equalizer,
