@@ -113,9 +113,9 @@ figures of `make coverage`, `make formal`, `make mutants` and `make ci` are of C
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, small build | 150 clocks or fewer | 145 clocks, on every word of the seventeen small-build top-level tests and the 34 scenarios (20 long and 14 pilot) | `make test`, `make test-long-extra`, `make test-long-pilot` |
-| Latency, large build | 200 clocks or fewer | 161 clocks on every word of the 14 large-build tests that passed in the closing run (the 15th, `random_xinit_large`, failed there on a testbench fault, Release status) | `make tb-test-large` |
+| Latency, large build | 200 clocks or fewer | 161 clocks on every word of the 14 large-build tests that passed in the closing run (the 15th, `random_xinit_large`, failed there on a testbench fault, Release status), and in the second simulator on `latency_large` and `qam16_cd_large` | `make tb-test-large`, `make test-large` |
 | SNR penalty, 16QAM, Es/N0 18 dB, 12,000 ps/nm | 0.3 dB or less | 0.01 dB, with both SNRs at 17.28 dB to two places | `make test` |
-| SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB (17.24 dB against 17.25 dB) on all four channels, with the backpropagation unit disabled | `make tb-test-large` |
+| SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB (17.24 dB against 17.25 dB) on all four channels, with the backpropagation unit disabled, and the same in the second simulator | `make tb-test-large`, `make test-large` |
 | Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,951 (24,576), MIMO mode 4,103 (4,352), equalizer 10,240 (12,288), frequency 6,663 (12,416), the later of the two channels | `make tb-test-loops` |
 | SNR penalty, 16QAM, Es/N0 18 dB, random rotation, Y output 40 degrees from X at the start of DD (in the model) | 0.3 dB or less | 0.02 dB (17.21 dB against 17.23 dB) | `make long-qam16_xy_phase` |
 | Timing loop under clock drift (+5 and -8 ppm, small build), from word 3,072 | `synth_word` within 2,048 of the need and its 512-word means within 256, `TED_TAU` within 4,096 and its mean within 1,024, word never saturated | word within 1,307 and 1,160 of the need, means within 100 and 141, `TED_TAU` at most 1,765, means -215 to 281, word from 0x52F3 to 0x9F6B | `make long-timing_drift`, `make long-timing_drift_neg` |
@@ -126,7 +126,7 @@ figures of `make coverage`, `make formal`, `make mutants` and `make ci` are of C
 | Pilot unit against its reference model, bit for bit | every word | 16 cases, 41,616 clocks, every output word equal, 29 cover bins hit; the same cases pass on the synthesized netlist of the whole unit (1,116,569 cells) | `make unit-pilot`, `make gls-tb` |
 | Pilot scan against the reference model | every scan result | 137 scans, 133 scan results and 5,851 dwell results checked over 316,622 clocks | `make unit-pilot-scan` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
-| Estimator sweep, small build | within 333,000 clocks | 101,951 clocks at most over the 200 trials, and in a top-level sweep under traffic (result 4,260 ps/nm for 4,250 applied, equal to the model, latency 145 clocks on every word); `sweep_all`, the small-build sweeps of both channels in grant order, had not finished when this README was written | `make trials`, `make tb-test-sweep` |
+| Estimator sweep, small build | within 333,000 clocks | 101,951 clocks at most over the 200 trials, and in a top-level sweep under traffic (result 4,260 ps/nm for 4,250 applied, equal to the model, latency 145 clocks on every word); with both channels requesting (`sweep_all`) each sweep took 101,951 clocks and the second channel's result came after one wait, 203,620 clocks after its capture against a bound of 203,982 | `make trials`, `make tb-test-sweep` |
 | Estimator sweep, large build | within 333,000 clocks | 243,107 clocks at most over the 200 trials; the top-level sweep under traffic on four channels (`sweep_large`) had not finished when this README was written | `make trials`, `make tb-test-sweep-large` |
 | Estimator grant wait, four channels requesting while one resets (256 points) | no channel waits for more than three other sweeps | at most three (three reached), every grant in round-robin order; proved on the scheduler with four channels | `make test` (`unit-est-grant`), `make formal` |
 | Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks on release 1.1, not run again for release 1.2 | `make test-est-lanes` |
@@ -219,13 +219,13 @@ The closing runs that passed are `make synth` (33 of 33 rows), `make pnr` (all 3
 pilot scan), `make plants` (6 of 6 planted test bugs caught), `make unit-pilot-scan`,
 `make test-pilot-long`, `make test-top`, `make test-long`, `make test-long-extra`,
 `make test-long-pilot` (14 scenarios), `make tb-cover-pilot`, `make tb-test-loops`, `make trials`,
-`make gls-units`, `make gls-routed`, `make gls-planted`, `make tb-cover-large`, `make gls-tb` (the
-eleven testbenches it runs) and `make gls-top`. `make tb-test-large` passed 14 of its 15 tests,
-and `random_xinit_large` failed on the testbench fault described above. `make test-long-sim2`,
-`make test-large`, `make tb-test-sweep-large` (`sweep_large`) and `sweep_all` of
-`make tb-test-sweep`, whose `sweep` passed, had not finished when this README was written.
-`sweep_all_large`, the large-build sweep of every channel in grant order, takes about six hours
-and cannot finish within one session on this machine, so it has not run and is listed.
+`make gls-units`, `make gls-routed`, `make gls-planted`, `make test-long-sim2` (20 scenarios),
+`make test-large`, `make tb-cover-large`, `make tb-test-sweep`, `make gls-tb` (the eleven
+testbenches it runs) and `make gls-top`. `make tb-test-large` passed 14 of its 15 tests, and
+`random_xinit_large` failed on the testbench fault described above. `make tb-test-sweep-large`
+(`sweep_large`) had not finished when this README was written. `sweep_all_large`, the large-build
+sweep of every channel in grant order, takes about six hours and cannot finish within one session
+on this machine, so it has not run and is listed.
 
 The known issues of release 1.2 list no data corruption or hang.
 
