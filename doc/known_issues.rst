@@ -132,15 +132,16 @@ none                                   The netlist reset check (``make gls-units
                                        and updates, phase-search slips, FFT overflow, dispersion bank state) are checked
                                        for unknown values only, so a register without reset that loads a known value in
                                        reset is caught there only where it reaches a mark.
-none                                   Dispersion sweeps run to their result only outside CI (``make tb-test-sweep``, 24 and 34
-                                       minutes on a loaded machine, and ``make tb-test-sweep-large``, 58 minutes), because a
+none                                   Dispersion sweeps run to their result only outside CI (``make tb-test-sweep``, whose two
+                                       tests took 37 and 38 minutes on a loaded machine in the closing runs of release 1.2, and
+                                       ``make tb-test-sweep-large``, 58 minutes for ``sweep_large`` on release 1.1), because a
                                        small-build sweep takes about 102,000 clocks and a large-build one 243,107. CI checks a
                                        sweep's start, its refusal while pending and its drop by a channel reset.
-                                       ``sweep_all_large``, which checks the grant order and the wait bound over four
-                                       channels at the top level, takes about 1,000,000 clocks, about six hours, longer than
-                                       a session on this machine, and has not run. The large-build cover bins (wait states, block phases 1 to 3, held COMMITs) are
-                                       enforced only outside CI (``make tb-cover-large``), because the large build takes 20 to 30
-                                       minutes to compile without the compiler cache.
+                                       ``sweep_all_large``, which checks the grant order and the wait bound over four channels at
+                                       the top level, takes about 1,000,000 clocks, about six hours, longer than a session on
+                                       this machine, and has not run. The large-build cover bins (wait states, block phases 1 to
+                                       3, held COMMITs) are enforced only outside CI (``make tb-cover-large``), because the large
+                                       build takes 20 to 30 minutes to compile without the compiler cache.
 none                                   The sweep tests check ``EST_DISP``, ``BUSY`` and event 7 on every poll read, but a read
                                        lands on the exact edge where they change only by chance. ``CYCLE_SLIPS`` and ``FEC_SATS``
                                        are predicted to the count only in ``slip_pattern``, which is noise-free, uses a one-
@@ -237,9 +238,8 @@ none                                   The closing runs of release 1.2 did not i
                                        ``make test-est-lanes``, ``make test-est-level``, ``make test-front-level``,
                                        ``make test-front-seeds``, ``make test-mimo-reduced``, ``make tb-cover-sweep`` or the
                                        model's targets, so the figures given for them are of earlier trees. Of the closing runs,
-                                       ``make test-long-sim2``, ``make test-large``, ``make tb-test-sweep-large``
-                                       (``sweep_large``) and ``sweep_all`` of ``make tb-test-sweep``, whose ``sweep`` passed, had
-                                       not finished when this list was written.
+                                       ``make tb-test-sweep-large`` (``sweep_large``) had not finished when this list was
+                                       written.
 none                                   The equalizer's blind start is specified for QPSK and uniform 16QAM only, because on
                                        shaped 16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in
                                        the floating-point model, so a shaped link starts on uniform symbols (MIMO equalizer,
