@@ -172,11 +172,11 @@ none                                   The first delay commutators of the 1024-p
                                        file macro is 64 rows deep, so a macro version would take 256 macros of which two rows are
                                        used. Every other array over 4,096 bits maps onto macros.
 none                                   On two threads of a loaded host the equivalence checks of the 16-lane transforms and of
-                                       ``bps_s16`` take the longest. In the layout of release 1.2 the longest were ``fft_inv16``
-                                       (1,200 s), ``fft_fwd16`` (1,036 s) and ``bps_s16`` (613 s) of their 3,600 s budget. In
-                                       earlier runs ``fft_fwd16`` and ``bps_s16`` took up to 2,479 s and 2,883 s. A busier host
-                                       can push them past the budget, which ends as no answer and fails the row, as the first
-                                       check of ``fft_inv16`` did in the layout of release 1.1 (3,602 s).
+                                       ``bps_s16`` take the longest. In the layout of release 1.2 they took 1,200 s
+                                       (``fft_inv16``), 1,036 s (``fft_fwd16``) and 613 s (``bps_s16``) of their 3,600 s budget.
+                                       In earlier runs ``fft_fwd16`` and ``bps_s16`` took up to 2,479 s and 2,883 s. A busier
+                                       host can push them past the budget, which ends as no answer and fails the row, as the
+                                       first check of ``fft_inv16`` did in the layout of release 1.1 (3,602 s).
 none                                   Backpropagation on a long link gains little in the model: 0.10 dB on ``dbp_long`` (seven
                                        100 km spans, 11,900 ps/nm, small build) and 0.00 dB on ``dbp_long_large`` (36 spans of
                                        80 km, 48,960 ps/nm), each at its best launch power. These scenarios report the gain and
@@ -224,7 +224,7 @@ none                                   Nineteen of the 33 rows of ``make synth``
                                        ``bps_rest`` and ``pilot`` (4 ps each), ``cd_coef`` (6 ps), ``mimo_rest`` (7 ps), ``ted``
                                        and ``bps_dist`` (9 ps each), ``fec_framer`` and ``farrow`` (10 ps each), ``mimo_slice``
                                        (12 ps), ``adc_if`` (13 ps), ``cd_mult`` (16 ps), ``est`` (17 ps), ``pilot_track`` (19 ps)
-                                       and ``dbp`` (37 ps, below). Their netlist timings leave at least 85.7 ps of setup slack
+                                       and ``dbp`` (37 ps). Their netlist timings leave at least 85.7 ps of setup slack
                                        (``pilot_scan``), and the laid-out rows leave at least 201.7 ps after layout
                                        (``est_rest_glue``). ``adc_if_s16``, whose estimate missed the clock by 36 ps on release
                                        1.1, meets it by 10 ps.
