@@ -127,7 +127,7 @@ figures of `make coverage`, `make formal`, `make mutants` and `make ci` are of C
 | Pilot scan against the reference model | every scan result | 137 scans, 133 scan results and 5,851 dwell results checked over 316,622 clocks | `make unit-pilot-scan` |
 | Estimator within ±100 ps/nm, 200 trials per build | 95% or more | small build 200 of 200 (largest error 67 ps/nm), large build 200 of 200 (largest error 81 ps/nm) | `make trials` |
 | Estimator sweep, small build | within 333,000 clocks | 101,951 clocks at most over the 200 trials, and in a top-level sweep under traffic (result 4,260 ps/nm for 4,250 applied, equal to the model, latency 145 clocks on every word); with both channels requesting (`sweep_all`) each sweep took 101,951 clocks and the second channel's result came after one wait, 203,620 clocks after its capture against a bound of 203,982 | `make trials`, `make tb-test-sweep` |
-| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks at most over the 200 trials; the top-level sweep under traffic on four channels (`sweep_large`) had not finished when this README was written | `make trials`, `make tb-test-sweep-large` |
+| Estimator sweep, large build | within 333,000 clocks | 243,107 clocks at most over the 200 trials, and in a top-level sweep under traffic on four channels (result -31,260 ps/nm for -31,250 applied, equal to the model, latency 161 clocks on every word) | `make trials`, `make tb-test-sweep-large` |
 | Estimator grant wait, four channels requesting while one resets (256 points) | no channel waits for more than three other sweeps | at most three (three reached), every grant in round-robin order; proved on the scheduler with four channels | `make test` (`unit-est-grant`), `make formal` |
 | Estimator sweep, 16-lane engine, small build | within 333,000 clocks | 203,783 clocks on release 1.1, not run again for release 1.2 | `make test-est-lanes` |
 | FFT SQNR against NumPy, per transform | 50 dB or more | 58.7 dB or more in the unit test, 57.9 dB or more at the top level | `make test` |
@@ -220,12 +220,12 @@ pilot scan), `make plants` (6 of 6 planted test bugs caught), `make unit-pilot-s
 `make test-pilot-long`, `make test-top`, `make test-long`, `make test-long-extra`,
 `make test-long-pilot` (14 scenarios), `make tb-cover-pilot`, `make tb-test-loops`, `make trials`,
 `make gls-units`, `make gls-routed`, `make gls-planted`, `make test-long-sim2` (20 scenarios),
-`make test-large`, `make tb-cover-large`, `make tb-test-sweep`, `make gls-tb` (the eleven
-testbenches it runs) and `make gls-top`. `make tb-test-large` passed 14 of its 15 tests, and
-`random_xinit_large` failed on the testbench fault described above. `make tb-test-sweep-large`
-(`sweep_large`) had not finished when this README was written. `sweep_all_large`, the large-build
-sweep of every channel in grant order, takes about six hours and cannot finish within one session
-on this machine, so it has not run and is listed.
+`make test-large`, `make tb-cover-large`, `make tb-test-sweep-large` (`sweep_large`),
+`make tb-test-sweep`, `make gls-tb` (the eleven testbenches it runs) and `make gls-top`.
+`make tb-test-large` passed 14 of its 15 tests, and `random_xinit_large` failed on the testbench
+fault described above. `sweep_all_large`, the large-build sweep of every channel in grant order,
+takes about six hours and cannot finish within one session on this machine, so it has not run and
+is listed.
 
 The known issues of release 1.2 list no data corruption or hang.
 
