@@ -134,7 +134,7 @@ none                                   The netlist reset check (``make gls-units
                                        reset is caught there only where it reaches a mark.
 none                                   Dispersion sweeps run to their result only outside CI (``make tb-test-sweep``, whose two
                                        tests took 37 and 38 minutes on a loaded machine in the closing runs of release 1.2, and
-                                       ``make tb-test-sweep-large``, 58 minutes for ``sweep_large`` on release 1.1), because a
+                                       ``make tb-test-sweep-large``, 104 minutes for ``sweep_large`` there), because a
                                        small-build sweep takes about 102,000 clocks and a large-build one 243,107. CI checks a
                                        sweep's start, its refusal while pending and its drop by a channel reset.
                                        ``sweep_all_large``, which checks the grant order and the wait bound over four channels at
@@ -237,9 +237,7 @@ none                                   Layout pads hold to 10 ps past zero so th
 none                                   The closing runs of release 1.2 did not include ``make test-est-large``,
                                        ``make test-est-lanes``, ``make test-est-level``, ``make test-front-level``,
                                        ``make test-front-seeds``, ``make test-mimo-reduced``, ``make tb-cover-sweep`` or the
-                                       model's targets, so the figures given for them are of earlier trees. Of the closing runs,
-                                       ``make tb-test-sweep-large`` (``sweep_large``) had not finished when this list was
-                                       written.
+                                       model's targets, so the figures given for them are of earlier trees.
 none                                   The equalizer's blind start is specified for QPSK and uniform 16QAM only, because on
                                        shaped 16QAM at 3.2 bits CMA leaves the polarizations mixed on 3 of 8 random rotations in
                                        the floating-point model, so a shaped link starts on uniform symbols (MIMO equalizer,
