@@ -171,9 +171,10 @@ test-long-extra: $(addprefix long-,$(LONG_EXTRA_TESTS))
 # rotation, a link without pilots, pilot COMMITs under traffic, exchanged
 # outputs, a sequence change under a lock, laser phase noise, a quarter-turn
 # carrier step, P = 64, shaped 16QAM with P = 16 at position 0 and shaped
-# 16QAM at +2 and -2 GHz with the frequency residual checked. CI runs
-# PILOT_CI_TESTS, a lock on a shaped link and a lock loss with a new lock,
-# and test-long-pilot all eleven.
+# 16QAM at +2 and -2 GHz with the frequency residual checked, P = 64 at
+# M = 0, pilots at the first and last symbol of a word and a channel reset
+# under a lock. CI runs PILOT_CI_TESTS, a lock on a shaped link and a lock
+# loss with a new lock, and test-long-pilot all fourteen.
 PILOT_CI_TESTS ?= ps_pilot_rot pilot_seq_change
 PILOT_TESTS    ?= pilot_no_pilots pilot_commit pilot_exchanged pilot_phase_noise \
                   pilot_phase_step pilot_p64 ps_pilot_p16 ps_pilot_fo_p2 ps_pilot_fo_m2 \

@@ -47,16 +47,19 @@ none                                   The reset-gain scenario (``make tb-test-l
                                        and the specification states no lock times for the large build.
 none                                   CI has not run on two cores, so its time there is estimated from CPU minutes only. Checks
                                        run side by side under a job limit from cores and memory, with cached builds and 15 of the
-                                       31 scenarios (13 of the 20 older ones, whose other seven run under ``make test-long-extra``,
-                                       and two of the eleven pilot scenarios of ``make test-long-pilot``). The mutant step takes
+                                       34 scenarios (13 of the 20 older ones, whose other seven run under ``make test-long-extra``,
+                                       and two of the fourteen pilot scenarios of ``make test-long-pilot``). The mutant step takes
                                        the clean results of its unit tests from the unit checks of the same run. The last full
-                                       run, in a fresh clone of the tree with the pilot unit with an empty home folder, on 21
-                                       December 2026 on this 8-core, 23 GB host with nothing else running, took 16.1 minutes and
-                                       116 CPU minutes (51 of them in the mutant step), so about 58 minutes on two cores, near the
-                                       60-minute aim. The release 1.1 tree took 19.8 minutes and 135 CPU minutes on the same host.
-                                       On a loaded machine the M11 proof once took 32 minutes of wall time, so a proof and its
-                                       controls have a wall-clock limit of an hour of their own. The build folder peaked at
-                                       3.19 GB.
+                                       run, in a fresh clone of the release 1.2 tree with an empty home folder, on 22 December
+                                       2026 on this 8-core, 23 GB host beside the last closing runs (the large-build sweep, a
+                                       small-build sweep and the estimator's netlist testbench), took 29.4 minutes and 144 CPU
+                                       minutes (65 of them in the mutant step, 17 in the proofs), so about 72 minutes on two
+                                       cores, estimated, over the 60-minute aim and inside the two-hour limit. The tree with the
+                                       pilot unit took 16.1 minutes and 116 CPU minutes on an idle host. The mutant step grew by
+                                       the M42 proof (about 5 CPU minutes) and the longer ADC test of its mutants, and CPU times
+                                       on a loaded host run higher. On a loaded machine the M11 proof once took 32 minutes of
+                                       wall time, so a proof and its controls have a wall-clock limit of an hour of their own.
+                                       The build folder peaked at 3.44 GB.
 none                                   Mutant M42 is proved equivalent by eqy at a pilot sequence of 4 symbols (8 correlators),
                                        not at the design's 64 (128 correlators), where the scan splits into 1,509 partitions and
                                        the proof would take about 45 processor minutes. The candidate stage that holds the
@@ -88,8 +91,7 @@ none                                   Layout (``make pnr``) covers every unit, 
                                        at that width (``mimo_s4_g1``, 713,474 cells) was not laid out, because one 4-symbol
                                        filter slice alone is 478,134 cells. The whole estimator at its smallest (345,011 cells)
                                        and the whole pilot unit (1,126,945 cells) were not laid out. The pilot scan has no size
-                                       parameter and was laid out whole (202,802 cells), but the default row list of ``make pnr``
-                                       leaves it out, so it is laid out only when named in ``PNR_UNITS``.
+                                       parameter and is laid out whole (202,802 cells).
 none                                   The glue layouts time only the parent's own cells, with the box pins as ports. Wires from
                                        box to box and from a parent port to a box, and paths inside the boxes, are not timed
                                        there, and the boundary to each unit is timed only through the port delays of the

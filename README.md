@@ -139,13 +139,13 @@ figures of `make coverage`, `make formal`, `make mutants` and `make ci` are of C
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 95.35% of lines, 93.90% of branches (pilot unit 98.63% and 98.59%) | `make coverage` |
-| Cover points of the test plan, top-level runs | all hit | 137 of 137 enforced bins (small build), 17 of them pilot bins; the bins of the large build, of sweeps to their result and of a pilot COMMIT under a lock are left out in CI, with their reasons; with the sweeps to their result 125 of 125, measured before the pilot bins were added | `make coverage`, `make tb-cover-sweep` |
+| Line and branch coverage of the RTL, unit tests | 90% | 95.47% of lines, 93.77% of branches (pilot unit 99.41% and 98.75%) | `make coverage` |
+| Cover points of the test plan, top-level runs | all hit | 138 of 138 enforced bins (small build), 18 of them pilot bins; the bins of the large build, of sweeps to their result and of the three pilot bins that only scenarios outside CI reach are left out in CI, with their reasons; with the sweeps to their result 143 of 143 | `make coverage`, `make tb-cover-sweep` |
 | Cover bins that only the pilot scenarios outside CI reach | all hit | 3 of 3 (a COMMIT of new pilot settings under a lock in `pilot_commit`, a COMMIT of unchanged settings under a lock in `pilot_word_edges` and a channel reset under a lock in `pilot_reset`), and with them 141 of 141 enforced bins, 21 of them pilot bins, over the 51 small-build tests and scenarios of the closing runs | `make tb-cover-pilot` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 (the wait of a held COMMIT and block phases 1 to 3), over the data of the 14 large-build tests that passed | `make tb-cover-large` |
-| Formal proofs | all proved | 18 of 18 tasks, the pilot bypass bounded at 28 clocks, the pilot data delay unbounded | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 29 killed, 9 proved equivalent (M16 and M42 from runs of their own), 2 waived, of 40 | `make mutants` |
-| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 16.1 minutes on 8 cores of an otherwise idle host, and 116 CPU minutes, so about 58 minutes on 2, estimated | `make ci` |
+| Formal proofs | all proved | 18 of 18 tasks, the pilot bypass bounded at 28 clocks, the pilot data delay unbounded, in the CI run of the release tree | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 29 killed, 9 proved equivalent (M42 at a pilot sequence of 4 symbols), 2 waived, 0 survived, of 40, in the CI run of the release tree | `make mutants` |
+| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 29.4 minutes on 8 cores beside three closing runs, 43 passed and 0 failed, and 144 CPU minutes, so about 72 minutes on 2, estimated (known issues) | `make ci` |
 
 Every unit of the large build, the MIMO, phase search and pilot unit in parts registered at their
 boundaries, the whole pilot unit, the estimator, the backpropagation unit, the channel glue and
@@ -164,10 +164,9 @@ their rows are timed after the hold repair that layout runs (known issues). `mak
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, the pilot unit as its tracking, phase, rotation and controller with the rest as glue, and
 the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). All 30 rows of its list ran on the design RTL of release 1.2 and passed, with
+`tools/README.rst`). All 31 rows of its list ran on the design RTL of release 1.2 and passed, with
 every net routed, no routing or rule fault, positive setup and hold slack at both corners, and the
-routed netlist proved equal to its RTL. The pilot scan was laid out whole (202,802 cells) in the
-same runs, named in the row list because the default list of `make pnr` leaves it out. The
+routed netlist proved equal to its RTL. The pilot scan is laid out whole (202,802 cells). The
 overlap-save framer and the rest of the pilot unit pass at 25% utilization, after their first
 layouts failed (a short between two framer ports at the die edge, and the pilot glue's cells at
 109% of the rows left by its register files). The smallest hold slack is 4.7 ps at the fast
@@ -204,7 +203,7 @@ bins, mutant M42 proved equivalent, the ADC test's levels measured over long win
 corrected pilot document and testbench, and one pilot checker and port include where there were
 two.
 
-Release 1.2 is marked at the commit that carries this README. Its closing runs took the design RTL
+Release 1.2 is marked by this README. Its closing runs took the design RTL
 of commit 8d1736c, the version register included. The `rtl/` folder of the mark differs from it
 only in the bound checkers of `rtl/chk`. Later commits added a checker of the pilot data delay,
 which no closing run had, and made the phase search checker compare its delayed sideband with case
@@ -215,13 +214,14 @@ the first checked word under random initial values, and so failed `random_xinit_
 closing run of `make tb-test-large`. The fixed testbench passed `random_xinit_large` on a large
 build of the same design RTL and caught a settings change planted inside a block.
 
-The closing runs that passed are `make synth` (33 of 33 rows), `make pnr` (all 30 rows, and the
-pilot scan), `make plants` (6 of 6 planted test bugs caught), `make unit-pilot-scan`,
+The closing runs that passed are `make synth` (33 of 33 rows), `make pnr` (all 31 rows, the whole
+pilot scan among them), `make plants` (6 of 6 planted test bugs caught), `make unit-pilot-scan`,
 `make test-pilot-long`, `make test-top`, `make test-long`, `make test-long-extra`,
 `make test-long-pilot` (14 scenarios), `make tb-cover-pilot`, `make tb-test-loops`, `make trials`,
 `make gls-units`, `make gls-routed`, `make gls-planted`, `make test-long-sim2` (20 scenarios),
 `make test-large`, `make tb-cover-large`, `make tb-test-sweep-large` (`sweep_large`),
-`make tb-test-sweep`, `make gls-tb` (the eleven testbenches it runs) and `make gls-top`.
+`make tb-test-sweep`, `make tb-cover-sweep`, `make gls-tb` (the eleven testbenches it runs) and
+`make gls-top`, and CI with `make formal` (18 of 18 tasks) and `make mutants` on the release tree.
 `make tb-test-large` passed 14 of its 15 tests, and `random_xinit_large` failed on the testbench
 fault described above. `sweep_all_large`, the large-build sweep of every channel in grant order,
 takes about six hours and cannot finish within one session on this machine, so it has not run and
