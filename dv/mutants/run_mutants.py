@@ -294,6 +294,18 @@ def apply(row, tree):
     return True
 
 
+def edit(path, old, new):
+    """Replaces the one line whose text is old, keeping its indent."""
+    lines = path.read_text().splitlines(keepends=True)
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    if len(matches) != 1:
+        return False
+    indent = lines[matches[0]][: len(lines[matches[0]]) - len(lines[matches[0]].lstrip())]
+    lines[matches[0]] = indent + new + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
 # ----------------------------------------------------------------------------
 # Clean runs and mutants
 # ----------------------------------------------------------------------------

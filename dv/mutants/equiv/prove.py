@@ -30,7 +30,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(HERE.parent))
-from run_mutants import TABLE, apply, unit_files  # noqa: E402
+from run_mutants import TABLE, apply, edit, unit_files  # noqa: E402
 
 COMPLEMENT = {">=": "<", "<=": ">", ">": "<=", "<": ">="}
 # Control edits applied to both copies, for rows whose edit is no comparison.
@@ -54,18 +54,6 @@ def control_text(old, new):
         if match.start() <= split <= match.end():
             return new[:match.start()] + COMPLEMENT[match.group()] + new[match.end():]
     return None
-
-
-def edit(path, old, new):
-    """Replaces the one line whose text is old, keeping its indent."""
-    lines = path.read_text().splitlines(keepends=True)
-    matches = [i for i, text in enumerate(lines) if text.strip() == old]
-    if len(matches) != 1:
-        return False
-    indent = lines[matches[0]][: len(lines[matches[0]]) - len(lines[matches[0]].lstrip())]
-    lines[matches[0]] = indent + new + "\n"
-    path.write_text("".join(lines))
-    return True
 
 
 def set_constant(path, name, value):

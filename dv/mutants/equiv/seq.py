@@ -34,7 +34,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(HERE.parent))
-from run_mutants import TABLE, apply, unit_files  # noqa: E402
+from run_mutants import TABLE, apply, edit, unit_files  # noqa: E402
 
 SUFFIX = "_mutant"
 SETTLE = "settle"
@@ -179,18 +179,6 @@ PROOFS = {
 
 # Parameters of the harness that the level module does not take
 HARNESS_ONLY = {"STEP_HELD", "SETTLE_CLOCKS"}
-
-
-def edit(path, old, new):
-    """Replaces the one line whose text is old, keeping its indent."""
-    lines = path.read_text().splitlines(keepends=True)
-    matches = [i for i, text in enumerate(lines) if text.strip() == old]
-    if len(matches) != 1:
-        return False
-    indent = lines[matches[0]][: len(lines[matches[0]]) - len(lines[matches[0]].lstrip())]
-    lines[matches[0]] = indent + new + "\n"
-    path.write_text("".join(lines))
-    return True
 
 
 def write_copies(row, proof, tree, with_control, query_control=False, held_control=False):
