@@ -86,13 +86,15 @@ lint-small:
 lint-large:
 	@$(CHECK) lint-verilator-large bash -c '$(VERILATOR_LINT) $(LARGE_PARAMS) 2>&1 | tee /dev/stderr | (! grep -q "^%Warning\|^%Error")' || true
 
+SLANG_LINT := slang --top bmj_cde_top -f rtl/top.f -f rtl/chk.f --error-limit 50
+
 lint-slang: lint-slang-small lint-slang-large
 
 lint-slang-small:
-	@$(CHECK) lint-slang-small slang --top bmj_cde_top -f rtl/top.f $(SMALL_PARAMS) --error-limit 50 || true
+	@$(CHECK) lint-slang-small $(SLANG_LINT) $(SMALL_PARAMS) || true
 
 lint-slang-large:
-	@$(CHECK) lint-slang-large slang --top bmj_cde_top -f rtl/top.f $(LARGE_PARAMS) --error-limit 50 || true
+	@$(CHECK) lint-slang-large $(SLANG_LINT) $(LARGE_PARAMS) || true
 
 # ----------------------------------------------------------------------------
 # Tests
