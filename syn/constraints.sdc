@@ -11,6 +11,12 @@ set clk_period 3000.0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# A reset edge comes from a register on this clock, so the paths that it
+# starts through the set and clear pins of the registers it resets are timed
+# like any other. The timer skips those arcs unless told, and write_sdc
+# carries the setting into the constraints of every later layout step.
+set sta_preset_clear_arcs_enabled 1
+
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------

@@ -15,7 +15,9 @@
 #
 # The reset has no buffer tree before placement, so recovery and removal are
 # left out of the data checks that decide the row, and are reported on their
-# own at the end of the summary. Layout times them in full.
+# own at the end of the summary. Layout times them in full. Paths through the
+# set and clear pins are data paths and decide the row, and their worst slack
+# is also reported on its own.
 
 set corner $::env(STA_CORNER)
 set out    $::env(STA_OUT)
@@ -38,6 +40,9 @@ if {$repair} {
 read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
+if {!$sta_preset_clear_arcs_enabled} {
+  error "sta.tcl: the constraints leave the set and clear arcs untimed"
+}
 set sta_recovery_removal_checks_enabled 0
 
 # ----------------------------------------------------------------------------
@@ -86,6 +91,24 @@ puts $summary "input_register_${check}_ps [group_slack $check $port_inputs \
 puts $summary "register_output_${check}_ps [group_slack $check [all_registers -clock_pins] \
   [all_outputs]]"
 puts $summary "input_output_${check}_ps [group_slack $check $port_inputs [all_outputs]]"
+
+# Paths through the set and clear pins, which the constraints turn on. A
+# unit without asynchronous pins writes none.
+set async_pins [all_registers -async_pins]
+set clear_worst none
+if {[llength $async_pins]} {
+  foreach path_end [find_timing_paths -path_delay $check -through $async_pins \
+                      -group_path_count 1 -endpoint_path_count 1] {
+    set slack [get_property $path_end slack]
+    if {$clear_worst eq "none" || $slack < $clear_worst} {
+      set clear_worst $slack
+    }
+  }
+}
+if {$clear_worst ne "none"} {
+  set clear_worst [format %.1f $clear_worst]
+}
+puts $summary "clear_${check}_ps $clear_worst"
 close $summary
 
 # ----------------------------------------------------------------------------
@@ -95,6 +118,10 @@ report_checks -path_delay $check -group_path_count 40 -endpoint_path_count 1 \
   -format end > $out/sta_${corner}_ends.txt
 report_checks -path_delay $check -group_path_count 3 -fields {fanout} \
   -digits 1 > $out/sta_${corner}_paths.txt
+if {[llength $async_pins]} {
+  report_checks -path_delay $check -through $async_pins -group_path_count 3 -fields {fanout} \
+    -digits 1 > $out/sta_${corner}_clear.txt
+}
 
 # ----------------------------------------------------------------------------
 # Recovery and removal
@@ -102,7 +129,6 @@ report_checks -path_delay $check -group_path_count 3 -fields {fanout} \
 # Recovery at the slow corner, removal at the fast one, from any start. A
 # unit without asynchronous pins writes none.
 set sta_recovery_removal_checks_enabled 1
-set async_pins [all_registers -async_pins]
 set async_worst none
 if {[llength $async_pins]} {
   foreach path_end [find_timing_paths -path_delay $check -to $async_pins \
