@@ -8,10 +8,10 @@
 build=$1
 shift
 keys=(cells_synthesized cells_routed wiring_faults drc_faults setup_WC_ps hold_WC_ps setup_BC_ps
-  hold_BC_ps eqcheck_exit synth_s layout_s eqcheck_s)
-format='%-13s %9s %9s %6s %6s %8s %8s %8s %8s %4s %6s %6s %6s %-10s %s\n'
-printf "$format" unit cells routed wiring drc setup_wc hold_wc setup_bc hold_bc eq syn_s lay_s eq_s \
-  state digest
+  hold_BC_ps clear_setup_WC_ps clear_hold_BC_ps eqcheck_exit synth_s layout_s eqcheck_s)
+format='%-13s %9s %9s %6s %6s %8s %8s %8s %8s %8s %8s %4s %6s %6s %6s %-10s %s\n'
+printf "$format" unit cells routed wiring drc setup_wc hold_wc setup_bc hold_bc clr_s_wc clr_h_bc eq \
+  syn_s lay_s eq_s state digest
 bad=0
 for unit in "$@"; do
   summary=$build/$unit/pnr_summary.txt

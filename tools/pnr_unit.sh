@@ -190,5 +190,5 @@ awk '
   $1 ~ /_ps$/ && $2 < 0     { bad = 1 }
   $1 == "eqcheck_exit" && $2 != 0 { bad = 1 }
   $1 ~ /_faults$|_ps$/ { seen++ }
-  END { exit (bad || seen != 6) }
+  END { exit (bad || seen != 8) }
 ' "$out/pnr_summary.txt"

@@ -7,9 +7,10 @@
 # Each row's state comes from unit_state.sh. Exits 1 unless every row passes.
 build=$1
 shift
-printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s %8s %7s %8s %8s %-10s %s\n' \
+printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s %8s %7s %8s %8s %8s %8s %-10s %s\n' \
   unit top cells regs area est_ps gs_ps sta_s_ps sta_h_ps syn_s sta_s rss_mb \
-  in_s_ps out_s_ps thru_ps in_h_ps out_h_ps h_pre_ps h_bufs rec_ps rem_ps state digest
+  in_s_ps out_s_ps thru_ps in_h_ps out_h_ps h_pre_ps h_bufs rec_ps rem_ps clr_s_ps clr_h_ps \
+  state digest
 bad=0
 for unit in "$@"; do
   read -r state digest < <(tools/unit_state.sh synth "$unit" "$build")

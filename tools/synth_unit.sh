@@ -6,7 +6,9 @@
 # Usage: tools/synth_unit.sh UNIT BUILD_DIR
 # A word box=MODULE among the parameters keeps that module a black box.
 # Needs WC_LIBS, BC_LIBS and LEFS in the environment (tools/synth.mk).
-# Exits 1 if a tool fails or any slack of the data pins is negative.
+# Exits 1 if a tool fails or any slack of the data pins is negative. Paths
+# through the set and clear pins count as data paths, and their worst slacks
+# are also given on their own.
 # Recovery and removal at the asynchronous pins are given in the summary but
 # do not decide, because the reset has no buffer tree before layout.
 # synth_result.txt gives the digest of the inputs (unit_digest.sh) and the
@@ -135,12 +137,15 @@ in_hold=$(port_slack input_register_min_ps "$out/sta_fast.txt")
 out_hold=$(port_slack register_output_min_ps "$out/sta_fast.txt")
 recovery=$(port_slack async_max_ps "$out/sta_slow.txt")
 removal=$(port_slack async_min_ps "$out/sta_fast.txt")
+clear_setup=$(port_slack clear_max_ps "$out/sta_slow.txt")
+clear_hold=$(port_slack clear_min_ps "$out/sta_fast.txt")
 
-printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s %8s %7s %8s %8s\n' \
+printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s %8s %7s %8s %8s %8s %8s\n' \
   "$unit" "$top" "$cells" "$registers" "$area" "${est_slack:-?}" "${gs_setup:-?}" \
   "${setup:-?}" "${hold:-?}" "$synth_secs" "$sta_secs" "$rss_mb" "${in_setup:-?}" \
   "${out_setup:-?}" "${thru_setup:-?}" "${in_hold:-?}" "${out_hold:-?}" "${hold_before:-?}" \
-  "${hold_buffers:-?}" "${recovery:-?}" "${removal:-?}" | tee "$out/summary.txt"
+  "${hold_buffers:-?}" "${recovery:-?}" "${removal:-?}" "${clear_setup:-?}" "${clear_hold:-?}" \
+  | tee "$out/summary.txt"
 echo "$estimate" >>"$out/summary.txt"
 
 # A data slack that could not be read fails, as does a negative one.
