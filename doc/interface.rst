@@ -130,8 +130,13 @@ Block boundaries and settings
 
 Each channel counts FFT blocks from the release of its reset. A block is ``FFT_POINTS/2`` input
 samples, which is four clock words in the large build and one in the small build. The first word
-accepted or not after release is the first word of block 0. Committed settings take effect on the
-first word of a block and travel with that block, so no block is processed with mixed settings.
+accepted or not after release is the first word of block 0. A committed set goes live in the clock
+in which the first word of a block is at the ADC ports. The scaling schedules and the modulation
+travel with that block in the sideband, and the backpropagation and pilot settings in delay lines
+beside it. Every other setting takes effect where its unit reads it from the active set, in the
+clock in which the set goes live. ``FEC_SCALE``, for example, is read by the first of the three
+stages of the FEC output framer, so the soft symbols change scale in the third clock after the set
+goes live.
 
 Dispersion coefficients change only at a block boundary of the dispersion multiplier. An APPLY
 never takes effect in mid-block, so every output block is processed with exactly one dispersion
