@@ -588,9 +588,11 @@ Offset      Name               Type    Reset         Fields
 ``0x34``    ``BPS_CTRL``       RW      0x00001C07    [3:0] ``HALF_WINDOW``, [15:8] ``SLIP_THRESHOLD``
 ``0x38``    ``FEC_SCALE``      RW      0x00000060    [15:0] soft-symbol scale
 ``0x3C``    ``CD_BAND``        RW      0x00000134    [9:0] ``EDGE``, dispersion band edge in units of ``Fs/1024``
-``0x40``    ``STATUS``         RO      0             [0] ``BANK_VALID``, [1] ``APPLY_BUSY``, [2] ``COMMIT_PENDING``,
-                                                     [5:4] ``MIMO_MODE``
-``0x44``    ``DISP_ACTIVE``    RO      0             Dispersion of the active bank, signed, sign-extended
+``0x40``    ``STATUS``         RO      0             [0] ``BANK_VALID``, the block leaving the dispersion
+                                                     multiplier uses a generated bank, [1] ``APPLY_BUSY``,
+                                                     [2] ``COMMIT_PENDING``, [5:4] ``MIMO_MODE``
+``0x44``    ``DISP_ACTIVE``    RO      0             Dispersion of the block leaving the dispersion
+                                                     multiplier, signed, sign-extended
 ``0x48``    ``TED_TAU``        RO      0             Timing phase, signed 16 bits, sign-extended
 ``0x4C``    ``SYNTH``          RO      0x00008000    Synthesizer word
 ``0x50``    ``FOE_STEP``       RO      0             Phase step per symbol, signed 16 bits, sign-extended
@@ -645,6 +647,10 @@ The reset value of ``FFT_SCALE`` puts a shift on the even stages of the forward 
 odd stages of the inverse: ``0x02AA0155`` in the large build and ``0x00AA0055`` in the small build.
 The phase units of ``TED_TAU``, ``FOE_STEP`` and ``SLIP_THRESHOLD`` are turns scaled by 2^16
 (``SLIP_THRESHOLD`` is the upper byte of such a phase).
+
+The dispersion multiplier's output is 31 clocks behind the ADC ports in the small build and 39 in
+the large build. After a channel leaves reset, ``BANK_VALID`` rises 31 clocks later in the small
+build and 79 in the large build, unless an APPLY restarts the first generation.
 
 ``XI`` is the coefficient ``xi`` in turns per squared code times 2^38. ``TAPk`` is the filter
 coefficient ``h[k] = h[-k]`` times 2^14, so the reset value of ``DBP_TAP01`` is the unit impulse
