@@ -181,10 +181,11 @@ while the channel is in reset completes with ``pslverr``.
 Interrupt
 =========
 
-An event sets its ``IRQ_STATUS`` bit at the edge that ends the clock of the event. ``irq`` is the OR
-of ``IRQ_STATUS`` and ``IRQ_ENABLE``, formed combinationally from those flops, so it rises one clock
-after the event. A write-one-to-clear uses only the bytes that ``pstrb`` selects, and a new event of
-the same bit in the same clock keeps the bit set. A channel reset does not clear ``IRQ_STATUS``.
+An event sets its ``IRQ_STATUS`` bit at the edge that ends the clock of the event. ``irq`` is high
+while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. It is formed combinationally from
+those flops, so it rises one clock after the event. A write-one-to-clear uses only the bytes that
+``pstrb`` selects, and a new event of the same bit in the same clock keeps the bit set. A channel
+reset does not clear ``IRQ_STATUS``.
 
 Only the bits ``8c + e`` of channels that the build has, with ``e`` from 0 to 7, exist in
 ``IRQ_STATUS`` and ``IRQ_ENABLE``. The bits of absent channels read zero and ignore writes. The small
@@ -194,8 +195,8 @@ is the estimator's ``est_done`` pulse.
 ``IRQ2_STATUS`` and ``IRQ2_ENABLE`` are a second pair built the same way, with the same set, clear
 and strobe rules, and with events 0 to 2 defined. Event 0 is ``ch_evt.dbp_sat``, event 1
 ``ch_evt.pilot_lock`` and event 2 a nonzero ``ch_evt.pilot_losses``. Their writable bits are
-``0x00000707`` in the small build and ``0x07070707`` in the large build. ``irq`` is the OR of the
-two enabled pairs, each formed from its own flops.
+``0x00000707`` in the small build and ``0x07070707`` in the large build. ``irq`` is high while
+any bit is set in both registers of either pair, each pair formed from its own flops.
 
 Estimator status
 ================
