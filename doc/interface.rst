@@ -715,7 +715,9 @@ the word. A ``SNAPSHOT`` whose write completes at edge ``E`` therefore holds the
 of every word sampled before ``E`` and of no word sampled at ``E`` or later. With ``CLEAR``, the
 word sampled at ``E`` is the first word of the new count. A channel reset discards the slips of
 the words still in the channel's pipeline, together with the counter. ``PILOT_ERRORS`` and
-``LOCK_LOSSES`` follow the same rule, adding up to 8 and up to 2 per word.
+``LOCK_LOSSES`` follow the same rule, adding up to 8 and up to 2 per word. ``WORDS_INVALID``
+counts a word that is not accepted at the edge that ends the clock in which the word is at the ADC
+ports, with ``SNAPSHOT`` and ``CLEAR`` acting at that edge as above.
 
 Field encodings: ``MIMO_CTRL.FORCE_MODE`` and ``STATUS.MIMO_MODE`` are 0 for CMA, 1 for radius
 directed and 2 for decision directed (3 is stored as written and runs as decision directed). ``FORCE_MU`` reads
