@@ -464,7 +464,9 @@ channel. So the channel enters and leaves reset at the third rising edge after t
 and at the second after the write to ``CTRL`` completes. ``rst_n`` clears the synchronizer and
 the flop, so after a global reset a channel whose pin is high leaves reset at the third rising
 edge after the block's own reset has ended, which is the fifth after ``rst_n`` rises. Because the channel's reset always comes
-from a flop, shared logic never sees an edge that its timing was not checked for.
+from a flop, shared logic never sees an edge that its timing was not checked for. The pin is
+sampled only at rising edges of ``clk``, and a low time of at least two ``clk`` periods (6 ns)
+guarantees a channel reset. A shorter pulse can be missed.
 
 An APB transfer whose access phase is under way when ``rst_n`` asserts, or that starts while the
 block is in reset, is held with ``pready`` low and completes at the third edge after ``rst_n``
