@@ -408,8 +408,11 @@ needs and the timing phase near zero. The gains are ``TED_CTRL`` = ``0x03091210`
 16, ``AVG_LOG2`` 2, ``KP_SHIFT`` 1, ``KI_SHIFT`` 9, feed-forward and loop on). In the small
 build the loop then updates every 4 clocks with ``Kp`` = 2^-7 and ``Ki`` = 2^-15 (front-end
 document, section 3.4), so its damping is 0.71 and its envelope decays with a time constant of
-1,024 clocks. The word starts at mid-scale and the sampling phase at a random value. The
-stimuli are listed in the following table. Both have a random lossless rotation.
+1,024 clocks. The word starts at mid-scale and the sampling phase at a random value. The word
+drives the ADC sample clock (section Synthesizer word), and the ADC is loaded to 32 codes rms per
+component. Every register other than ``DISP``, ``MODE`` and ``TED_CTRL`` keeps its reset
+value. The stimuli are listed in the following table. Both are root-raised-cosine signals with a
+roll-off of 0.2 and a random lossless rotation.
 
 ==========  ===========  =============  ================
 Signal      Es/N0        Dispersion     Clock offset
@@ -420,23 +423,24 @@ QPSK        14 dB        6,000 ps/nm    +5 ppm
 
 The word that the offset needs is ``0x8000`` plus the offset times 2^30 (``0x94F9`` at +5 ppm
 and ``0x5E72`` at -8 ppm). The criteria in the following table hold on every channel. Words
-are counted as in section Loop acquisition at reset settings, and the loop is taken as settled
-from word 3,072, three time constants after the start.
+are counted as in section Loop acquisition at reset settings. Whatever the starting phase, the
+loop is taken as settled from word 4,096, four time constants after the start, at which its
+envelope is down to 2 %.
 
 =====================================================  =========================================
 Quantity                                               Criterion
 =====================================================  =========================================
 ``synth_word`` at every word of the run                Neither ``0x0000`` nor ``0xFFFF``
-``synth_word`` at every word from 3,072                Within 2,048 (1.9 ppm) of the need
-Mean of ``synth_word`` over each 512 words from 3,072  Within 256 (0.24 ppm) of the need
-``TED_TAU`` at every read from 3,072                   Within 0.125 sample (4,096)
+``synth_word`` at every word from 4,096                Within 2,048 (1.9 ppm) of the need
+Mean of ``synth_word`` over each 512 words from 4,096  Within 256 (0.24 ppm) of the need
+``TED_TAU`` at every read from 4,096                   Within 0.125 sample (4,096)
 Mean of ``TED_TAU`` over reads every 64 words from     Within 1/32 sample (1,024)
-3,072
+4,096
 =====================================================  =========================================
 
 The proportional term of this loop is large, so the word follows the detector's noise from
-update to update and only its mean is held close to the need. Each limit is between 1.3 and 3.7
-times the largest value that the floating-point receiver model reaches on the two stimuli, with
+update to update and only its mean is held close to the need. Each limit is at least 1.3 times
+the largest value that the floating-point receiver model reaches on the two stimuli, with
 the model's timing phase taken at every update. A loop without its integral term settles with
 ``TED_TAU`` at the need times ``2^KP_SHIFT`` (10,738, or 0.33 sample, at +5 ppm), and one whose
 integral has the wrong polarity does not settle. The ``timing_drift`` and ``timing_drift_neg``

@@ -45,6 +45,10 @@ none                                   The reset-gain scenario (``make tb-test-l
                                        in the small build only. ``MU_RDE`` and ``RDE_UPDATES`` at their reset values, 16QAM
                                        acquisition and the large build's timing loop are therefore not checked at reset gains,
                                        and the specification states no lock times for the large build.
+none                                   The drift scenarios (``timing_drift``, ``timing_drift_neg``) each run the one starting
+                                       phase that their seed draws, with ``ADC_LOOP`` faster than its reset value, so the
+                                       specification's drift criteria are not checked over random starting phases with every
+                                       register other than ``DISP``, ``MODE`` and ``TED_CTRL`` at reset.
 none                                   CI has not run on two cores, so its time there is estimated from CPU minutes only. Checks
                                        run side by side under a job limit from cores and memory, with cached builds and 15 of the
                                        34 scenarios (13 of the 20 older ones, whose other seven run under ``make test-long-extra``,

@@ -355,12 +355,15 @@ read and the mean of the reads. The expected word comes from the channel definit
 test prints the lowest and highest word of the run, the largest distance and mean distance
 from the need and the largest and mean ``TED_TAU`` of each channel. The model's own words and
 timing phases must meet the same criteria when the scenario is written, so a limit that the
-model misses fails the generation, not the design. On ``timing_drift`` and ``timing_drift_neg``
-the model's words stay within 1,307 and 1,161 of the need from word 3,072, its 512-word means
-within 100 and 142, and its timing phase within 2,936 and 2,979 at every update, with means of
--272 and 279. Planted faults P17 and P18 (section Planted faults) show that a loop without its
-integral, or with the integral's sign turned, fails the check, while the penalty check alone
-passes P17.
+model misses fails the generation, not the design. Both scenarios take word 3,072 as the settling
+word, which is stricter than the specification's 4,096, and each runs the one starting phase that
+its seed draws. They also set ``ADC_LOOP``, ``MIMO_CTRL``, ``MIMO_UPDATES``, ``BPS_CTRL`` and
+``FOE_CTRL`` away from their reset values, and of these only ``ADC_LOOP`` acts ahead of the timing
+detector. On ``timing_drift`` and ``timing_drift_neg`` the model's words stay within 1,307 and
+1,161 of the need from word 3,072, its 512-word means within 100 and 142, and its timing phase
+within 2,936 and 2,979 at every update, with means of -272 and 279. Planted faults P17 and P18
+(section Planted faults) show that a loop without its integral, or with the integral's sign
+turned, fails the check, while the penalty check alone passes P17.
 
 Phase between the polarizations
 -------------------------------

@@ -118,7 +118,7 @@ figures of `make coverage`, `make formal`, `make mutants` and `make ci` are of C
 | SNR penalty, 16QAM, Es/N0 18 dB, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB (17.24 dB against 17.25 dB) on all four channels, with the backpropagation unit disabled, and the same in the second simulator | `make tb-test-large`, `make test-large` |
 | Lock at reset gains (QPSK, small build), against the stated lock time | every loop within its time | DC 2,048 words (3,072), gain 5,120 (6,144), I/Q 3,072 (5,120), timing 18,951 (24,576), MIMO mode 4,103 (4,352), equalizer 10,240 (12,288), frequency 6,663 (12,416), the later of the two channels | `make tb-test-loops` |
 | SNR penalty, 16QAM, Es/N0 18 dB, random rotation, Y output 40 degrees from X at the start of DD (in the model) | 0.3 dB or less | 0.02 dB (17.21 dB against 17.23 dB) | `make long-qam16_xy_phase` |
-| Timing loop under clock drift (+5 and -8 ppm, small build), from word 3,072 | `synth_word` within 2,048 of the need and its 512-word means within 256, `TED_TAU` within 4,096 and its mean within 1,024, word never saturated | word within 1,307 and 1,160 of the need, means within 100 and 141, `TED_TAU` at most 1,765, means -215 to 281, word from 0x52F3 to 0x9F6B | `make long-timing_drift`, `make long-timing_drift_neg` |
+| Timing loop under clock drift (+5 and -8 ppm, small build) | from word 4,096, `synth_word` within 2,048 of the need and its 512-word means within 256, `TED_TAU` within 4,096 and its mean within 1,024, word never saturated | from word 3,072 on one seeded starting phase each (Known issues), word within 1,307 and 1,160 of the need, means within 100 and 141, `TED_TAU` at most 1,765, means -215 to 281, word from 0x52F3 to 0x9F6B | `make long-timing_drift`, `make long-timing_drift_neg` |
 | SNR penalty, 16QAM, Es/N0 18 dB, ±2 GHz offset, 50,000 ps/nm, large build | 0.3 dB or less | 0.01 dB at +2 GHz (16.66 dB against 16.67 dB), and none at -2 GHz (16.69 dB against 16.69 dB), on all four channels with no slip | `make tb-test-large` |
 | SNR penalty over the scenario tests (QPSK and 16QAM, offsets to ±2 GHz, ±12,000 and 0 ps/nm, timing drift, ADC impairments, phase noise, a carrier phase step, modulation change, X/Y phase at the start of DD, backpropagation) | 0.3 dB or less | at most 0.02 dB in every scoring window of the 20 scenarios on both channels | `make test`, `make test-long-extra` |
 | SNR penalty, PS-16QAM at 3.2 bits with a pilot every 32 symbols, Es/N0 18 dB, random rotation, small build | 0.3 dB or less, the transmitted phase after lock | 0.01 dB (15.72 dB against 15.73 dB) on both channels, every locked word of the scoring window on the transmitted phase, first lock at word 6,303 as in the model (bound 7,384) | `make test` (`pilot-ps_pilot_rot`) |
