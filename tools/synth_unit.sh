@@ -78,7 +78,9 @@ sta_corner() {
       STA_CORNER=$1 STA_LIBS=$2 STA_THREADS=${SYNTH_THREADS:-4} laypnr -no_init -exit syn/sta.tcl >"$out/sta_$1.log" 2>&1 )
 }
 start=$(date +%s)
-sta_corner fast "$BC_LIBS" "$out/netlist.v" || echo "timing of the fast corner failed" >>"$out/sta_fast.log"
+timing_failed=0
+sta_corner fast "$BC_LIBS" "$out/netlist.v" ||
+  { echo "timing of the fast corner failed" >>"$out/sta_fast.log"; timing_failed=1; }
 
 # A hold miss is repaired as layout would, and the slow corner then times the
 # padded netlist. The repair needs LEF views, which boxes lack, so it runs on
@@ -97,7 +99,7 @@ if awk -v h="${hold_before:-0}" 'BEGIN {exit !(h < 0)}'; then
   mv "$out/sta_fast.txt" "$out/sta_fast_before.txt"
   mv "$out/sta_fast.log" "$out/sta_fast_before.log"
   STA_REPAIR=1 STA_LEFS="$LEFS" sta_corner fast "$BC_LIBS" "$out/netlist_repair.v" ||
-    echo "hold repair at the fast corner failed" >>"$out/sta_fast.log"
+    { echo "hold repair at the fast corner failed" >>"$out/sta_fast.log"; timing_failed=1; }
   rm -f "$out/netlist_repair.v"
   copy_before=$(awk '$1 == "worst_min_before_repair_ps" {print $2}' "$out/sta_fast.txt" 2>/dev/null || true)
   hold_buffers=$(awk '$1 == "hold_buffers" {print $2}' "$out/sta_fast.txt" 2>/dev/null || true)
@@ -108,7 +110,8 @@ if awk -v h="${hold_before:-0}" 'BEGIN {exit !(h < 0)}'; then
   fi
   slow_netlist=$out/netlist_hold.v
 fi
-sta_corner slow "$WC_LIBS" "$slow_netlist" || echo "timing of the slow corner failed" >>"$out/sta_slow.log"
+sta_corner slow "$WC_LIBS" "$slow_netlist" ||
+  { echo "timing of the slow corner failed" >>"$out/sta_slow.log"; timing_failed=1; }
 sta_secs=$(( $(date +%s) - start ))
 
 # ----------------------------------------------------------------------------
@@ -148,10 +151,13 @@ printf '%-11s %-15s %9s %8s %10s %8s %8s %8s %8s %6s %5s %6s %8s %8s %8s %8s %8s
   | tee "$out/summary.txt"
 echo "$estimate" >>"$out/summary.txt"
 
-# A data slack that could not be read fails, as does a negative one.
+# A data slack that could not be read fails, as does a negative one, and so
+# does a timing run that did not finish, even where it wrote its first lines.
 # Recovery and removal are left to layout.
-awk -v e="${est_slack:-x}" -v s="${setup:-x}" -v h="${hold:-x}" 'BEGIN {
+awk -v e="${est_slack:-x}" -v s="${setup:-x}" -v h="${hold:-x}" -v t="$timing_failed" \
+  -v r="${recovery:-x}" -v m="${removal:-x}" 'BEGIN {
   number = "^-?[0-9.]+$"
-  ok = (e ~ number || e == "none") && (h ~ number) && (s ~ number)
+  ok = (e ~ number || e == "none") && (h ~ number) && (s ~ number) && t == 0 &&
+    (r ~ number || r == "none") && (m ~ number || m == "none")
   exit !(ok && (e == "none" || e >= 0) && h >= 0 && s >= 0)
 }'
