@@ -194,11 +194,18 @@ or fewer, so that no register drives the products of more than 16 samples. Every
 the previous stage of its line in the same clock, and the copies carry the ``keep`` attribute
 because synthesis would otherwise merge them into one register.
 
-The sideband, the enable pipeline, ``QBAR``, its lag line and the valid mark beside the word sum,
-the block tracking and the event pipeline are reset. The samples, the intensities, the filter
-sums, the taps and ``XI`` beside them are data and are not reset, and so are the saturation flags
-of the single samples, which reach the block tracking only through the reset valid mark. A reset therefore clears the enable of every word in flight, and those
-words leave unchanged.
+The sideband, the enable pipeline, ``QBAR``, the valid mark beside the word sum, the block
+tracking and the event pipeline are reset. The samples, the intensities, the filter sums, the taps
+and ``XI`` beside them are data and are not reset, and so are the saturation flags of the single
+samples, which reach the block tracking only through the reset valid mark. A reset therefore
+clears the enable of every word in flight, and those words leave unchanged.
+
+The update of ``QBAR`` reads a copy of it that has no reset, and the lag line has none either, so
+that the reset of ``QBAR`` starts no path through the update adders or the word product. The copy
+loads the same value as ``QBAR`` in every clock, and the lag line reloads from ``QBAR``. A reset
+lasts at least one clock, and in its first clock the valid mark is already low, so the copy takes
+the cleared ``QBAR`` there. The first word after a reset reads the lag line after it holds the
+cleared ``QBAR``.
 
 Widths
 ------

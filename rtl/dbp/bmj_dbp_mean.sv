@@ -58,28 +58,42 @@ module bmj_dbp_mean
   logic signed [QBAR_W-1:0] word_mean;
   logic signed [DIFF_W-1:0] difference;
   logic signed [QBAR_W-1:0] qbar_next;
+  logic signed [QBAR_W-1:0] qbar_load;
+
+  // The update reads a copy without reset, to keep the reset of QBAR off the
+  // adders. The copy loads what QBAR loads and takes the cleared QBAR at the
+  // first clock of a reset, when the valid mark is already low. It is kept,
+  // or synthesis joins it with QBAR.
+  (* keep *)logic signed [QBAR_W-1:0] qbar_copy_q;
 
   assign word_mean  = QBAR_W'(word_sum) <<< WORD_SHIFT;
-  assign difference = DIFF_W'(word_mean) - DIFF_W'(qbar_q);
-  assign qbar_next  = qbar_q + QBAR_W'(difference >>> QBAR_FRAC);
+  assign difference = DIFF_W'(word_mean) - DIFF_W'(qbar_copy_q);
+  assign qbar_next  = qbar_copy_q + QBAR_W'(difference >>> QBAR_FRAC);
+  assign qbar_load  = word_valid ? qbar_next : qbar_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qbar_q <= '0;
-    end else if (word_valid) begin
-      qbar_q <= qbar_next;
+    end else begin
+      qbar_q <= qbar_load;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    qbar_copy_q <= qbar_load;
   end
 
   // --------------------------------------------------------------------------
   // Lag to the reading word
   // --------------------------------------------------------------------------
-  bmj_delay_ctl #(
+  // The lag reloads from QBAR every clock and has no reset, to keep the reset
+  // off the word product. A reset clears the enable of the words in flight,
+  // and the next word reads the lag after it holds the cleared QBAR.
+  bmj_delay #(
       .WIDTH (QBAR_W),
       .STAGES(LAG_STAGES)
   ) u_lag (
       .clk     (clk),
-      .rst_n   (rst_n),
       .in_data (qbar_q),
       .out_data(out_qbar_s7)
   );
