@@ -19,18 +19,20 @@ module bmj_apb_regs_counter #(
 
   logic [CNT_W-1:0] count_count_q;
   logic [CNT_W-1:0] count_snapshot_q;
-  logic [CNT_W-1:0] count_base;
   logic [  CNT_W:0] count_sum;
+  logic [CNT_W-1:0] count_held;
   logic [CNT_W-1:0] count_next;
   logic             count_enable;
 
   // ----------------------------------------------------------------------------
   // Count
   // ----------------------------------------------------------------------------
-  // A clear in the clock of an event restarts from that event, so no event is lost
-  assign count_base   = in_clear ? '0 : count_count_q;
-  assign count_sum    = {1'b0, count_base} + (CNT_W + 1)'(in_increment);
-  assign count_next   = count_sum[CNT_W] ? '1 : count_sum[CNT_W-1:0];
+  // A clear in the clock of an event restarts from that event, so no event is
+  // lost. The clear picks the increment after the adder, because the write
+  // decode behind it arrives too late for the carry chain.
+  assign count_sum    = {1'b0, count_count_q} + (CNT_W + 1)'(in_increment);
+  assign count_held   = count_sum[CNT_W] ? '1 : count_sum[CNT_W-1:0];
+  assign count_next   = in_clear ? CNT_W'(in_increment) : count_held;
   assign count_enable = in_clear || (in_increment != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
