@@ -422,10 +422,10 @@ module bmj_apb_regs_page
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_cfg_q <= CFG_RESET;
-    end else if (cmd_commit) begin
+  // The pending set has no reset. It is read only while pending_valid_q is
+  // high, and the COMMIT that sets the flag loads the set at the same edge.
+  always_ff @(posedge clk) begin
+    if (cmd_commit) begin
       pending_cfg_q <= shadow_cfg_q;
     end
   end
