@@ -35,7 +35,11 @@ Unit                Constant       Clocks
 Phases are unsigned turns scaled by 2^16 (``theta_t``) unless stated. A phase ``theta`` is always
 the phase removed, so a recovered symbol is ``z = y * exp(-j * theta)``. Control state (valid
 pipelines, accumulators, phase and quadrant registers, pilot descriptions and masks) is reset by
-``rst_n``. Data registers are not reset.
+``rst_n``. Data registers are not reset. In the phase search, the copies of the valid mark and
+modulation that feed the distance units and windows are not reset, nor are the marks inside the
+distance units (``bmj_bps_dist``). The copies load the cleared marks of reset registers at the
+first edge in reset, so every word sampled in reset has distance zero and never advances a
+running sum.
 
 The data of a word marked invalid (``out_side.valid`` low, or ``out_frame_valid`` low at the FEC
 framer) is undefined. The words that leave a unit in the first 12, 32 and 3 clocks after a reset

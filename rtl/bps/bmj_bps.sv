@@ -92,6 +92,20 @@ module bmj_bps
     end
   end
 
+  // The distance units and windows take their marks one clock late, from
+  // copies without reset, because a reset register there would start a late
+  // path through its clear pin into every instance. The copies load the
+  // cleared marks at the first edge in reset.
+  logic dist_valid_s2;
+  mod_e dist_modulation_s2;
+  logic window_valid_s9;
+
+  always_ff @(posedge clk) begin
+    dist_valid_s2      <= valid_q[1];
+    dist_modulation_s2 <= modulation_q[1];
+    window_valid_s9    <= valid_q[ST_DIST];
+  end
+
   bmj_delay_ctl #(
       .WIDTH ($bits(side_t)),
       .STAGES(LAT_BPS)
@@ -175,8 +189,8 @@ module bmj_bps
       ) u_dist (
           .clk          (clk),
           .in_symbol    ((p == 0) ? x_s1[i] : y_s1[i]),
-          .in_modulation(modulation_q[1]),
-          .in_valid     (valid_q[1]),
+          .in_modulation(dist_modulation_s2),
+          .in_valid     (dist_valid_s2),
           .out_dist     (dist_s8[i])
       );
 
@@ -200,7 +214,7 @@ module bmj_bps
         .rst_n          (rst_n),
         .cfg_half_window(cfg.bps_half_window),
         .in_dist        (dist_s8),
-        .in_valid       (valid_q[ST_DIST]),
+        .in_valid       (window_valid_s9),
         .out_sum        (sum_s16)
     );
 

@@ -12,6 +12,7 @@ module bmj_bps_dist
 ) (
     input  logic              clk,
     input  cpx_t              in_symbol,
+    // One clock behind the symbol
     input  mod_e              in_modulation,
     input  logic              in_valid,
     output logic [DIST_W-1:0] out_dist     [TEST_PHASES]
@@ -49,12 +50,12 @@ module bmj_bps_dist
   // --------------------------------------------------------------------------
   // Control beside the data
   // --------------------------------------------------------------------------
-  mod_e [3:1] modulation_q;
-  logic [6:1] valid_q;
+  mod_e [3:2] modulation_q;
+  logic [6:2] valid_q;
 
   always_ff @(posedge clk) begin
-    modulation_q <= {modulation_q[2:1], in_modulation};
-    valid_q      <= {valid_q[5:1], in_valid};
+    modulation_q <= {modulation_q[2], in_modulation};
+    valid_q      <= {valid_q[5:2], in_valid};
   end
 
   // --------------------------------------------------------------------------

@@ -18,6 +18,7 @@ module bmj_bps_window
     input  logic              rst_n,
     input  logic [       3:0] cfg_half_window,
     input  logic [DIST_W-1:0] in_dist        [SYMBOLS][TEST_PHASES],
+    // One clock behind the distances
     input  logic              in_valid,
     output logic [ SUM_W-1:0] out_sum        [SYMBOLS][TEST_PHASES]
 );

@@ -19,6 +19,7 @@ module bmj_bps_window_phase
     input  logic              rst_n,
     input  logic [       3:0] cfg_half_window,
     input  logic [DIST_W-1:0] in_dist        [SYMBOLS],
+    // One clock behind the distances
     input  logic              in_valid,
     output logic [ SUM_W-1:0] out_sum        [SYMBOLS]
 );
@@ -74,7 +75,7 @@ module bmj_bps_window_phase
 
   bmj_delay_ctl #(
       .WIDTH (1),
-      .STAGES(3)
+      .STAGES(2)
   ) u_valid_delay (
       .clk     (clk),
       .rst_n   (rst_n),
