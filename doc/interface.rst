@@ -478,7 +478,7 @@ rises, against the reset state. The channels are then still in reset, so the rul
 4.2 apply. A transfer to a channel's ``CMD``, status, counter or estimator registers that
 completes at the third, fourth or fifth edge after ``rst_n`` rises completes with ``pslverr`` and
 has no effect. This includes a COMMIT that was held behind a pending set, because ``rst_n`` has
-cleared that set. From the sixth edge on, such a transfer is accepted if the channel's pin stays
+cleared the set's pending flag. From the sixth edge on, such a transfer is accepted if the channel's pin stays
 high. The global registers and the channels' configuration registers accept a transfer from the
 third edge on, and a write there changes the reset value.
 
