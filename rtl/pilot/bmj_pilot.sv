@@ -59,6 +59,18 @@ module bmj_pilot
     end
   end
 
+  // The controllers read copies of the settings and word number without
+  // reset, so that a reset edge never starts their schedule and index paths.
+  // A copy differs from its original only in a reset and the clock after it,
+  // when neither controller has a scan, candidate or state to use it.
+  pilot_cfg_t                   cfg_copy_s1;
+  logic       [PILOT_IDX_W-1:0] word_copy_s1;
+
+  always_ff @(posedge clk) begin
+    cfg_copy_s1  <= in_cfg;
+    word_copy_s1 <= word_s1 + 1'b1;
+  end
+
   // Restart and enable of the word whose state is decided
   logic restart_s15;
   logic en_s15;
@@ -139,8 +151,8 @@ module bmj_pilot
         .clk                  (clk),
         .rst_n                (rst_n),
         .in_restart_s1        (restart_s1),
-        .in_cfg_s1            (cfg_s1),
-        .in_word_s1           (word_s1),
+        .in_cfg_s1            (cfg_copy_s1),
+        .in_word_s1           (word_copy_s1),
         .out_scan             (ctrl_scan_scan),
         .out_dwell_first      (ctrl_scan_dwell_first),
         .out_dwell_last       (ctrl_scan_dwell_last),
@@ -187,7 +199,6 @@ module bmj_pilot
 
     bmj_pilot_phase u_phase (
         .clk          (clk),
-        .rst_n        (rst_n),
         .in_theta_s11 (track_phase_theta_s11),
         .in_delta_s12 (track_phase_delta_s12),
         .in_spacing   (ctrl_track_spacing),

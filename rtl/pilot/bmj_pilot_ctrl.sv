@@ -70,6 +70,8 @@ module bmj_pilot_ctrl
   logic                           scan_active_q;
   logic        [ SCAN_SLOT_W-1:0] dwell_word_q;
   logic        [ PILOT_IDX_W-1:0] dwell_index_q;
+  logic        [ PILOT_IDX_W-1:0] dwell_index_next;
+  logic        [ PILOT_IDX_W-1:0] scan_position_q;
   logic        [  EXPECT_LEN-1:0] expect_q;
   logic        [START_WAIT_W-1:0] restart_age_q;
   pilot_cand_t                    result_q;
@@ -100,7 +102,7 @@ module bmj_pilot_ctrl
   assign out_dwell_last = scan_now && dwell_last;
   assign out_scan_first = scan_now && (dwell_index_q == '0);
   assign out_scan_last = scan_now && scan_last;
-  assign out_scan_position = dwell_index_q;
+  assign out_scan_position = scan_position_q;
   assign out_scan_spacing = spacing_s1;
   assign out_scan_slot = PILOT_IDX_W'(in_word_s1 << (2 - spacing_s1));
 
@@ -145,25 +147,47 @@ module bmj_pilot_ctrl
     if (!rst_n) begin
       scan_active_q <= 1'b0;
       dwell_word_q  <= '0;
-      dwell_index_q <= '0;
     end else begin
       if (in_restart_s1) begin
         scan_active_q <= 1'b0;
       end else if (start_now && (start_kind_q == START_SCAN)) begin
         scan_active_q <= 1'b1;
         dwell_word_q  <= '0;
-        dwell_index_q <= '0;
       end else if (scan_active_q) begin
         if (scan_last) begin
           scan_active_q <= 1'b0;
         end else if (dwell_last) begin
-          dwell_word_q  <= '0;
-          dwell_index_q <= dwell_index_q + 1'b1;
+          dwell_word_q <= '0;
         end else begin
           dwell_word_q <= dwell_word_q + 1'b1;
         end
       end
     end
+  end
+
+  // Dwell index, held through a restart
+  always_comb begin
+    dwell_index_next = dwell_index_q;
+    if (start_now && (start_kind_q == START_SCAN)) begin
+      dwell_index_next = '0;
+    end else if (scan_now && dwell_last && !scan_last) begin
+      dwell_index_next = dwell_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dwell_index_q <= '0;
+    end else begin
+      dwell_index_q <= dwell_index_next;
+    end
+  end
+
+  // The scan selects its candidates by a copy of the dwell index without
+  // reset, because a reset edge on the index would start the scan's product
+  // path late in the clock. The copy loads zero in every clock of a reset.
+  always_ff @(posedge clk) begin
+    scan_position_q <= dwell_index_next;
   end
 
   // A result is taken only from a scan that no restart abandoned
@@ -209,11 +233,31 @@ module bmj_pilot_ctrl
     end
   end
 
+  // The tracking path and the phase take the spacing, position and
+  // half-window from copies without reset, because a reset edge on the
+  // candidate would start their long paths late in the clock. Each copy
+  // loads what the candidate loads, which is zero in every clock of a reset.
+  logic [            1:0] track_spacing_q;
+  logic [PILOT_IDX_W-1:0] track_position_q;
+  logic [            2:0] track_half_window_q;
+
+  always_ff @(posedge clk) begin
+    if (cand_load) begin
+      track_spacing_q     <= spacing_s1;
+      track_position_q    <= result_q.position;
+      track_half_window_q <= half_window_rule(in_cfg_s1.spacing, in_cfg_s1.half_window);
+    end else begin
+      track_spacing_q     <= cand_spacing_q;
+      track_position_q    <= cand_position_q;
+      track_half_window_q <= cand_half_window_q;
+    end
+  end
+
   assign out_track = track_q || track_start;
   assign out_track_index = PILOT_IDX_W'((in_word_s1 + 1'b1) << (2 - cand_spacing_q)) + cand_shift_q;
-  assign out_track_spacing = cand_spacing_q;
-  assign out_track_half_window = cand_half_window_q;
-  assign out_track_position = cand_position_q;
+  assign out_track_spacing = track_spacing_q;
+  assign out_track_half_window = track_half_window_q;
+  assign out_track_position = track_position_q;
   assign out_track_sequence = cand_sequence_q;
 
   // ==========================================================================
@@ -278,6 +322,12 @@ module bmj_pilot_ctrl
   logic                            frame_start;
   logic          [PILOT_IDX_W-1:0] frame_last_word;
   logic          [PILOT_IDX_W-1:0] word_state;
+  logic          [            1:0] pending_spacing_copy_q;
+  logic          [PILOT_IDX_W-1:0] pending_shift_copy_q;
+  logic          [            1:0] state_spacing_copy_q;
+  logic          [PILOT_IDX_W-1:0] state_shift_copy_q;
+  logic          [PILOT_IDX_W-1:0] pending_index;
+  logic          [PILOT_IDX_W-1:0] state_index;
   pilot_cand_t                     cand;
   logic          [            1:0] cand_spacing;
   logic          [            3:0] cand_threshold;
@@ -333,6 +383,27 @@ module bmj_pilot_ctrl
   // Description of the word
   pilot_info_t info;
 
+  // Sequence indices of both candidates, formed ahead of the state decision
+  // from copies of their spacing and shift. The copies have no reset, because
+  // a reset edge would start the index path late in the clock. Each loads
+  // what its original loads, which is zero in every clock of a reset.
+  always_ff @(posedge clk) begin
+    if (!in_restart_s15 && done_valid) begin
+      pending_spacing_copy_q <= spacing_s1;
+      pending_shift_copy_q   <= in_shift;
+    end else begin
+      pending_spacing_copy_q <= pending_spacing_q;
+      pending_shift_copy_q   <= pending_cand_q.shift;
+    end
+    state_spacing_copy_q <= cand_spacing;
+    state_shift_copy_q   <= cand.shift;
+  end
+
+  always_comb begin
+    pending_index = PILOT_IDX_W'(word_state << (2 - pending_spacing_copy_q)) + pending_shift_copy_q;
+    state_index = PILOT_IDX_W'(word_state << (2 - state_spacing_copy_q)) + state_shift_copy_q;
+  end
+
   always_comb begin
     info        = '0;
     info.state  = state;
@@ -343,7 +414,7 @@ module bmj_pilot_ctrl
       info.position    = cand.position;
       info.shift       = cand.shift;
       info.spacing     = cand_spacing;
-      info.index       = PILOT_IDX_W'(word_state << (2 - cand_spacing)) + cand.shift;
+      info.index       = verify_start ? pending_index : state_index;
     end
     if (state == PILOT_LOCKED) begin
       info.errors = in_errors_s15;

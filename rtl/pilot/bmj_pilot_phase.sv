@@ -8,7 +8,6 @@ module bmj_pilot_phase
   import bmj_pilot_pkg::*;
 (
     input  logic                            clk,
-    input  logic                            rst_n,
     input  theta_t        [WORD_THETAS-1:0] in_theta_s11,
     input  logic signed   [    PHASE_W-1:0] in_delta_s12 [WORD_DELTAS],
     input  logic          [            1:0] in_spacing,
@@ -28,22 +27,19 @@ module bmj_pilot_phase
   // --------------------------------------------------------------------------
   // Symbol i lies between entries l and l + 1, at i - o + P = l * P + offset.
   // The candidate is steady while it is tracked, so the places are registered
-  // to keep the candidate's registers off the interpolation products.
+  // to keep the candidate's registers off the interpolation products. They
+  // reload every clock and have no reset, so that a reset edge never starts
+  // the product path.
   logic [     LANE_W-1:0] lane_q  [SYMS];
   logic [PILOT_IDX_W-1:0] offset_q[SYMS];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_q   <= '{default: '0};
-      offset_q <= '{default: '0};
-    end else begin
-      for (int i = 0; i < SYMS; i++) begin
-        logic [OFFSET_W:0] from_base;
-        from_base = (OFFSET_W + 1)'(i) - (OFFSET_W + 1)'(in_position)
-            + (OFFSET_W + 1)'(16 << in_spacing);
-        lane_q[i]   <= LANE_W'(from_base >> (4 + in_spacing));
-        offset_q[i] <= PILOT_IDX_W'(from_base & (OFFSET_W + 1)'((16 << in_spacing) - 1));
-      end
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < SYMS; i++) begin
+      logic [OFFSET_W:0] from_base;
+      from_base = (OFFSET_W + 1)'(i) - (OFFSET_W + 1)'(in_position)
+          + (OFFSET_W + 1)'(16 << in_spacing);
+      lane_q[i]   <= LANE_W'(from_base >> (4 + in_spacing));
+      offset_q[i] <= PILOT_IDX_W'(from_base & (OFFSET_W + 1)'((16 << in_spacing) - 1));
     end
   end
 

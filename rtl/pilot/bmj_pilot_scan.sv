@@ -57,6 +57,11 @@ module bmj_pilot_scan
   } word_ctl_t;
 
   typedef struct packed {
+    logic scan;
+    logic dwell_first;
+  } corr_ctl_t;
+
+  typedef struct packed {
     logic                   scan_first;
     logic                   scan_last;
     logic [PILOT_IDX_W-1:0] position;
@@ -100,7 +105,10 @@ module bmj_pilot_scan
   word_ctl_t word_ctl_s2;
   word_ctl_t word_ctl_s3;
   word_ctl_t word_ctl_s4;
+  // The correlators read the first-word mark of stage 5 from their copy
+  /* verilator lint_off UNUSEDSIGNAL */
   word_ctl_t word_ctl_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign word_ctl_s1 = '{
           scan: in_scan,
@@ -329,16 +337,26 @@ module bmj_pilot_scan
   // --------------------------------------------------------------------------
   // Stage 6: correlators, loaded by the first word of a dwell
   // --------------------------------------------------------------------------
+  // The correlators take their enable and load from a copy of the stage 5
+  // controls without reset, because a reset edge on the controls would start
+  // the accumulation late in the clock. The copy loads zero in every clock of
+  // a reset.
+  corr_ctl_t corr_ctl_s5;
+
+  always_ff @(posedge clk) begin
+    corr_ctl_s5 <= '{scan: word_ctl_s4.scan, dwell_first: word_ctl_s4.dwell_first};
+  end
+
   corr_t corr_s6[PILOT_CORRELATORS];
 
   always_ff @(posedge clk) begin
-    if (word_ctl_s5.scan) begin
+    if (corr_ctl_s5.scan) begin
       for (int n = 0; n < PILOT_CORRELATORS; n++) begin
         corr_t word;
 
         word.re = CORR_W'(word_sum_s5[n].re);
         word.im = CORR_W'(word_sum_s5[n].im);
-        if (word_ctl_s5.dwell_first) begin
+        if (corr_ctl_s5.dwell_first) begin
           corr_s6[n] <= word;
         end else begin
           corr_s6[n].re <= corr_s6[n].re + word.re;

@@ -71,6 +71,7 @@ module bmj_pilot_track
   cpx_t [PILOT_LANES-1:0]      pilot_s1;
   logic [PILOT_LANES-1:0][1:0] point_s1;
   logic [PILOT_LANES-1:0]      valid_s1;
+  logic [PILOT_LANES-1:0]      product_valid_s1;
   logic [PILOT_LANES-1:0]      tracked_s1;
 
   always_ff @(posedge clk) begin
@@ -96,6 +97,16 @@ module bmj_pilot_track
     end
   end
 
+  // The products are masked by a copy of the valid marks without reset,
+  // because a reset edge on the marks would start the pair adders late in
+  // the clock. A product that the copy lets through in a reset reaches only
+  // the cleared sum line and pilot line entries that are marked invalid.
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < PILOT_LANES; j++) begin
+      product_valid_s1[j] <= in_track && (j < lanes) && in_valid;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stage 2: pilot products and pair sums
   // --------------------------------------------------------------------------
@@ -115,7 +126,7 @@ module bmj_pilot_track
       ri = PILOT_PRODUCT_W'(pilot_s1[j].im);
       z_s1[j].re = (point_s1[j][0] ? -rr : rr) + (point_s1[j][1] ? -ri : ri);
       z_s1[j].im = (point_s1[j][0] ? -ri : ri) - (point_s1[j][1] ? -rr : rr);
-      if (!valid_s1[j]) begin
+      if (!product_valid_s1[j]) begin
         z_s1[j] = '0;
       end
     end
@@ -204,14 +215,36 @@ module bmj_pilot_track
   // Newest pilot at index 0, so pilot g - d sits at index d
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_line_s3   <= '{default: '0};
       pilot_line_s3 <= '{default: '0};
     end else begin
-      for (int d = 0; d < SUM_LINE_LEN; d++) begin
-        sum_line_s3[d] <= sum_stack[d+LANE_SLOTS-int'(lanes)];
-      end
       for (int d = 0; d < PILOT_LINE_LEN; d++) begin
         pilot_line_s3[d] <= pilot_stack[d+LANE_SLOTS-int'(lanes)];
+      end
+    end
+  end
+
+  // The sum and center lines have no asynchronous reset, because a reset
+  // edge on them would start the window and center paths late in the clock.
+  // The clear marks zero both lines in every clock of a reset and in the two
+  // clocks after it. The products of the first word after a reset reach the
+  // sum line in the third clock, and the center line later still, so both
+  // lines hold what a reset of their own would have left.
+  logic [1:0] line_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_clear_q <= '1;
+    end else begin
+      line_clear_q <= {line_clear_q[0], 1'b0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < SUM_LINE_LEN; d++) begin
+      if (line_clear_q[1]) begin
+        sum_line_s3[d] <= '0;
+      end else begin
+        sum_line_s3[d] <= sum_stack[d+LANE_SLOTS-int'(lanes)];
       end
     end
   end
@@ -445,8 +478,8 @@ module bmj_pilot_track
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (line_clear_q[1]) begin
       center_line_s11 <= '{default: '0};
     end else begin
       center_line_s11 <= center_next;
