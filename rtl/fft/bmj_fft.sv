@@ -49,18 +49,30 @@ module bmj_fft
     end
   end
 
+  // The first stage scales by a copy without reset, so that no clear pin
+  // heads its lanes. The copy loads what the schedule loads, so it differs
+  // only after a first mark inside a reset, which starts no block.
+  (* keep *) logic [bmj_pkg::LOG2N_MAX-1:0] in_shift_copy_q;
+
+  always_ff @(posedge clk) begin
+    in_shift_copy_q <= in_first ? in_shift : in_shift_q;
+  end
+
   // ----------------------------------------------------------------------------
   // Stage chain
   // ----------------------------------------------------------------------------
   // Node k is the input of operation k. A twiddle multiply sits after every
   // odd butterfly stage but the last, in both directions.
-  fft_tag_t                  node_tag [NUM_OPS+1];
-  bmj_pkg::cpx_t [LANES-1:0] node_data[NUM_OPS+1];
+  fft_tag_t                  node_tag   [NUM_OPS+1];
+  fft_select_t               node_select[NUM_OPS+1];
+  bmj_pkg::cpx_t [LANES-1:0] node_data  [NUM_OPS+1];
 
-  assign node_tag[0].first = in_first;
-  assign node_tag[0].ovf   = 1'b0;
-  assign node_tag[0].shift = in_first ? in_shift : in_shift_q;
-  assign node_data[0]      = in_data;
+  assign node_tag[0].first    = in_first;
+  assign node_tag[0].ovf      = 1'b0;
+  assign node_tag[0].shift    = in_first ? in_shift : in_shift_q;
+  assign node_select[0].first = in_first;
+  assign node_select[0].shift = in_first ? in_shift : in_shift_copy_q;
+  assign node_data[0]         = in_data;
 
   for (genvar stage = 0; stage < LOG2N; stage++) begin : g_stage
     localparam int OP = stage + stage / 2;
@@ -72,12 +84,14 @@ module bmj_fft
           .STAGE  (stage),
           .INVERSE(INVERSE)
       ) u_commutator (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .in_tag  (node_tag[OP]),
-          .in_data (node_data[OP]),
-          .out_tag (node_tag[OP+1]),
-          .out_data(node_data[OP+1])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_tag    (node_tag[OP]),
+          .in_select (node_select[OP]),
+          .in_data   (node_data[OP]),
+          .out_tag   (node_tag[OP+1]),
+          .out_select(node_select[OP+1]),
+          .out_data  (node_data[OP+1])
       );
     end else begin : g_spatial
       bmj_fft_stage #(
@@ -86,12 +100,14 @@ module bmj_fft
           .STAGE  (stage),
           .INVERSE(INVERSE)
       ) u_stage (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .in_tag  (node_tag[OP]),
-          .in_data (node_data[OP]),
-          .out_tag (node_tag[OP+1]),
-          .out_data(node_data[OP+1])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_tag    (node_tag[OP]),
+          .in_select (node_select[OP]),
+          .in_data   (node_data[OP]),
+          .out_tag   (node_tag[OP+1]),
+          .out_select(node_select[OP+1]),
+          .out_data  (node_data[OP+1])
       );
     end
 
@@ -102,12 +118,14 @@ module bmj_fft
           .PAIR   (twiddle_pair(POINTS, stage, INVERSE)),
           .INVERSE(INVERSE)
       ) u_twiddle (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .in_tag  (node_tag[OP+1]),
-          .in_data (node_data[OP+1]),
-          .out_tag (node_tag[OP+2]),
-          .out_data(node_data[OP+2])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_tag    (node_tag[OP+1]),
+          .in_select (node_select[OP+1]),
+          .in_data   (node_data[OP+1]),
+          .out_tag   (node_tag[OP+2]),
+          .out_select(node_select[OP+2]),
+          .out_data  (node_data[OP+2])
       );
     end
   end

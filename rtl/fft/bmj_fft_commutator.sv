@@ -18,8 +18,13 @@ module bmj_fft_commutator
     input  logic                      clk,
     input  logic                      rst_n,
     input  fft_tag_t                  in_tag,
+    // Only first and the shift bit of this stage are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fft_select_t               in_select,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  bmj_pkg::cpx_t [LANES-1:0] in_data,
     output fft_tag_t                  out_tag,
+    output fft_select_t               out_select,
     output bmj_pkg::cpx_t [LANES-1:0] out_data
 );
 
@@ -35,19 +40,30 @@ module bmj_fft_commutator
   // ----------------------------------------------------------------------------
   // Block phase
   // ----------------------------------------------------------------------------
+  logic [PHASE_BITS-1:0] stage_count_q;
+  logic [PHASE_BITS-1:0] stage_count_s0;
   logic [PHASE_BITS-1:0] stage_phase_q;
   logic [PHASE_BITS-1:0] stage_phase_s0;
   logic                  stage_pair_s0;
 
-  assign stage_phase_s0 = in_tag.first ? '0 : stage_phase_q;
+  assign stage_count_s0 = in_tag.first ? '0 : stage_count_q;
+  assign stage_phase_s0 = in_select.first ? '0 : stage_phase_q;
   assign stage_pair_s0  = stage_phase_s0[LOG2_DELAY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_phase_q <= '0;
+      stage_count_q <= '0;
     end else begin
-      stage_phase_q <= stage_phase_s0 + PHASE_BITS'(1);
+      stage_count_q <= stage_count_s0 + PHASE_BITS'(1);
     end
+  end
+
+  // The lanes read a copy of the count without reset, because a clear pin at
+  // the head of the pair and rotate selects would start a full-period path.
+  // The copy leads the count by one in reset and matches it from the first
+  // clock edge after, so only a word that entered in reset sees the lead.
+  always_ff @(posedge clk) begin
+    stage_phase_q <= stage_count_s0 + PHASE_BITS'(1);
   end
 
   // ----------------------------------------------------------------------------
@@ -55,6 +71,7 @@ module bmj_fft_commutator
   // ----------------------------------------------------------------------------
   bmj_pkg::cpx_t [DELAY-1:0][LANES-1:0] line_data_q;
   fft_tag_t      [DELAY-1:0]            line_tag_q;
+  logic          [DELAY-1:0]            line_ovf_q;
   bmj_pkg::cpx_t [LANES-1:0]            line_out_data_s0;
   bmj_pkg::cpx_t [LANES-1:0]            line_push_data_s0;
   logic          [LANES-1:0]            line_lane_sat_s0;
@@ -74,7 +91,7 @@ module bmj_fft_commutator
         rotate = ROTATES && stage_phase_s0[ROT_PHASE];
       end
       result = butterfly(line_data_q[DELAY-1][lane], in_data[lane], rotate, INVERSE,
-                         in_tag.shift[STAGE]);
+                         in_select.shift[STAGE]);
       line_out_data_s0[lane] = stage_pair_s0 ? result.sum : line_data_q[DELAY-1][lane];
       line_push_data_s0[lane] = stage_pair_s0 ? result.diff : in_data[lane];
       line_lane_sat_s0[lane] = result.saturated;
@@ -84,11 +101,12 @@ module bmj_fft_commutator
   assign line_word_sat_s0 = stage_pair_s0 & (|line_lane_sat_s0);
 
   always_comb begin
-    line_out_tag_s0  = line_tag_q[DELAY-1];
-    line_push_tag_s0 = in_tag;
+    line_out_tag_s0     = line_tag_q[DELAY-1];
+    line_out_tag_s0.ovf = line_ovf_q[DELAY-1];
+    line_push_tag_s0    = in_tag;
     if (stage_pair_s0) begin
-      line_out_tag_s0.ovf  = line_tag_q[DELAY-1].ovf | in_tag.ovf | line_word_sat_s0;
-      line_push_tag_s0.ovf = line_tag_q[DELAY-1].ovf | in_tag.ovf | line_word_sat_s0;
+      line_out_tag_s0.ovf  = line_ovf_q[DELAY-1] | in_tag.ovf | line_word_sat_s0;
+      line_push_tag_s0.ovf = line_ovf_q[DELAY-1] | in_tag.ovf | line_word_sat_s0;
     end
   end
 
@@ -103,17 +121,49 @@ module bmj_fft_commutator
     end
   end
 
+  fft_tag_t line_out_tag_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_tag    <= '0;
-      line_tag_q <= '0;
+      line_out_tag_q <= '0;
+      line_tag_q     <= '0;
     end else begin
-      out_tag       <= line_out_tag_s0;
-      line_tag_q[0] <= line_push_tag_s0;
+      line_out_tag_q <= line_out_tag_s0;
+      line_tag_q[0]  <= line_push_tag_s0;
       for (int slot = 1; slot < DELAY; slot++) begin
         line_tag_q[slot] <= line_tag_q[slot-1];
       end
     end
   end
+
+  // Saturation marks have no reset, because they head the OR across the
+  // lanes, and they are kept apart from the reset tag. Only words that entered
+  // before a reset ended can carry a stale mark, and no block flag takes those
+  // in.
+  (* keep *) logic line_out_ovf_q;
+
+  always_ff @(posedge clk) begin
+    line_out_ovf_q <= line_out_tag_s0.ovf;
+    line_ovf_q[0]  <= line_push_tag_s0.ovf;
+    for (int slot = 1; slot < DELAY; slot++) begin
+      line_ovf_q[slot] <= line_ovf_q[slot-1];
+    end
+  end
+
+  always_comb begin
+    out_tag     = line_out_tag_q;
+    out_tag.ovf = line_out_ovf_q;
+  end
+
+  // The copy loads from the reset line head, so it is clear from the first
+  // clock of a reset. It is kept, or synthesis joins it with the tag.
+  (* keep *) fft_select_t line_select_q;
+
+  always_ff @(posedge clk) begin
+    line_select_q.first <= line_out_tag_s0.first;
+    line_select_q.shift <= line_out_tag_s0.shift;
+  end
+
+  assign out_select = line_select_q;
 
 endmodule

@@ -29,6 +29,13 @@ package bmj_fft_pkg;
     logic [LOG2N_MAX-1:0] shift;  // block's scaling schedule
   } fft_tag_t;
 
+  // First and shift of a tag again, in flops without reset, for the logic
+  // that reads them in every lane
+  typedef struct packed {
+    logic                 first;
+    logic [LOG2N_MAX-1:0] shift;
+  } fft_select_t;
+
   typedef struct packed {
     logic signed [TW_W-1:0] re;
     logic signed [TW_W-1:0] im;

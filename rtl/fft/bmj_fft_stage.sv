@@ -14,8 +14,13 @@ module bmj_fft_stage
     input  logic                      clk,
     input  logic                      rst_n,
     input  fft_tag_t                  in_tag,
+    // Only the shift bit of this stage is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fft_select_t               in_select,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  bmj_pkg::cpx_t [LANES-1:0] in_data,
     output fft_tag_t                  out_tag,
+    output fft_select_t               out_select,
     output bmj_pkg::cpx_t [LANES-1:0] out_data
 );
 
@@ -41,7 +46,8 @@ module bmj_fft_stage
     for (int lane = 0; lane < LANES; lane++) begin
       if (((lane >> LOG2_SPAN) & 1) == 0) begin
         rotate = ROTATES && (((lane >> ROT_BIT) & 1) == 1);
-        result = butterfly(in_data[lane], in_data[lane+SPAN], rotate, INVERSE, in_tag.shift[STAGE]);
+        result =
+            butterfly(in_data[lane], in_data[lane+SPAN], rotate, INVERSE, in_select.shift[STAGE]);
         stage_out_data_s0[lane] = result.sum;
         stage_out_data_s0[lane+SPAN] = result.diff;
         stage_lane_sat_s0[lane] = result.saturated;
@@ -61,12 +67,40 @@ module bmj_fft_stage
     out_data <= stage_out_data_s0;
   end
 
+  fft_tag_t stage_tag_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_tag <= '0;
+      stage_tag_q <= '0;
     end else begin
-      out_tag <= stage_out_tag_s0;
+      stage_tag_q <= stage_out_tag_s0;
     end
   end
+
+  // The saturation mark has no reset, because it heads the OR across the next
+  // lanes, and it is kept apart from the reset tag. Only words that entered
+  // before a reset ended can carry a stale mark, and no block flag takes those
+  // in.
+  (* keep *) logic stage_ovf_q;
+
+  always_ff @(posedge clk) begin
+    stage_ovf_q <= stage_out_tag_s0.ovf;
+  end
+
+  always_comb begin
+    out_tag     = stage_tag_q;
+    out_tag.ovf = stage_ovf_q;
+  end
+
+  // The copy loads from the reset tag, so it is clear from the first clock
+  // of a reset. It is kept, or synthesis joins it with the tag.
+  (* keep *) fft_select_t stage_select_q;
+
+  always_ff @(posedge clk) begin
+    stage_select_q.first <= in_tag.first;
+    stage_select_q.shift <= in_tag.shift;
+  end
+
+  assign out_select = stage_select_q;
 
 endmodule

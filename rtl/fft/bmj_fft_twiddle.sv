@@ -14,8 +14,13 @@ module bmj_fft_twiddle
     input  logic                      clk,
     input  logic                      rst_n,
     input  fft_tag_t                  in_tag,
+    // Only first is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fft_select_t               in_select,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  bmj_pkg::cpx_t [LANES-1:0] in_data,
     output fft_tag_t                  out_tag,
+    output fft_select_t               out_select,
     output bmj_pkg::cpx_t [LANES-1:0] out_data
 );
 
@@ -38,16 +43,27 @@ module bmj_fft_twiddle
   logic [PHASE_BITS-1:0] rom_phase_s0;
 
   if (ROM_CLOCKS > 1) begin : g_phase
+    logic [PHASE_BITS-1:0] rom_count_q;
+    logic [PHASE_BITS-1:0] rom_count_s0;
     logic [PHASE_BITS-1:0] rom_phase_q;
 
-    assign rom_phase_s0 = in_tag.first ? '0 : rom_phase_q;
+    assign rom_count_s0 = in_tag.first ? '0 : rom_count_q;
+    assign rom_phase_s0 = in_select.first ? '0 : rom_phase_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rom_phase_q <= '0;
+        rom_count_q <= '0;
       end else begin
-        rom_phase_q <= rom_phase_s0 + PHASE_BITS'(1);
+        rom_count_q <= rom_count_s0 + PHASE_BITS'(1);
       end
+    end
+
+    // The table reads a copy of the count without reset, because a clear pin
+    // at its head would start a full-period path into the products. The copy
+    // leads the count by one in reset and matches it from the first clock
+    // edge after, so only a word that entered in reset sees the lead.
+    always_ff @(posedge clk) begin
+      rom_phase_q <= rom_count_s0 + PHASE_BITS'(1);
     end
   end else begin : g_no_phase
     assign rom_phase_s0 = '0;
@@ -89,6 +105,16 @@ module bmj_fft_twiddle
     end
   end
 
+  // Saturation marks have no reset, because they head the OR across the
+  // lanes, and they are kept apart from the reset tag. Only words that entered
+  // before a reset ended can carry a stale mark, and no block flag takes those
+  // in.
+  (* keep *) logic mult_sum_ovf_s1;
+
+  always_ff @(posedge clk) begin
+    mult_sum_ovf_s1 <= in_tag.ovf;
+  end
+
   // ----------------------------------------------------------------------------
   // Sums, rounding and saturation
   // ----------------------------------------------------------------------------
@@ -112,13 +138,36 @@ module bmj_fft_twiddle
     out_data <= sum_out_data_s1;
   end
 
+  fft_tag_t sum_tag_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_tag <= '0;
+      sum_tag_q <= '0;
     end else begin
-      out_tag     <= mult_sum_tag_s1;
-      out_tag.ovf <= mult_sum_tag_s1.ovf | (|sum_lane_sat_s1);
+      sum_tag_q <= mult_sum_tag_s1;
     end
   end
+
+  (* keep *) logic sum_ovf_q;
+
+  always_ff @(posedge clk) begin
+    sum_ovf_q <= mult_sum_ovf_s1 | (|sum_lane_sat_s1);
+  end
+
+  always_comb begin
+    out_tag     = sum_tag_q;
+    out_tag.ovf = sum_ovf_q;
+  end
+
+  // The copy loads from the reset tag, so it is clear from the first clock
+  // of a reset. It is kept, or synthesis joins it with the tag.
+  (* keep *) fft_select_t sum_select_q;
+
+  always_ff @(posedge clk) begin
+    sum_select_q.first <= mult_sum_tag_s1.first;
+    sum_select_q.shift <= mult_sum_tag_s1.shift;
+  end
+
+  assign out_select = sum_select_q;
 
 endmodule
