@@ -53,27 +53,24 @@ module bmj_est_capture
   // --------------------------------------------------------------------------
   state_e                      state_q;
   logic   [CAPTURE_ADDR_W-1:0] write_address_q;
-  logic                        tap_valid_s1;
+  logic                        write_s1;
   logic                        start_error_q;
   logic                        capture_write;
   logic                        capture_last;
 
-  assign capture_write = (state_q == CAPTURE) && tap_valid_s1;
+  assign capture_write = write_s1;
   assign capture_last  = capture_write && (write_address_q == CAPTURE_ADDR_W'(CAPTURE_WORDS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q         <= IDLE;
       write_address_q <= '0;
-      tap_valid_s1    <= 1'b0;
       start_error_q   <= 1'b0;
     end else if (in_reset) begin
       state_q         <= IDLE;
       write_address_q <= '0;
-      tap_valid_s1    <= 1'b0;
       start_error_q   <= 1'b0;
     end else begin
-      tap_valid_s1  <= (state_q == CAPTURE) && in_tap_valid;
       start_error_q <= in_start && (state_q != IDLE);
 
       case (state_q)
@@ -111,6 +108,14 @@ module bmj_est_capture
         end
       endcase
     end
+  end
+
+  // The write strobe has no reset, so that no clear arc reaches the RAM pins.
+  // A tap word taken in CAPTURE is written in the next clock if the controller
+  // stays in CAPTURE. The strobe is low from the first edge in reset, because
+  // the state is then IDLE.
+  always_ff @(posedge clk) begin
+    write_s1 <= !in_reset && (state_q == CAPTURE) && in_tap_valid && !capture_last;
   end
 
   assign out_request     = (state_q == REQUEST);

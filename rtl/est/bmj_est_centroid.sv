@@ -115,10 +115,12 @@ module bmj_est_centroid
   // --------------------------------------------------------------------------
   localparam int MARK_STAGES = COEF_LATENCY + 3;
 
-  logic [MARK_STAGES:1] valid_line_q;
-  logic [MARK_STAGES:1] first_line_q;
-  logic [MARK_STAGES:1] last_line_q;
-  logic                 cordic_start_q;
+  logic [MARK_STAGES-1:1] valid_line_q;
+  logic [MARK_STAGES-1:1] first_line_q;
+  logic [  MARK_STAGES:1] last_line_q;
+  logic                   valid_s9;
+  logic                   first_s9;
+  logic                   cordic_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,11 +129,19 @@ module bmj_est_centroid
       last_line_q    <= '0;
       cordic_start_q <= 1'b0;
     end else begin
-      valid_line_q   <= {valid_line_q[MARK_STAGES-1:1], in_valid};
-      first_line_q   <= {first_line_q[MARK_STAGES-1:1], in_valid && in_first};
+      valid_line_q   <= {valid_line_q[MARK_STAGES-2:1], in_valid};
+      first_line_q   <= {first_line_q[MARK_STAGES-2:1], in_valid && in_first};
       last_line_q    <= {last_line_q[MARK_STAGES-1:1], in_valid && in_last};
       cordic_start_q <= last_line_q[MARK_STAGES];
     end
+  end
+
+  // The marks that steer the accumulators have no reset, so that no clear arc
+  // starts the wide adders. They reload from cleared stages at every edge,
+  // and so are low from the first edge in reset.
+  always_ff @(posedge clk) begin
+    valid_s9 <= valid_line_q[MARK_STAGES-1];
+    first_s9 <= first_line_q[MARK_STAGES-1];
   end
 
   // --------------------------------------------------------------------------
@@ -144,8 +154,8 @@ module bmj_est_centroid
   assign word_im_s9 = TREE3_W'($signed(tree_im_s9[0])) + TREE3_W'($signed(tree_im_s9[1]));
 
   always_ff @(posedge clk) begin
-    if (valid_line_q[MARK_STAGES]) begin
-      if (first_line_q[MARK_STAGES]) begin
+    if (valid_s9) begin
+      if (first_s9) begin
         sum_re_q <= CENTROID_W'(word_re_s9);
         sum_im_q <= CENTROID_W'(word_im_s9);
       end else begin

@@ -32,14 +32,22 @@ module bmj_est_cost
   localparam int SQUARE_W = 2 * OUT_W - 1;
   localparam int GROUP_SAMPLES = ENGINE_LANES / 8;  // samples of one parity per tree group
   localparam int TREE_P_W = P_W + $clog2(GROUP_SAMPLES);
-  localparam int TREE_P_SQ_W = P_SQ_W + $clog2(GROUP_SAMPLES);
+  localparam int SAVE_PAIRS = ENGINE_LANES / 4;  // carry-save pairs of one parity
+  localparam int SAVE_LEVELS = $clog2(SAVE_PAIRS);
   localparam int WORD_P_W = TREE_P_W + 2;
-  localparam int WORD_P_SQ_W = TREE_P_SQ_W + 2;
+  localparam int WORD_P_SQ_W = P_SQ_W + $clog2(ENGINE_LANES / 2);
   localparam int SPLIT = (SUM_P_W + 1) / 2;
   localparam int COUNT_SHIFT = LOG2N - 2;
   localparam logic signed [SAMPLE_W:0] OUT_LIMIT = (SAMPLE_W + 1)'((1 << (OUT_W - 1)) - 1);
 
   typedef logic [ENGINE_LANES-1:0][POWER_W-1:0] power_word_t;
+  typedef logic [WORD_P_SQ_W-1:0] square_sum_t;
+
+  // Three words to two of the same sum, carry word first
+  function automatic logic [1:0][WORD_P_SQ_W-1:0] compress(square_sum_t a, square_sum_t b,
+                                                           square_sum_t c);
+    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
+  endfunction
 
   // Inverse FFT output to OUT_W bits, rounded half up and saturated
   function automatic logic signed [OUT_W-1:0] shorten(logic signed [SAMPLE_W-1:0] value);
@@ -56,14 +64,16 @@ module bmj_est_cost
   // --------------------------------------------------------------------------
   // Tag pipeline
   // --------------------------------------------------------------------------
-  localparam int TAG_STAGES = 8;
+  localparam int TAG_STAGES = 6;
 
   // Each stage reads only the tag fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
-  row_tag_t [  TAG_STAGES:1] tag_q;
+  row_tag_t [TAG_STAGES:1] tag_q;
+  row_tag_t                tag_s7;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [TAG_STAGES-1:1] mid_q;
-  logic                      in_mid;
+  logic     [TAG_STAGES:1] mid_q;
+  logic                    mid_s7;
+  logic                    in_mid;
 
   assign in_mid = (int'(in_tag.clock) >= MID_FIRST) &&
       (int'(in_tag.clock) < MID_FIRST + MID_CLOCKS);
@@ -74,8 +84,16 @@ module bmj_est_cost
       mid_q <= '0;
     end else begin
       tag_q <= {tag_q[TAG_STAGES-1:1], in_tag};
-      mid_q <= {mid_q[TAG_STAGES-2:1], in_mid};
+      mid_q <= {mid_q[TAG_STAGES-1:1], in_mid};
     end
+  end
+
+  // Stage 7 feeds the wide adders of the trial sums and has no reset, so that
+  // no clear arc starts them. It reloads from stage 6, which is cleared, and
+  // so holds zero from the first edge in reset.
+  always_ff @(posedge clk) begin
+    tag_s7 <= tag_q[TAG_STAGES];
+    mid_s7 <= mid_q[TAG_STAGES];
   end
 
   // --------------------------------------------------------------------------
@@ -100,18 +118,25 @@ module bmj_est_cost
   // --------------------------------------------------------------------------
   // X power held for its Y block
   // --------------------------------------------------------------------------
-  // X writes in stage 3 and Y reads in stage 2. The middle clocks of an X
-  // block and of the next Y block are at least CLOCKS/2 apart, so the two
-  // never meet on the single port.
-  logic                          hold_write;
-  logic                          hold_read;
+  // X writes in stage 3 and Y reads in stage 1. The middle clocks of an X
+  // block and of the next Y block are CLOCKS/2 apart, more than the two
+  // stages between, so the two never meet on the single port.
+  logic                          hold_write_s3;
+  logic                          hold_read_s1;
   logic        [HOLD_ADDR_W-1:0] hold_address;
   power_word_t                   hold_read_data;
+  power_word_t                   hold_word_s3;
 
-  assign hold_write = tag_q[3].valid && !tag_q[3].pol && mid_q[3];
-  assign hold_read = tag_q[2].valid && tag_q[2].pol && mid_q[2];
-  assign hold_address = hold_write ? HOLD_ADDR_W'(int'(tag_q[3].clock) - MID_FIRST) :
-      HOLD_ADDR_W'(int'(tag_q[2].clock) - MID_FIRST);
+  // The RAM enables are registered without reset from the stage before, so
+  // that no clear arc reaches the RAM pins. They are low from the first edge
+  // in reset, as the cleared tags are.
+  always_ff @(posedge clk) begin
+    hold_write_s3 <= tag_q[2].valid && !tag_q[2].pol && mid_q[2];
+    hold_read_s1  <= in_tag.valid && in_tag.pol && in_mid;
+  end
+
+  assign hold_address = hold_write_s3 ? HOLD_ADDR_W'(int'(tag_q[3].clock) - MID_FIRST) :
+      HOLD_ADDR_W'(int'(tag_q[1].clock) - MID_FIRST);
 
   bmj_ram_sp #(
       .DEPTH(1 << HOLD_ADDR_W),
@@ -119,12 +144,18 @@ module bmj_est_cost
   ) u_hold (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_enable    (hold_write || hold_read),
-      .in_write     (hold_write),
+      .in_enable    (hold_write_s3 || hold_read_s1),
+      .in_write     (hold_write_s3),
       .in_address   (hold_address),
       .in_write_data(power_s3),
       .out_read_data(hold_read_data)
   );
+
+  // The read word is registered because the RAM's output select has a reset,
+  // and its clear arc would otherwise start the sum below.
+  always_ff @(posedge clk) begin
+    hold_word_s3 <= hold_read_data;
+  end
 
   // --------------------------------------------------------------------------
   // p = |x|^2 + |y|^2, its square, parity sums
@@ -133,42 +164,67 @@ module bmj_est_cost
   logic [ENGINE_LANES-1:0][P_W-1:0] p_s5;
   logic [ENGINE_LANES-1:0][P_SQ_W-1:0] p_sq_s5;
   logic [1:0][3:0][TREE_P_W-1:0] tree_p_s6;
-  logic [1:0][3:0][TREE_P_SQ_W-1:0] tree_p_sq_s6;
+  square_sum_t [1:0] save_sum_s6;
+  square_sum_t [1:0] save_carry_s6;
   logic [1:0][WORD_P_W-1:0] word_p_s7;
   logic [1:0][WORD_P_SQ_W-1:0] word_p_sq_s7;
   logic [1:0][3:0][TREE_P_W-1:0] group_p_s5;
-  logic [1:0][3:0][TREE_P_SQ_W-1:0] group_p_sq_s5;
+  square_sum_t [1:0] save_sum_s5;
+  square_sum_t [1:0] save_carry_s5;
 
   // Lane 2i holds an even sample, because blocks start on even samples.
   // Each parity sums in four groups of consecutive samples.
   always_comb begin
     for (int parity = 0; parity < 2; parity++) begin
       for (int g = 0; g < 4; g++) begin
-        group_p_s5[parity][g]    = '0;
-        group_p_sq_s5[parity][g] = '0;
+        group_p_s5[parity][g] = '0;
         for (int i = g * GROUP_SAMPLES; i < (g + 1) * GROUP_SAMPLES; i++) begin
           group_p_s5[parity][g] = group_p_s5[parity][g] + TREE_P_W'(p_s5[2*i+parity]);
-          group_p_sq_s5[parity][g] = group_p_sq_s5[parity][g] + TREE_P_SQ_W'(p_sq_s5[2*i+parity]);
         end
       end
     end
   end
 
+  // The squares of each parity reduce to one carry-save pair without a carry
+  // chain, so that only stage 7 propagates carries across the wide sum. Pairs
+  // merge two at a time, in place.
+  always_comb begin
+    square_sum_t [SAVE_PAIRS-1:0]                  part_sum;
+    square_sum_t [SAVE_PAIRS-1:0]                  part_carry;
+    logic        [           1:0][WORD_P_SQ_W-1:0] first;
+    logic        [           1:0][WORD_P_SQ_W-1:0] second;
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int k = 0; k < SAVE_PAIRS; k++) begin
+        part_sum[k]   = WORD_P_SQ_W'(p_sq_s5[4*k+parity]);
+        part_carry[k] = WORD_P_SQ_W'(p_sq_s5[4*k+2+parity]);
+      end
+      for (int level = 0; level < SAVE_LEVELS; level++) begin
+        for (int k = 0; k < (SAVE_PAIRS >> (level + 1)); k++) begin
+          first         = compress(part_sum[2*k], part_carry[2*k], part_sum[2*k+1]);
+          second        = compress(first[0], first[1], part_carry[2*k+1]);
+          part_sum[k]   = second[0];
+          part_carry[k] = second[1];
+        end
+      end
+      save_sum_s5[parity]   = part_sum[0];
+      save_carry_s5[parity] = part_carry[0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int l = 0; l < ENGINE_LANES; l++) begin
-      p_s4[l]    <= P_W'(hold_read_data[l]) + P_W'(power_s3[l]);
+      p_s4[l]    <= P_W'(hold_word_s3[l]) + P_W'(power_s3[l]);
       p_s5[l]    <= p_s4[l];
       p_sq_s5[l] <= p_s4[l] * p_s4[l];
     end
 
-    tree_p_s6    <= group_p_s5;
-    tree_p_sq_s6 <= group_p_sq_s5;
+    tree_p_s6     <= group_p_s5;
+    save_sum_s6   <= save_sum_s5;
+    save_carry_s6 <= save_carry_s5;
     for (int parity = 0; parity < 2; parity++) begin
       word_p_s7[parity] <= WORD_P_W'(tree_p_s6[parity][0]) + WORD_P_W'(tree_p_s6[parity][1])
           + WORD_P_W'(tree_p_s6[parity][2]) + WORD_P_W'(tree_p_s6[parity][3]);
-      word_p_sq_s7[parity] <= WORD_P_SQ_W'(tree_p_sq_s6[parity][0])
-          + WORD_P_SQ_W'(tree_p_sq_s6[parity][1]) + WORD_P_SQ_W'(tree_p_sq_s6[parity][2])
-          + WORD_P_SQ_W'(tree_p_sq_s6[parity][3]);
+      word_p_sq_s7[parity] <= save_sum_s6[parity] + save_carry_s6[parity];
     end
   end
 
@@ -188,11 +244,11 @@ module bmj_est_cost
   logic                                     total_fine_q;
   logic                                     total_pass_last_q;
 
-  assign counted_s7 = tag_q[7].valid && tag_q[7].pol && mid_q[7];
+  assign counted_s7 = tag_s7.valid && tag_s7.pol && mid_s7;
 
   always_comb begin
     for (int parity = 0; parity < 2; parity++) begin
-      if (tag_q[7].trial_first) begin
+      if (tag_s7.trial_first) begin
         next_p[parity]    = counted_s7 ? SUM_P_W'(word_p_s7[parity]) : '0;
         next_p_sq[parity] = counted_s7 ? SUM_P_SQ_W'(word_p_sq_s7[parity]) : '0;
       end else begin
@@ -204,16 +260,16 @@ module bmj_est_cost
   end
 
   always_ff @(posedge clk) begin
-    if (tag_q[7].valid) begin
+    if (tag_s7.valid) begin
       sum_p_q    <= next_p;
       sum_p_sq_q <= next_p_sq;
     end
-    if (tag_q[7].valid && tag_q[7].trial_last) begin
+    if (tag_s7.valid && tag_s7.trial_last) begin
       total_p_q         <= next_p;
       total_p_sq_q      <= next_p_sq;
-      total_disp_q      <= tag_q[7].disp;
-      total_fine_q      <= tag_q[7].fine;
-      total_pass_last_q <= tag_q[7].pass_last;
+      total_disp_q      <= tag_s7.disp;
+      total_fine_q      <= tag_s7.fine;
+      total_pass_last_q <= tag_s7.pass_last;
     end
   end
 
@@ -237,7 +293,7 @@ module bmj_est_cost
     if (!rst_n) begin
       step_q <= '0;
     end else begin
-      step_q <= {step_q[STEPS-2:0], tag_q[7].valid && tag_q[7].trial_last};
+      step_q <= {step_q[STEPS-2:0], tag_s7.valid && tag_s7.trial_last};
     end
   end
 

@@ -81,7 +81,15 @@ module bmj_est_engine
   logic        [CLOCK_W-1:0] clock_q;
   logic                      pol_q;
   logic        [BLOCK_W-1:0] block_q;
+  state_e                    state_next;
+  logic        [  ROW_W-1:0] row_next;
+  logic        [CLOCK_W-1:0] clock_next;
+  logic                      pol_next;
+  logic        [BLOCK_W-1:0] block_next;
   logic signed [ DISP_W-1:0] disp_q;
+  logic signed [ DISP_W-1:0] disp_next;
+  logic signed [ DISP_W-1:0] coef_disp_q;
+  logic        [CLOCK_W-1:0] coef_clock_q;
   logic signed [ DISP_W-1:0] fine_end_q;
   logic        [ FREQ_W-1:0] khat_q;
   logic        [       31:0] cycles_q;
@@ -113,6 +121,112 @@ module bmj_est_engine
   assign fine_low  = (DISP_W + 1)'(min_disp) - (DISP_W + 1)'(FINE_SPAN);
   assign fine_high = (DISP_W + 1)'(min_disp) + (DISP_W + 1)'(FINE_SPAN);
 
+  // Trial dispersion: coarse from -DISP_MAX, fine from the clipped window
+  always_comb begin
+    disp_next = disp_q;
+    if (!in_abort) begin
+      case (state_q)
+        CENTROID: begin
+          if (centroid_valid) begin
+            disp_next = DISP_LOW;
+          end
+        end
+        COARSE: begin
+          if (row_last && !pass_last) begin
+            disp_next = disp_q + DISP_W'(COARSE_STEP);
+          end
+        end
+        COARSE_WAIT: begin
+          if (pass_done && !pass_fine) begin
+            disp_next = (fine_low < (DISP_W + 1)'(DISP_LOW)) ? DISP_LOW : DISP_W'(fine_low);
+          end
+        end
+        FINE: begin
+          if (row_last && !pass_last) begin
+            disp_next = disp_q + DISP_W'(FINE_STEP);
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Sweep state and row walk of the next clock
+  always_comb begin
+    state_next = state_q;
+    row_next   = row_q;
+    clock_next = clock_q;
+    pol_next   = pol_q;
+    block_next = block_q;
+    if (in_abort) begin
+      state_next = IDLE;
+    end else begin
+      // Row walk: clock within block, polarization, block
+      if (issuing) begin
+        if (row_last) begin
+          row_next   = '0;
+          clock_next = '0;
+          pol_next   = 1'b0;
+          block_next = '0;
+        end else begin
+          row_next = row_q + 1'b1;
+          if (clock_q == CLOCK_W'(CLOCKS - 1)) begin
+            clock_next = '0;
+            pol_next   = !pol_q;
+            if (pol_q) begin
+              block_next = block_q + 1'b1;
+            end
+          end else begin
+            clock_next = clock_q + 1'b1;
+          end
+        end
+      end
+
+      case (state_q)
+        IDLE: begin
+          if (in_start) begin
+            state_next = SNAPSHOT;
+            row_next   = '0;
+            clock_next = '0;
+            pol_next   = 1'b0;
+            block_next = '0;
+          end
+        end
+        SNAPSHOT: begin
+          if (row_last) begin
+            state_next = CENTROID;
+          end
+        end
+        CENTROID: begin
+          if (centroid_valid) begin
+            state_next = COARSE;
+          end
+        end
+        COARSE: begin
+          if (row_last && pass_last) begin
+            state_next = COARSE_WAIT;
+          end
+        end
+        COARSE_WAIT: begin
+          if (pass_done && !pass_fine) begin
+            state_next = FINE;
+          end
+        end
+        FINE: begin
+          if (row_last && pass_last) begin
+            state_next = FINE_WAIT;
+          end
+        end
+        default: begin
+          if (pass_done && pass_fine) begin
+            state_next = IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q    <= IDLE;
@@ -125,90 +239,43 @@ module bmj_est_engine
       khat_q     <= '0;
       cycles_q   <= '0;
       done_q     <= 1'b0;
-    end else if (in_abort) begin
-      state_q <= IDLE;
-      done_q  <= 1'b0;
     end else begin
-      done_q   <= 1'b0;
-      cycles_q <= cycles_q + 1'b1;
-
-      // Row walk: clock within block, polarization, block
-      if (issuing) begin
-        if (row_last) begin
-          row_q   <= '0;
-          clock_q <= '0;
-          pol_q   <= 1'b0;
-          block_q <= '0;
-        end else begin
-          row_q <= row_q + 1'b1;
-          if (clock_q == CLOCK_W'(CLOCKS - 1)) begin
-            clock_q <= '0;
-            pol_q   <= !pol_q;
-            if (pol_q) begin
-              block_q <= block_q + 1'b1;
+      state_q <= state_next;
+      row_q   <= row_next;
+      clock_q <= clock_next;
+      pol_q   <= pol_next;
+      block_q <= block_next;
+      disp_q  <= disp_next;
+      done_q  <= 1'b0;
+      if (!in_abort) begin
+        cycles_q <= (state_q == IDLE && in_start) ? 32'd1 : cycles_q + 1'b1;
+        case (state_q)
+          CENTROID: begin
+            if (centroid_valid) begin
+              khat_q <= centroid_khat;
             end
-          end else begin
-            clock_q <= clock_q + 1'b1;
           end
-        end
+          COARSE_WAIT: begin
+            if (pass_done && !pass_fine) begin
+              fine_end_q <= (fine_high > (DISP_W + 1)'(DISP_HIGH)) ? DISP_HIGH : DISP_W'(fine_high);
+            end
+          end
+          FINE_WAIT: begin
+            done_q <= pass_done && pass_fine;
+          end
+          default: begin
+          end
+        endcase
       end
-
-      case (state_q)
-        IDLE: begin
-          if (in_start) begin
-            state_q  <= SNAPSHOT;
-            row_q    <= '0;
-            clock_q  <= '0;
-            pol_q    <= 1'b0;
-            block_q  <= '0;
-            cycles_q <= 32'd1;
-          end
-        end
-        SNAPSHOT: begin
-          if (row_last) begin
-            state_q <= CENTROID;
-          end
-        end
-        CENTROID: begin
-          if (centroid_valid) begin
-            state_q <= COARSE;
-            khat_q  <= centroid_khat;
-            disp_q  <= DISP_LOW;
-          end
-        end
-        COARSE: begin
-          if (row_last) begin
-            if (pass_last) begin
-              state_q <= COARSE_WAIT;
-            end else begin
-              disp_q <= disp_q + DISP_W'(COARSE_STEP);
-            end
-          end
-        end
-        COARSE_WAIT: begin
-          if (pass_done && !pass_fine) begin
-            state_q    <= FINE;
-            disp_q     <= (fine_low < (DISP_W + 1)'(DISP_LOW)) ? DISP_LOW : DISP_W'(fine_low);
-            fine_end_q <= (fine_high > (DISP_W + 1)'(DISP_HIGH)) ? DISP_HIGH : DISP_W'(fine_high);
-          end
-        end
-        FINE: begin
-          if (row_last) begin
-            if (pass_last) begin
-              state_q <= FINE_WAIT;
-            end else begin
-              disp_q <= disp_q + DISP_W'(FINE_STEP);
-            end
-          end
-        end
-        default: begin
-          if (pass_done && pass_fine) begin
-            state_q <= IDLE;
-            done_q  <= 1'b1;
-          end
-        end
-      endcase
     end
+  end
+
+  // The coefficient unit reads copies of disp_q and clock_q without reset, so
+  // that no clear arc starts its multiplier and bin tables. They load what
+  // disp_q and clock_q load, and so equal them from the first edge in reset.
+  always_ff @(posedge clk) begin
+    coef_disp_q  <= disp_next;
+    coef_clock_q <= clock_next;
   end
 
   // --------------------------------------------------------------------------
@@ -283,8 +350,21 @@ module bmj_est_engine
   end
 
   assign snapshot_issue = (state_q == SNAPSHOT);
-  assign out_read_enable = snapshot_issue;
-  assign out_read_address = CAPTURE_ADDR_W'(int'(block_q) * HOP + int'(clock_q[CLOCK_W-1:SLICE_W]));
+
+  logic                      read_enable_q;
+  logic [CAPTURE_ADDR_W-1:0] read_address_q;
+
+  // The capture RAMs are read from copies without reset of the state and the
+  // row walk, so that no clear arc crosses to their pins. They load what
+  // state_q, block_q and clock_q load, and so match them from the first edge
+  // in reset.
+  always_ff @(posedge clk) begin
+    read_enable_q <= (state_next == SNAPSHOT);
+    read_address_q <= CAPTURE_ADDR_W'(int'(block_next) * HOP + int'(clock_next[CLOCK_W-1:SLICE_W]));
+  end
+
+  assign out_read_enable  = read_enable_q;
+  assign out_read_address = read_address_q;
 
   always_ff @(posedge clk) begin
     slice_s1        <= clock_q[SLICE_W-1:0];
@@ -354,11 +434,14 @@ module bmj_est_engine
   // Spectrum RAM
   // --------------------------------------------------------------------------
   logic [ROW_W-1:0] spectrum_write_row_q;
-  logic [COEF_LATENCY-2:0] spectrum_read_line_q;
-  logic [COEF_LATENCY-2:0][ROW_W-1:0] spectrum_row_line_q;
+  logic spectrum_write_s1;
+  cpx_t [ENGINE_LANES-1:0] spectrum_write_data_s1;
+  logic [COEF_LATENCY-3:0] spectrum_read_line_q;
+  logic [COEF_LATENCY-3:0][ROW_W-1:0] spectrum_row_line_q;
   logic spectrum_read;
   logic [ROW_W-1:0] spectrum_read_row;
   cpx_t [ENGINE_LANES-1:0] spectrum_read_data;
+  cpx_t [ENGINE_LANES-1:0] spectrum_word_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,20 +450,31 @@ module bmj_est_engine
     end else begin
       if (in_start) begin
         spectrum_write_row_q <= '0;
-      end else if (fft_live) begin
+      end else if (spectrum_write_s1) begin
         spectrum_write_row_q <= spectrum_write_row_q + 1'b1;
       end
-      spectrum_read_line_q <= {spectrum_read_line_q[COEF_LATENCY-3:0], trial_issue};
+      spectrum_read_line_q <= {spectrum_read_line_q[COEF_LATENCY-4:0], trial_issue};
     end
   end
 
-  // The RAM read is delayed so that its data meets the coefficients
+  // Live words are written a clock late, so that the RAM's pins are driven by a
+  // register without reset and not through fft_live from the cleared state,
+  // channel and valid registers. The first trial read comes long after.
   always_ff @(posedge clk) begin
-    spectrum_row_line_q <= {spectrum_row_line_q[COEF_LATENCY-3:0], row_q};
+    spectrum_write_s1      <= fft_live;
+    spectrum_write_data_s1 <= fft_out_data;
   end
 
-  assign spectrum_read     = spectrum_read_line_q[COEF_LATENCY-2];
-  assign spectrum_read_row = spectrum_row_line_q[COEF_LATENCY-2];
+  // The RAM read is delayed so that its registered word meets the
+  // coefficients. The word is registered because the RAM's output select has
+  // a reset, and its clear arc would otherwise start the trial multiply.
+  always_ff @(posedge clk) begin
+    spectrum_row_line_q <= {spectrum_row_line_q[COEF_LATENCY-4:0], row_q};
+    spectrum_word_s6    <= spectrum_read_data;
+  end
+
+  assign spectrum_read     = spectrum_read_line_q[COEF_LATENCY-3];
+  assign spectrum_read_row = spectrum_row_line_q[COEF_LATENCY-3];
 
   bmj_ram_sp #(
       .DEPTH(1 << ROW_W),
@@ -388,10 +482,10 @@ module bmj_est_engine
   ) u_spectrum (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_enable    (fft_live || spectrum_read),
-      .in_write     (fft_live),
-      .in_address   (fft_live ? spectrum_write_row_q : spectrum_read_row),
-      .in_write_data(fft_out_data),
+      .in_enable    (spectrum_write_s1 || spectrum_read),
+      .in_write     (spectrum_write_s1),
+      .in_address   (spectrum_write_s1 ? spectrum_write_row_q : spectrum_read_row),
+      .in_write_data(spectrum_write_data_s1),
       .out_read_data(spectrum_read_data)
   );
 
@@ -405,6 +499,8 @@ module bmj_est_engine
   /* verilator lint_on UNUSEDSIGNAL */
   cpx_t [ENGINE_LANES-1:0] coef;
 
+  // The clock select reads the tag's own valid, not fft_live, so that no clear
+  // arc reaches the bin tables. The two agree on every row that is used.
   bmj_est_coef #(
       .POINTS      (FFT_POINTS),
       .ENGINE_LANES(ENGINE_LANES)
@@ -413,8 +509,8 @@ module bmj_est_engine
       .rst_n       (rst_n),
       .in_valid    (fft_live || trial_issue),
       .in_centroid (fft_live),
-      .in_clock    (fft_live ? fft_tag.clock : clock_q),
-      .in_disp     (disp_q),
+      .in_clock    (fft_tag.valid ? fft_tag.clock : coef_clock_q),
+      .in_disp     (coef_disp_q),
       .in_khat     (khat_q),
       .out_valid   (coef_valid),
       .out_centroid(coef_centroid),
@@ -476,10 +572,10 @@ module bmj_est_engine
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < ENGINE_LANES; l++) begin
-      product_rr_s7[l] <= spectrum_read_data[l].re * coef[l].re;
-      product_ii_s7[l] <= spectrum_read_data[l].im * coef[l].im;
-      product_ri_s7[l] <= spectrum_read_data[l].re * coef[l].im;
-      product_ir_s7[l] <= spectrum_read_data[l].im * coef[l].re;
+      product_rr_s7[l] <= spectrum_word_s6[l].re * coef[l].re;
+      product_ii_s7[l] <= spectrum_word_s6[l].im * coef[l].im;
+      product_ri_s7[l] <= spectrum_word_s6[l].re * coef[l].im;
+      product_ir_s7[l] <= spectrum_word_s6[l].im * coef[l].re;
     end
     for (int l = 0; l < ENGINE_LANES; l++) begin
       ifft_in_s8[l].re <= round_product(
