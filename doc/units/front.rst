@@ -33,7 +33,10 @@ Every stage holds one multiply or at most two adder levels, and every product is
 Data registers are not reset. Loop states, valid marks and the sideband are reset, so the words in
 flight when a reset asserts leave marked invalid, and their data is undefined. The data of any
 word that leaves the Farrow interpolator marked invalid is undefined too. The ADC interface takes
-a word that enters while it is in reset as zeros, like a rejected word (section 2.3).
+a word that enters while it is in reset as zeros, like a rejected word (section 2.3). In the ADC
+interface the input valid mark, the loop states, their update enables and the rounded copies of
+the states that the datapath reads are reset synchronously, at every rising edge of ``clk`` while
+``rst_n`` is low. Its other reset registers are cleared as soon as ``rst_n`` asserts.
 
 ``bmj_adc_if`` and ``bmj_farrow`` take a parameter ``SAMPLES``, the samples per word (default
 ``LANES``, 128). The shipped builds keep the default, and a smaller value serves layout at reduced

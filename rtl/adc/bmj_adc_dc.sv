@@ -11,7 +11,12 @@ module bmj_adc_dc
     parameter int DC_W     = ADC_W + 16
 ) (
     input  logic                                    clk,
+    // The DC level, its update enable and its rounded copy are reset
+    // synchronously, because an asynchronous clear would start the full-clock
+    // paths behind them at the reset edge
+    // verilator lint_off SYNCASYNCNET
     input  logic                                    rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic                                    cfg_dc_en,
     input  logic        [        3:0]               cfg_dc_shift,
     input  logic        [SAMPLES-1:0][   ADC_W-1:0] in_samples,
@@ -57,7 +62,7 @@ module bmj_adc_dc
     mean_level_q <= DC_W'(word_sum) <<< (DC_FRAC - $clog2(SAMPLES));
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       mean_clean_q <= 1'b0;
     end else begin
@@ -68,7 +73,7 @@ module bmj_adc_dc
   assign level_error = (DC_W + 1)'(mean_level_q) - (DC_W + 1)'(dc_level_q);
   assign level_step  = DC_W'(level_error >>> cfg_dc_shift);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       dc_level_q <= '0;
     end else if (mean_clean_q && cfg_dc_en) begin
@@ -83,7 +88,7 @@ module bmj_adc_dc
   // --------------------------------------------------------------------------
   logic signed [SUB_W-1:0] dc_sub_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       dc_sub_q <= '0;
     end else begin

@@ -9,7 +9,11 @@ module bmj_adc_if
     parameter int SAMPLES = LANES
 ) (
     input  logic                                                clk,
+    // The input valid mark is reset synchronously, because an asynchronous
+    // clear would start its path through the deskew at the reset edge
+    // verilator lint_off SYNCASYNCNET
     input  logic                                                rst_n,
+    // verilator lint_on SYNCASYNCNET
     // Only the ADC fields of the configuration are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ch_cfg_t                                             cfg,
@@ -41,18 +45,24 @@ module bmj_adc_if
     adc_samples_s0 <= in_adc;
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_s0 <= 1'b0;
+    end else begin
+      valid_s0 <= in_side.valid;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s0      <= 1'b0;
       valid_prev_s0 <= 1'b0;
     end else begin
-      valid_s0      <= in_side.valid;
       valid_prev_s0 <= valid_s0;
     end
   end
 
-  // Words that are not valid, and all words in reset, enter the deskew as
-  // zeros, so the first word after release pulls in no stale samples
+  // Words that are not valid, and all words taken in reset, enter the deskew
+  // as zeros, so the first word after release pulls in no stale samples
   assign adc_deskew_samples_s0 = valid_s0 ? adc_samples_s0 : '0;
 
   // A deskewed word also holds samples of the word before it

@@ -11,7 +11,12 @@ module bmj_adc_pol_loop
     parameter int COEF_W  = 16
 ) (
     input  logic                                    clk,
+    // The loop states, their update enables and the datapath values are reset
+    // synchronously, because an asynchronous clear would start the full-clock
+    // paths behind them at the reset edge
+    // verilator lint_off SYNCASYNCNET
     input  logic                                    rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic                                    cfg_gain_en,
     input  logic                                    cfg_iq_en,
     input  logic        [        3:0]               cfg_gain_shift,
@@ -175,7 +180,7 @@ module bmj_adc_pol_loop
     return ERR_W'(value);
   endfunction
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       clean_u1 <= 1'b0;
     end else begin
@@ -194,7 +199,7 @@ module bmj_adc_pol_loop
   assign rho_next  = WIDE_W'(rho_state_q) + rho_step_u1;
   assign beta_next = WIDE_W'(beta_state_q) + beta_step_u1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       rho_state_q  <= '0;
       beta_state_q <= BETA_RESET;
@@ -243,7 +248,7 @@ module bmj_adc_pol_loop
     gain_step_u3 <= WIDE_W'(gain_prod_u2) >>> cfg_gain_shift;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       clean_u3 <= 1'b0;
     end else begin
@@ -253,7 +258,7 @@ module bmj_adc_pol_loop
 
   assign gain_next = WIDE_W'(gain_state_q) + gain_step_u3;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_state_q <= GAIN_RESET;
     end else if (clean_u3 && cfg_gain_en) begin
@@ -273,7 +278,7 @@ module bmj_adc_pol_loop
   localparam int GAIN_DROP = STATE_FRAC - GAIN_FRAC;
   localparam int COEF_DROP = STATE_FRAC - COEF_FRAC;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_gain <= GAIN_W'(16 << GAIN_FRAC);
       out_rho  <= '0;
