@@ -195,14 +195,14 @@ none                                   ``dbp_xi_step`` cannot by itself catch a 
                                        search follows within its quadrant. A larger ``XI`` made the model itself slip. The
                                        top-level probe, which checks ``qbar`` on every word, catches that fault (planted fault
                                        P26).
-none                                   The synthesis estimate of ``dbp`` leaves 37 ps, and that of ``dbp_s8`` 19 ps, on the paths
+none                                   The synthesis estimate of ``dbp`` leaves 44 ps, and that of ``dbp_s8`` 29 ps, on the paths
                                        from the tap registers into the tap products, within the 90 ps spread between estimate and
                                        layout. Each tap register drove the products of every sample, with 60 ps and 12 ps to
                                        spare. The unit now keeps one copy of the taps and of ``XI`` for every 16 samples, and the
                                        netlist holds all of them, but synthesis builds the multipliers' tap recoding once per
                                        copy and shares it across the copy's products, so each recoded net still drives 140 to 400
-                                       pins and the estimate did not widen. The netlist's worst setup slack is 420.4 ps, and the
-                                       routed ``dbp_s8`` leaves 484.2 ps. A product structure that recodes the sample rather than
+                                       pins and the estimate did not widen. The netlist's worst setup slack is 424.1 ps, and the
+                                       routed ``dbp_s8`` leaves 475.9 ps. A product structure that recodes the sample rather than
                                        the tap has not been tried.
 none                                   The digests that let ``make synth`` and ``make pnr`` reuse a result cover the sources, the
                                        unit's row, the scripts, the constraints and the unit's layout settings, but not the tool
@@ -224,22 +224,32 @@ none                                   The estimator's grant bound and order wit
                                        estimator alone at 256 points (``unit-est-grant``). They are not checked at the top level
                                        or with the large build's sweep and drain, because ``sweep_all_large`` takes about six
                                        hours and has not run.
-none                                   Nineteen of the 33 rows of ``make synth`` meet the synthesis estimate of the layout by
-                                       less than 90 ps, the spread seen between estimate and layout, so each is a close call:
-                                       ``foe`` (1 ps), ``regs`` (2 ps), ``fft_inv`` and ``pilot_scan`` (3 ps each), ``fft_fwd``,
-                                       ``bps_rest`` and ``pilot`` (4 ps each), ``cd_coef`` (6 ps), ``mimo_rest`` (7 ps), ``ted``
-                                       and ``bps_dist`` (9 ps each), ``fec_framer`` and ``farrow`` (10 ps each), ``mimo_slice``
-                                       (12 ps), ``adc_if`` (13 ps), ``cd_mult`` (16 ps), ``est`` (17 ps), ``pilot_track`` (19 ps)
-                                       and ``dbp`` (37 ps). Their netlist timings leave at least 85.7 ps of setup slack
-                                       (``pilot_scan``), and the laid-out rows leave at least 201.7 ps after layout
-                                       (``est_rest_glue``). ``adc_if_s16``, whose estimate missed the clock by 36 ps on release
-                                       1.1, meets it by 10 ps.
-none                                   Layout pads hold to 10 ps past zero so that the fast corner keeps a margin after the last
-                                       detailed-route repair, but three routed rows end below the pad: the rest of the pilot unit
-                                       (``pilot_rest_glue``) meets hold by 4.7 ps at the fast corner, the estimator's capture
-                                       controller (``est_capture``) by 6.3 ps at the fast corner and the estimator glue
-                                       (``est_rest_glue``) by 8.7 ps at the slow corner. No slack is negative, so the rows pass.
-                                       In the pilot glue 53,258 of the 108,251 routed cells are repair buffers.
+none                                   ``make synth`` fails on ``est``, whose synthesis estimate misses the clock by 11
+                                       ps on a path from the reset port to a reset pin that the estimate gives a needed
+                                       time 43 ps after the port's start. That needed time did not move with the
+                                       period, the input delay of the reset, the logic behind the registers or the path
+                                       exception to the reset pins, only with the number of reset pins, so it is taken
+                                       to be the estimate's model of the reset tree. Changes to the estimator's
+                                       registers and to its transforms, two attempts, left it at -11.403 ps. The row's
+                                       netlist timings leave 269.5 ps of setup, 846.2 ps through the set and clear pins
+                                       and 0.1 ps of hold after repair, and its layout parts (``est_capture``,
+                                       ``est_rest_glue``) pass. The same kind of estimated path is the worst of most
+                                       rows, within 5 ps in several.
+none                                   Twenty-three of the 32 passing rows of ``make synth`` meet the synthesis
+                                       estimate of the layout by less than 90 ps, the spread seen between estimate and
+                                       layout, so each is a close call (Bermejo-CDE tool set, section Results of
+                                       Synthesis and timing), ``cd_coef`` the closest at 1 ps. Their netlist timings
+                                       leave at least 23.9 ps of setup slack (``pilot_scan``), and every laid-out row
+                                       meets the clock after layout. The estimates of ``est_rest_glue`` and ``foe_s8``
+                                       (-4 ps) and ``cd_mult_b8`` (-1 ps) in ``make pnr`` miss and do not decide those
+                                       rows.
+none                                   Layout pads hold to 10 ps past zero so that the fast corner keeps a margin after
+                                       the last detailed-route repair, but the MIMO glue (``mimo_s4_g1_glue``) meets
+                                       hold by 8.5 ps at the fast corner and the rest of the pilot unit
+                                       (``pilot_rest_glue``) by 9.5 ps at the slow corner. The MIMO glue also meets
+                                       setup by only 5.6 ps at the slow corner, on a path through a clear pin. No slack
+                                       is negative, so the rows pass. In the pilot glue 78,270 of the 134,014 routed
+                                       cells are repair buffers.
 none                                   The closing runs of release 1.2 did not include ``make test-est-large``,
                                        ``make test-est-lanes``, ``make test-est-level``, ``make test-front-level``,
                                        ``make test-front-seeds``, ``make test-mimo-reduced``, ``make tb-cover-sweep`` or the

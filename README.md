@@ -105,10 +105,20 @@ the proofs in `doc/formal.rst` and the review findings in `doc/design_review.rst
 ## Measured results
 
 The following table gives the measured figures, each with the target that measured it. Every
-figure of a target outside CI is of the closing runs of release 1.2, which took the design RTL of
-commit 8d1736c (Release status), and so are the figures of the small-build top-level tests and
-scenarios of `make test`, which those runs ran again. The unit-test figures of `make test` and the
-figures of `make coverage`, `make formal`, `make mutants` and `make ci` are of CI on this tree.
+figure of a target outside CI, but for `make synth` and `make pnr`, is of the closing runs of
+release 1.2, which took the design RTL of commit 8d1736c (Release status), and so are the figures
+of the small-build top-level tests and scenarios of `make test`, which those runs ran again. The
+unit-test figures of `make test` and the figures of `make coverage`, `make formal`, `make mutants`
+and `make ci` are of CI on the release tree.
+
+Since release 1.2 the paths that a reset starts through set and clear pins are timed, and the
+registers at the head of such paths of full-period length were changed in the register block, the
+ADC interface, the transforms, the backpropagation unit, the phase search, the pilot unit and the
+estimator (commit a1fc588). Each register now feeds that logic through a register without reset,
+or takes the reset at the clock, and no value of a valid word and no latency changed. On that RTL
+the changed units' tests, `make test-top`, the reset check of their netlists (`make gls-units`),
+their mutant rows and proofs, `make synth` and `make pnr` ran, and so did CI. The other targets
+outside CI have not run on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -151,26 +161,31 @@ Every unit of the large build, the MIMO, phase search and pilot unit in parts re
 boundaries, the whole pilot unit, the estimator, the backpropagation unit, the channel glue and
 the top-level glue are synthesized and timed at 333.33 MHz on ASAP7 (`make synth`, table in
 `tools/README.rst`). A row is decided on its data pins, by setup at the slow corner, hold at the
-fast corner and the synthesis estimate of the layout, and the recovery and removal of its reset
-pins are reported beside them and left to layout, which checks both. All 33 rows ran on the design
-RTL of release 1.2 and pass, the whole pilot unit (1,126,945 cells) with an estimate of 4 ps.
-Nineteen rows meet the estimate by less than the 90 ps spread between estimate and layout, the
-closest the frequency-offset unit at 1 ps and the register block at 2 ps, and their netlist
-timings leave at least 85.7 ps of setup slack (known issues). The registers that drive RAM macro
-pins in the estimator, the MIMO and the pilot unit miss hold by up to 2.2 ps before layout, and
-their rows are timed after the hold repair that layout runs (known issues). `make synth` and
-`make pnr` reuse a unit's passed result whose inputs are unchanged and run units side by side.
+fast corner and the synthesis estimate of the layout. Paths that a reset starts through the set and
+clear pins of registers are data paths in all three, and their worst slacks are also given on
+their own. The recovery and removal of the reset pins are reported beside them and left to layout,
+which checks both. On the design RTL of commit a1fc588, 32 of the 33 rows pass. `est` fails its
+estimate by 11 ps on a path from the reset port to a reset pin that the estimate models with a
+fixed budget, while its netlist timings leave 269.5 ps of setup, 846.2 ps through the clear pins
+and 0.1 ps of hold after repair (known issues). Twenty-three passing rows meet the estimate by less
+than the 90 ps spread between estimate and layout, and their netlist timings leave at least 23.9 ps
+of setup slack (known issues). The registers that drive RAM macro pins in the estimator, the MIMO
+and the pilot unit miss hold by up to 2.2 ps before layout, and their rows are timed after the hold
+repair that layout runs (known issues). `make synth` and `make pnr` reuse a unit's passed result
+whose inputs are unchanged and run units side by side.
 
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, the pilot unit as its tracking, phase, rotation and controller with the rest as glue, and
 the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). All 31 rows of its list ran on the design RTL of release 1.2 and passed, with
-every net routed, no routing or rule fault, positive setup and hold slack at both corners, and the
-routed netlist proved equal to its RTL. The pilot scan is laid out whole (202,802 cells). The
-overlap-save framer and the rest of the pilot unit pass at 25% utilization, after their first
-layouts failed (a short between two framer ports at the die edge, and the pilot glue's cells at
-109% of the rows left by its register files). The smallest hold slack is 4.7 ps at the fast
-corner, in the pilot glue (known issues).
+`tools/README.rst`). All 31 rows of its list ran on the design RTL of commit a1fc588 and passed,
+with every net routed, no routing or rule fault, positive setup and hold slack at both corners, the
+paths through set and clear pins included in the flow's repair and in sign-off, and the routed
+netlist proved equal to its RTL. The sign-off lists every output that those paths reach, in the
+FEC framer 322 outputs with `out_frame_valid` among them at 1,028.7 ps of setup slack. The pilot
+scan is laid out whole (201,994 cells). The overlap-save framer, the discard, the window RAM and
+the rest of the pilot unit are placed at 25% utilization. The smallest setup slack is 5.6 ps at the
+slow corner, in the MIMO glue on a path through a clear pin, and the smallest hold slack 8.5 ps at
+the fast corner in the same row (known issues).
 
 `make gls` simulates the synthesized netlists from unknown state. Its reset check drives random
 inputs and marks through twelve reset pulses and compares the valid and first marks of the
