@@ -420,10 +420,10 @@ The model and the RTL come from one reading of the specification, so a misreadin
 that both share would not be found here.
 
 The block with the backpropagation registers, the second interrupt pair and ``sync_released`` is
-synthesized and timed at the large build's sizes (``make synth``, row ``regs``), with 25,408 cells,
-296.2 ps of setup slack at the slow corner and 34.2 ps of hold slack at the fast corner. It is laid
-out (``make pnr``, row ``regs``) with 32,242 routed cells, no routing or rule fault, 779.5 ps of
-setup and 72.1 ps of hold slack at the slow corner and 1,351.7 ps and 31.1 ps at the fast corner,
+synthesized and timed at the large build's sizes (``make synth``, row ``regs``), with 38,752 cells,
+924.5 ps of setup slack at the slow corner and 35.1 ps of hold slack at the fast corner. It is laid
+out (``make pnr``, row ``regs``) with 48,312 routed cells, no routing or rule fault, 590.5 ps of
+setup and 75.1 ps of hold slack at the slow corner and 1,193.2 ps and 31.6 ps at the fast corner,
 and the routed netlist is proved equal to the RTL. Its synthesized netlist passes the unit
 testbench at seed 1 of each build and the reset check (``make gls-tb`` with
 ``GLS_TESTBENCHES=regs GLS_SEEDS=1``), and leaves a reset from unknown state with every control
