@@ -33,10 +33,17 @@ Every stage holds one multiply or at most two adder levels, and every product is
 Data registers are not reset. Loop states, valid marks and the sideband are reset, so the words in
 flight when a reset asserts leave marked invalid, and their data is undefined. The data of any
 word that leaves the Farrow interpolator marked invalid is undefined too. The ADC interface takes
-a word that enters while it is in reset as zeros, like a rejected word (section 2.3). In the ADC
-interface the input valid mark, the loop states, their update enables and the rounded copies of
-the states that the datapath reads are reset synchronously, at every rising edge of ``clk`` while
-``rst_n`` is low. Its other reset registers are cleared as soon as ``rst_n`` asserts.
+a word that enters while it is in reset as zeros, like a rejected word (section 2.3).
+
+Every register of the ADC interface that has a reset is cleared as soon as ``rst_n`` asserts. The
+loop updates and the correction datapath read copies of the loop states that have no reset, so
+that no clear pin heads an adder or a product, and each copy loads what its state loads. A reset
+mark is set by ``rst_n`` and cleared at the first rising edge of ``clk`` after the release. While
+it is set, the copies and the rounded DC level, gain, ``rho`` and ``beta`` that the datapath uses
+load their reset values, so they hold them from that edge on even if the clock did not run during
+the reset. The deskew zeros each output sample whose input word was not valid, by the valid mark
+of that word. These marks are copies of the input valid mark without reset, each taken as its
+word leaves the input register.
 
 ``bmj_adc_if`` and ``bmj_farrow`` take a parameter ``SAMPLES``, the samples per word (default
 ``LANES``, 128). The shipped builds keep the default, and a smaller value serves layout at reduced

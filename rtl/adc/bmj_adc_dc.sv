@@ -11,12 +11,7 @@ module bmj_adc_dc
     parameter int DC_W     = ADC_W + 16
 ) (
     input  logic                                    clk,
-    // The DC level, its update enable and its rounded copy are reset
-    // synchronously, because an asynchronous clear would start the full-clock
-    // paths behind them at the reset edge
-    // verilator lint_off SYNCASYNCNET
     input  logic                                    rst_n,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                    cfg_dc_en,
     input  logic        [        3:0]               cfg_dc_shift,
     input  logic        [SAMPLES-1:0][   ADC_W-1:0] in_samples,
@@ -50,19 +45,36 @@ module bmj_adc_dc
   );
 
   // --------------------------------------------------------------------------
+  // Reset mark
+  // --------------------------------------------------------------------------
+  // Set by the reset and cleared at the first clock edge after it. The
+  // registers without reset below load their reset values while it is set,
+  // so they hold them from that edge on even if the clock stopped in reset.
+  (* keep *) logic reset_mark_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_mark_q <= 1'b1;
+    end else begin
+      reset_mark_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Level update, dc += (mean - dc) * 2^-shift
   // --------------------------------------------------------------------------
   logic signed [DC_W-1:0] mean_level_q;
   logic                   mean_clean_q;
   logic signed [  DC_W:0] level_error;
   logic signed [DC_W-1:0] level_step;
+  logic signed [DC_W-1:0] dc_level_load;
   logic signed [DC_W-1:0] dc_level_q;
 
   always_ff @(posedge clk) begin
     mean_level_q <= DC_W'(word_sum) <<< (DC_FRAC - $clog2(SAMPLES));
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mean_clean_q <= 1'b0;
     end else begin
@@ -70,14 +82,28 @@ module bmj_adc_dc
     end
   end
 
-  assign level_error = (DC_W + 1)'(mean_level_q) - (DC_W + 1)'(dc_level_q);
-  assign level_step  = DC_W'(level_error >>> cfg_dc_shift);
+  // The update and the subtraction read a copy of the level without reset,
+  // so that the clear pin of the level heads no adder. Both registers load
+  // the same value in every clock after the reset mark has cleared.
+  (* keep *) logic signed [DC_W-1:0] dc_copy_q;
 
-  always_ff @(posedge clk) begin
+  assign level_error   = (DC_W + 1)'(mean_level_q) - (DC_W + 1)'(dc_copy_q);
+  assign level_step    = DC_W'(level_error >>> cfg_dc_shift);
+  assign dc_level_load = (mean_clean_q && cfg_dc_en) ? dc_copy_q + level_step : dc_level_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_level_q <= '0;
-    end else if (mean_clean_q && cfg_dc_en) begin
-      dc_level_q <= dc_level_q + level_step;
+    end else begin
+      dc_level_q <= dc_level_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_mark_q) begin
+      dc_copy_q <= '0;
+    end else begin
+      dc_copy_q <= dc_level_load;
     end
   end
 
@@ -86,13 +112,14 @@ module bmj_adc_dc
   // --------------------------------------------------------------------------
   // Subtraction
   // --------------------------------------------------------------------------
+  // The rounded level has no reset, because it feeds every sample
   logic signed [SUB_W-1:0] dc_sub_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (reset_mark_q) begin
       dc_sub_q <= '0;
     end else begin
-      dc_sub_q <= SUB_W'(((DC_W + 1)'(dc_level_q) + (DC_W + 1)'(1 << (SUB_SHIFT - 1)))
+      dc_sub_q <= SUB_W'(((DC_W + 1)'(dc_copy_q) + (DC_W + 1)'(1 << (SUB_SHIFT - 1)))
                          >>> SUB_SHIFT);
     end
   end

@@ -10,6 +10,7 @@ module bmj_adc_deskew
 ) (
     input  logic                           clk,
     input  logic [DESKEW_W-1:0]            cfg_deskew,
+    input  logic                           in_valid,
     input  logic [ SAMPLES-1:0][ADC_W-1:0] in_samples,
     output logic [ SAMPLES-1:0][ADC_W-1:0] out_samples
 );
@@ -44,7 +45,8 @@ module bmj_adc_deskew
   logic [COARSE_W-1:0]            coarse_shift;
   logic [  WINDOW-1:0][ADC_W-1:0] coarse_samples_d;
   logic [  WINDOW-1:0][ADC_W-1:0] coarse_samples_q;
-  logic [  FINE_W-1:0]            fine_shift_q;
+  logic [DESKEW_W-1:0]            delay_q;
+  logic [  FINE_W-1:0]            fine_shift;
 
   assign coarse_shift = cfg_deskew[DESKEW_W-1:FINE_W];
 
@@ -61,27 +63,58 @@ module bmj_adc_deskew
 
   always_ff @(posedge clk) begin
     coarse_samples_q <= coarse_samples_d;
-    fine_shift_q     <= cfg_deskew[FINE_W-1:0];
+    delay_q          <= cfg_deskew;
+  end
+
+  assign fine_shift = delay_q[FINE_W-1:0];
+
+  // --------------------------------------------------------------------------
+  // Valid marks of the coarse word and the words before it
+  // --------------------------------------------------------------------------
+  // The marks have no reset, because they select the sample masks across the
+  // lane. Each loads the input valid mark as its word leaves the input
+  // register, which is the mask that the word would have taken there.
+  logic [HISTORY:0] word_valid_q;
+
+  always_ff @(posedge clk) begin
+    word_valid_q <= {word_valid_q[HISTORY-1:0], in_valid};
   end
 
   // --------------------------------------------------------------------------
   // Fine step, one sample at a time
   // --------------------------------------------------------------------------
   logic [SAMPLES-1:0][ADC_W-1:0] fine_samples_d;
+  logic [SAMPLES-1:0]            sample_valid_d;
 
   always_comb begin
     for (int j = 0; j < SAMPLES; j++) begin
       fine_samples_d[j] = coarse_samples_q[j+FINE_SPAN-1];
       for (int b = 1; b < FINE_SPAN; b++) begin
-        if (fine_shift_q == FINE_W'(b)) begin
+        if (fine_shift == FINE_W'(b)) begin
           fine_samples_d[j] = coarse_samples_q[j+FINE_SPAN-1-b];
         end
       end
     end
   end
 
+  // Output sample j is input sample j - delay, which lies m words back for
+  // delay - j above (m - 1) * SAMPLES
+  always_comb begin
+    for (int j = 0; j < SAMPLES; j++) begin
+      sample_valid_d[j] = word_valid_q[0];
+      for (int m = 1; m <= HISTORY; m++) begin
+        if (int'(delay_q) > j + (m - 1) * SAMPLES) begin
+          sample_valid_d[j] = word_valid_q[m];
+        end
+      end
+    end
+  end
+
+  // Samples of words that were not valid leave as zeros
   always_ff @(posedge clk) begin
-    out_samples <= fine_samples_d;
+    for (int j = 0; j < SAMPLES; j++) begin
+      out_samples[j] <= sample_valid_d[j] ? fine_samples_d[j] : '0;
+    end
   end
 
 endmodule

@@ -9,11 +9,7 @@ module bmj_adc_if
     parameter int SAMPLES = LANES
 ) (
     input  logic                                                clk,
-    // The input valid mark is reset synchronously, because an asynchronous
-    // clear would start its path through the deskew at the reset edge
-    // verilator lint_off SYNCASYNCNET
     input  logic                                                rst_n,
-    // verilator lint_on SYNCASYNCNET
     // Only the ADC fields of the configuration are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ch_cfg_t                                             cfg,
@@ -33,10 +29,9 @@ module bmj_adc_if
   localparam int SIDE_W = $bits(side_t);
 
   // --------------------------------------------------------------------------
-  // Input register, rejected words enter as zeros
+  // Input register and valid marks
   // --------------------------------------------------------------------------
   logic [NUM_ADC_LANES-1:0][SAMPLES-1:0][ADC_W-1:0] adc_samples_s0;
-  logic [NUM_ADC_LANES-1:0][SAMPLES-1:0][ADC_W-1:0] adc_deskew_samples_s0;
   logic                                             valid_s0;
   logic                                             valid_prev_s0;
   logic                                             clean_s0;
@@ -45,25 +40,15 @@ module bmj_adc_if
     adc_samples_s0 <= in_adc;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_s0 <= 1'b0;
-    end else begin
-      valid_s0 <= in_side.valid;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s0      <= 1'b0;
       valid_prev_s0 <= 1'b0;
     end else begin
+      valid_s0      <= in_side.valid;
       valid_prev_s0 <= valid_s0;
     end
   end
-
-  // Words that are not valid, and all words taken in reset, enter the deskew
-  // as zeros, so the first word after release pulls in no stale samples
-  assign adc_deskew_samples_s0 = valid_s0 ? adc_samples_s0 : '0;
 
   // A deskewed word also holds samples of the word before it
   assign clean_s0 = valid_s0 && valid_prev_s0;
@@ -71,6 +56,8 @@ module bmj_adc_if
   // --------------------------------------------------------------------------
   // Per-lane deskew and DC removal
   // --------------------------------------------------------------------------
+  // Samples of words that are not valid, and of every word taken in reset,
+  // leave the deskew as zeros
   logic        [NUM_ADC_LANES-1:0][SAMPLES-1:0][   ADC_W-1:0] deskew_dc_samples_s2;
   logic signed [NUM_ADC_LANES-1:0][SAMPLES-1:0][DC_OUT_W-1:0] dc_pol_samples_s3;
   logic signed [NUM_ADC_LANES-1:0][   DC_W-1:0]               dc_lane_level;
@@ -82,7 +69,8 @@ module bmj_adc_if
     ) u_deskew (
         .clk        (clk),
         .cfg_deskew (cfg.deskew[lane]),
-        .in_samples (adc_deskew_samples_s0[lane]),
+        .in_valid   (valid_s0),
+        .in_samples (adc_samples_s0[lane]),
         .out_samples(deskew_dc_samples_s2[lane])
     );
 

@@ -11,12 +11,7 @@ module bmj_adc_pol_loop
     parameter int COEF_W  = 16
 ) (
     input  logic                                    clk,
-    // The loop states, their update enables and the datapath values are reset
-    // synchronously, because an asynchronous clear would start the full-clock
-    // paths behind them at the reset edge
-    // verilator lint_off SYNCASYNCNET
     input  logic                                    rst_n,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                    cfg_gain_en,
     input  logic                                    cfg_iq_en,
     input  logic        [        3:0]               cfg_gain_shift,
@@ -180,7 +175,7 @@ module bmj_adc_pol_loop
     return ERR_W'(value);
   endfunction
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clean_u1 <= 1'b0;
     end else begin
@@ -189,23 +184,66 @@ module bmj_adc_pol_loop
   end
 
   // --------------------------------------------------------------------------
+  // Reset mark
+  // --------------------------------------------------------------------------
+  // Set by the reset and cleared at the first clock edge after it. The
+  // registers without reset below load their reset values while it is set,
+  // so they hold them from that edge on even if the clock stopped in reset.
+  (* keep *) logic reset_mark_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_mark_q <= 1'b1;
+    end else begin
+      reset_mark_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // I/Q state update
   // --------------------------------------------------------------------------
+  // The updates and the datapath values read copies of the states without
+  // reset, so that no clear pin heads an adder or a product. Each copy loads
+  // what its state loads in every clock after the reset mark has cleared.
   logic signed [CSTATE_W-1:0] rho_state_q;
   logic signed [CSTATE_W-1:0] beta_state_q;
   logic signed [  WIDE_W-1:0] rho_next;
   logic signed [  WIDE_W-1:0] beta_next;
+  logic signed [CSTATE_W-1:0] rho_load;
+  logic signed [CSTATE_W-1:0] beta_load;
 
-  assign rho_next  = WIDE_W'(rho_state_q) + rho_step_u1;
-  assign beta_next = WIDE_W'(beta_state_q) + beta_step_u1;
+  (* keep *)logic signed [CSTATE_W-1:0] rho_copy_q;
+  (* keep *)logic signed [CSTATE_W-1:0] beta_copy_q;
 
-  always_ff @(posedge clk) begin
+  assign rho_next  = WIDE_W'(rho_copy_q) + rho_step_u1;
+  assign beta_next = WIDE_W'(beta_copy_q) + beta_step_u1;
+
+  always_comb begin
+    rho_load  = rho_state_q;
+    beta_load = beta_state_q;
+    if (clean_u1 && cfg_iq_en) begin
+      rho_load  = clamp_coef(rho_next, -RHO_MAX, RHO_MAX);
+      beta_load = clamp_coef(beta_next, BETA_MIN, BETA_MAX);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rho_state_q  <= '0;
       beta_state_q <= BETA_RESET;
-    end else if (clean_u1 && cfg_iq_en) begin
-      rho_state_q  <= clamp_coef(rho_next, -RHO_MAX, RHO_MAX);
-      beta_state_q <= clamp_coef(beta_next, BETA_MIN, BETA_MAX);
+    end else begin
+      rho_state_q  <= rho_load;
+      beta_state_q <= beta_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_mark_q) begin
+      rho_copy_q  <= '0;
+      beta_copy_q <= BETA_RESET;
+    end else begin
+      rho_copy_q  <= rho_load;
+      beta_copy_q <= beta_load;
     end
   end
 
@@ -229,6 +267,9 @@ module bmj_adc_pol_loop
   logic                       clean_u3;
   logic signed [GSTATE_W-1:0] gain_state_q;
   logic signed [  WIDE_W-1:0] gain_next;
+  logic signed [GSTATE_W-1:0] gain_load;
+
+  (* keep *)logic signed [GSTATE_W-1:0] gain_copy_q;
 
   always_ff @(posedge clk) begin
     gain_prod_u2 <= $signed({1'b0, out_gain}) * gain_error_u1;
@@ -248,7 +289,7 @@ module bmj_adc_pol_loop
     gain_step_u3 <= WIDE_W'(gain_prod_u2) >>> cfg_gain_shift;
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clean_u3 <= 1'b0;
     end else begin
@@ -256,37 +297,53 @@ module bmj_adc_pol_loop
     end
   end
 
-  assign gain_next = WIDE_W'(gain_state_q) + gain_step_u3;
+  assign gain_next = WIDE_W'(gain_copy_q) + gain_step_u3;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    gain_load = gain_state_q;
+    if (clean_u3 && cfg_gain_en) begin
+      if (gain_next > WIDE_W'(GAIN_MAX)) begin
+        gain_load = GAIN_MAX;
+      end else if (gain_next < WIDE_W'(GAIN_MIN)) begin
+        gain_load = GAIN_MIN;
+      end else begin
+        gain_load = GSTATE_W'(gain_next);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_state_q <= GAIN_RESET;
-    end else if (clean_u3 && cfg_gain_en) begin
-      if (gain_next > WIDE_W'(GAIN_MAX)) begin
-        gain_state_q <= GAIN_MAX;
-      end else if (gain_next < WIDE_W'(GAIN_MIN)) begin
-        gain_state_q <= GAIN_MIN;
-      end else begin
-        gain_state_q <= GSTATE_W'(gain_next);
-      end
+    end else begin
+      gain_state_q <= gain_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_mark_q) begin
+      gain_copy_q <= GAIN_RESET;
+    end else begin
+      gain_copy_q <= gain_load;
     end
   end
 
   // --------------------------------------------------------------------------
   // Datapath values
   // --------------------------------------------------------------------------
+  // No reset, because they feed the products of every sample
   localparam int GAIN_DROP = STATE_FRAC - GAIN_FRAC;
   localparam int COEF_DROP = STATE_FRAC - COEF_FRAC;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (reset_mark_q) begin
       out_gain <= GAIN_W'(16 << GAIN_FRAC);
       out_rho  <= '0;
       out_beta <= COEF_W'(1 << COEF_FRAC);
     end else begin
-      out_gain <= GAIN_W'((gain_state_q + GSTATE_W'(1 << (GAIN_DROP - 1))) >>> GAIN_DROP);
-      out_rho  <= COEF_W'((rho_state_q + CSTATE_W'(1 << (COEF_DROP - 1))) >>> COEF_DROP);
-      out_beta <= COEF_W'((beta_state_q + CSTATE_W'(1 << (COEF_DROP - 1))) >>> COEF_DROP);
+      out_gain <= GAIN_W'((gain_copy_q + GSTATE_W'(1 << (GAIN_DROP - 1))) >>> GAIN_DROP);
+      out_rho  <= COEF_W'((rho_copy_q + CSTATE_W'(1 << (COEF_DROP - 1))) >>> COEF_DROP);
+      out_beta <= COEF_W'((beta_copy_q + CSTATE_W'(1 << (COEF_DROP - 1))) >>> COEF_DROP);
     end
   end
 
