@@ -87,10 +87,10 @@ module bmj_adc_seq
   end
 
   // --------------------------------------------------------------------------
-  // Loop states always, the gain from the third clock
+  // Loop states always, the gain from the fourth clock
   // --------------------------------------------------------------------------
-  // The gain register holds its reset value for one clock after reset, and
-  // then loads the rounded gain state.
+  // The gain register loads its reset value at the clock edge in reset and at
+  // the next, while the reset mark is set, and then the rounded gain state.
   for (genvar pol = 0; pol < 2; pol++) begin : g_pol
     always_ff @(posedge clk) begin
       if (!initial_q) begin
@@ -99,7 +99,7 @@ module bmj_adc_seq
         assert (u_gold.g_pol[pol].u_loop.beta_state_q == u_gate.g_pol[pol].u_loop.beta_state_q);
         assert (u_gold.g_pol[pol].u_loop.out_rho == u_gate.g_pol[pol].u_loop.out_rho);
         assert (u_gold.g_pol[pol].u_loop.out_beta == u_gate.g_pol[pol].u_loop.out_beta);
-        if (clock_q >= CLOCK_W'(2)) begin
+        if (clock_q >= CLOCK_W'(3)) begin
           assert (u_gold.g_pol[pol].u_loop.out_gain == u_gate.g_pol[pol].u_loop.out_gain);
         end
       end

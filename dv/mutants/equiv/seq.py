@@ -130,7 +130,7 @@ PROOFS = {
                          ".STAGES(LAT_ADC_IF)",
                          ".STAGES(LAT_ADC_IF - 1)"),
         "control": ("rtl/adc/bmj_adc_pol_loop.sv",
-                    "out_gain <= GAIN_W'((gain_state_q + GSTATE_W'(1 << (GAIN_DROP - 1))) >>> GAIN_DROP);",
+                    "out_gain <= GAIN_W'((gain_copy_q + GSTATE_W'(1 << (GAIN_DROP - 1))) >>> GAIN_DROP);",
                     "out_gain <= out_gain;"),
     },
     # The loop's extra pass writes an element past the end of the filter
