@@ -391,14 +391,29 @@ outside CI, with the bins scaled from the nominal level of section 3.2 down to 1
 steps of two. Down to 1/16 every level must pass the detector checks of the table above, and the
 lower levels are run only to report where the detector stops passing them.
 
-``run.sh`` runs two more parts of the ADC interface test, whose figures are not in the table above.
+``run.sh`` runs more parts of the ADC interface test, whose figures are not in the table above.
 The reset part sends accepted words with the loops off and lane skews of 37, 5, 127 and 90 samples,
 and resets the unit twice in mid-traffic, for six words and for one. It checks that words in flight
 when the reset asserts do not leave as valid, that words in reset enter as zeros, and every other
 word against ``16 * code`` after deskew, except the word after each one dropped, which holds samples
 of it. The narrow part builds the unit at 16 samples a word and repeats the deskew test with the
-loops off, at skews of a word and more.
+loops off, at skews of a word and more. The part ``adc_reset16`` repeats the reset part at 16
+samples a word, where the skew of 127 samples reaches eight words back, past a reset of one word,
+into words dropped in flight.
+
+The loop reset part (``adc_loop_reset``) runs the loops at shifts of 6 on the impaired signal of
+the loop test and resets the unit six times once they have settled: alone after 40 rejected words,
+in traffic for six clocks, for one clock and for two clocks with a change of the loop shifts, and
+twice with the clock stopped while the reset asserts, then restarted for one and for five rising
+edges in reset. Before each reset the states fitted from the outputs must lie away from their
+reset values, by 20 % in gain, 0.05 in ``rho`` and ``beta`` and two codes of DC. After each reset
+the unit receives codes of plus or minus 64 on which every loop update of section 2.4 is zero from
+the reset state, so every word from the reset on, the word in the first clock after release
+included, must leave as ``16 * code`` after deskew, with the words in reset as zeros. A run of
+the same words with the resets taken out failed this check in every variant. In every reset part
+the reset asserts and releases at a falling edge of ``clk``.
 
 These tests do not cover a change of deskew in traffic, gain targets other than 2048, the
-detector under residual dispersion or frequency offset, the loops at 16 samples a word, or a
-reset in mid-traffic of the timing detector and the Farrow interpolator.
+detector under residual dispersion or frequency offset, the loops at 16 samples a word, a reset
+pulse with no rising edge of ``clk`` in it, or a reset in mid-traffic of the timing detector and
+the Farrow interpolator.

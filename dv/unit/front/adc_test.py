@@ -16,6 +16,10 @@ gen-reset DIR and check-reset DIR run a separate phase with the loops off in
 which the channel is reset twice while accepted words keep arriving: for six
 words, then for one.
 
+gen-loop-reset DIR and check-loop-reset DIR converge the loops away from their
+reset states, reset the unit in several ways and check that the words after
+each release leave exactly as from the reset state.
+
 gen-deskew DIR and check-deskew DIR repeat phase A with fixed deskews of 16
 samples and more, for a build narrower than 128 samples a clock. Every mode
 takes the samples per clock of the build as an optional last argument."""
@@ -98,8 +102,7 @@ def phase_a(rng, deskew=None):
     return lines, {"deskew": deskew, "codes": codes, "valid": valid}
 
 
-def phase_b_signal(rng):
-    words = LEAD_WORDS + B_CONVERGE + B_BURST + B_AFTER
+def phase_b_signal(rng, words=LEAD_WORDS + B_CONVERGE + B_BURST + B_AFTER):
     samples = words * SAMPLES + 256
     truth = []
     lanes = np.zeros((4, samples))
@@ -150,6 +153,105 @@ def phase_reset(rng):
         line, _ = data_line(rng, codes[w], valid[w], int(w % 4 == 0))
         lines.append(line)
     return lines, {"codes": codes, "valid": valid, "in_reset": in_reset}
+
+# Loop reset phase: converge, reset, then words that hold the loops still
+L_DESKEW = (37, 5, 127, 90)
+L_SHIFT = {"dc": 6, "gain": 6, "iq": 6}
+L_CONVERGE = 1200
+L_AFTER = 150
+L_FIT_WORDS = 300
+L_LEVEL = 64
+# Reset variants: name, idle words before, stopped clock, rising edges in reset,
+# configuration change in reset
+L_VARIANTS = (("alone", 40, False, 3, False),
+              ("traffic, several clocks", 0, False, 6, False),
+              ("traffic, one clock", 0, False, 1, False),
+              ("traffic, change in reset", 0, False, 2, True),
+              ("clock stopped, one edge", 0, True, 1, False),
+              ("clock stopped, five edges", 0, True, 5, False))
+# Converged states must be this far from the reset states
+L_AWAY = {"gain": 0.2, "rho": 0.05, "beta": 0.05, "dc": 2.0}
+
+
+def hold_pattern(count):
+    """Deskewed lane streams on which every loop update is zero.
+
+    From the reset state a code c leaves as 16 c, so codes of +-64 on every
+    lane give I^2 + Q^2 = 2^21 = gain_target * 2^10 at the default target and
+    I^2 = Q^2 at every sample. Each lane is a period-4 square wave with zero
+    mean over any whole word, and Q trails I by one sample, so I * Q
+    alternates in sign with the sample parity and sums to zero over the
+    statistics positions, which hold as many even as odd samples."""
+    base = np.array([1, 1, -1, -1])
+    lag = np.array([-1, 1, 1, -1])
+    reps = -(-count // 4)
+    i_lane = np.tile(base, reps)[:count]
+    q_lane = np.tile(lag, reps)[:count]
+    return L_LEVEL * np.stack([i_lane, q_lane, -q_lane, i_lane])
+
+
+def phase_loop_reset(rng):
+    """Per variant: converge on an impaired signal, reset, then hold words."""
+    lines = ["R", cfg_line(L_DESKEW, 1, 1, 1, L_SHIFT, B_TARGET)]
+    segments = []
+    words = LEAD_WORDS
+    for _, idle, _, edges, _ in L_VARIANTS:
+        segments.append((words, idle, edges))
+        words += L_CONVERGE + idle + edges + L_AFTER
+
+    # Rejected words at the end carry the last hold words to the output
+    words += LATENCY + 2
+    stream_words = words + 2
+    _, truth, impaired = phase_b_signal(rng, stream_words)
+    hold = hold_pattern(stream_words * SAMPLES + 128)
+
+    valid = np.ones(words, int)
+    valid[:LEAD_WORDS] = 0
+    in_reset = np.zeros(words, bool)
+    source = np.zeros(words, int)      # 0 idle, 1 impaired, 2 hold pattern
+    raw = np.zeros((words, 4, SAMPLES), int)
+    for w in range(words):
+        for lane in range(4):
+            start = w * SAMPLES + L_DESKEW[lane]
+            raw[w, lane] = impaired[lane, start:start + SAMPLES]
+    valid[-(LATENCY + 2):] = 0
+    marks = {}
+    for (start, idle, edges), variant in zip(segments, L_VARIANTS):
+        stop = start + L_CONVERGE
+        source[start:stop] = 1
+        valid[stop:stop + idle] = 0
+        raw[stop:stop + idle] = rng.integers(-128, 128, (idle, 4, SAMPLES))
+        reset_at = stop + idle
+        in_reset[reset_at:reset_at + edges] = True
+        after = reset_at + edges + L_AFTER
+        source[reset_at:after] = 2
+        for w in range(reset_at, after):
+            for lane in range(4):
+                begin = w * SAMPLES + L_DESKEW[lane]
+                raw[w, lane] = hold[lane, begin:begin + SAMPLES]
+        marks[reset_at] = variant
+    starts = {start for start, _, _ in segments}
+    for w in range(words):
+        if w in starts:
+            lines.append(cfg_line(L_DESKEW, 1, 1, 1, L_SHIFT, B_TARGET))
+        stopped = False
+        if w in marks:
+            _, _, stopped, edges, change = marks[w]
+            if not stopped:
+                lines.append("H %d" % edges)
+            if change:
+                lines.append(cfg_line(L_DESKEW, 1, 1, 1, {"dc": 7, "gain": 8, "iq": 7}, B_TARGET))
+        line, _ = data_line(rng, raw[w], valid[w], int(w % 4 == 0))
+        lines.append(line)
+
+        # The stopped clock comes after the word line, because that word is
+        # taken at the first rising edge after the clock restarts
+        if stopped:
+            lines.append("S 203")
+            if edges > 1:
+                lines.append("H %d" % (edges - 1))
+    return lines, {"codes": raw, "valid": valid, "in_reset": in_reset, "source": source,
+                   "segments": segments, "truth": truth}
 
 
 def check_reset(phase_in, phase_out, info, errors):
@@ -215,6 +317,132 @@ def check_reset(phase_in, phase_out, info, errors):
             errors.append("reset phase, %s: %d samples differ, first %s" % (kind, count, first_bad[kind]))
     print("reset phase: deskew %s, holds %s, %d words dropped in flight, sample mismatches %s"
           % (list(R_DESKEW), list(R_HOLDS), int(np.sum(dropped)), counts))
+
+
+def fit_states(out, codes, words):
+    """Loop states from an affine fit of the outputs on the deskewed codes.
+
+    I = g (c_I - dc_I) and Q = beta g (c_Q - dc_Q) - beta rho g (c_I - dc_I),
+    so the fit gives g, rho, beta and both DC levels of a polarization."""
+    states = {}
+    for pol in range(2):
+        c_i = codes[words, 2 * pol].ravel().astype(float)
+        c_q = codes[words, 2 * pol + 1].ravel().astype(float)
+        o_i = out[2 * pol][words + LATENCY].ravel().astype(float)
+        o_q = out[2 * pol + 1][words + LATENCY].ravel().astype(float)
+        ones = np.ones(len(c_i))
+        a_i, off_i = np.linalg.lstsq(np.stack([c_i, ones], 1), o_i, rcond=None)[0]
+        b_q, b_i, off_q = np.linalg.lstsq(np.stack([c_q, c_i, ones], 1), o_q, rcond=None)[0]
+        beta = b_q / a_i
+        rho = -b_i / b_q
+        dc_i = -off_i / a_i
+        states[pol] = {"gain": a_i, "rho": rho, "beta": beta, "dc_i": dc_i,
+                       "dc_q": rho * dc_i - off_q / b_q}
+    return states
+
+
+def check_loop_reset(phase_in, phase_out, info, errors):
+    """Converged loops, reset in several ways, then words that hold the loops.
+
+    Before each reset the loop states fitted from the outputs must lie away
+    from the reset states. From the first word in reset to the end of the
+    hold words the model is the reset state, so every word that is not
+    dropped in flight must leave as 16 times its deskewed code, with the words
+    taken in reset as zeros."""
+    words = len(phase_in)
+    if len(phase_out) != words:
+        errors.append("loop reset phase: %d output words for %d input words" % (len(phase_out), words))
+        return
+    in_reset = info["in_reset"]
+    accepted = (info["valid"] == 1) & ~in_reset
+    starts = [w for w in range(1, words) if in_reset[w] and not in_reset[w - 1]]
+    if len(starts) != len(L_VARIANTS):
+        errors.append("loop reset phase: %d resets for %d variants" % (len(starts), len(L_VARIANTS)))
+        return
+    dropped = np.zeros(words, bool)
+    for r in starts:
+        dropped[max(0, r - LATENCY + 1):r] = True
+    skip = dropped | np.concatenate([[False], dropped[:-1]])
+
+    # Sideband of every word
+    side_errors = 0
+    for t in range(LATENCY, words):
+        k = t - LATENCY
+        got = int(phase_out[t][0], 16)
+        if accepted[k] and not dropped[k]:
+            bad = got != int(phase_in[k][0], 16)
+        else:
+            bad = fc.unpack_side(got)["valid"] != 0
+        if bad:
+            side_errors += 1
+            if side_errors == 1:
+                errors.append("loop reset phase output %d (input word %d): side %09x, accepted %d, dropped %d"
+                              % (t, k, got, accepted[k], dropped[k]))
+
+    out = outputs_of(phase_out)
+    codes = info["codes"] * accepted[:, None, None]
+    stream = codes.transpose(1, 0, 2).reshape(4, -1)
+    expect = np.stack([16 * np.concatenate([np.zeros(L_DESKEW[lane], int), stream[lane]])
+                       [:stream.shape[1]].reshape(words, SAMPLES) for lane in range(4)])
+    deskewed = info["codes"].transpose(1, 0, 2).reshape(4, -1)
+    deskewed = np.stack([np.concatenate([np.zeros(L_DESKEW[lane], int), deskewed[lane]])
+                         [:deskewed.shape[1]].reshape(words, SAMPLES) for lane in range(4)], 1)
+
+    print("loop reset phase: deskew %s, shifts %s, %d words" % (list(L_DESKEW), L_SHIFT, words))
+    print("variant                       pol  gain    rho      beta    dc_i    dc_q   checked  mismatches")
+    for (start, idle, edges), variant, r in zip(info["segments"], L_VARIANTS, starts):
+        name = variant[0]
+        fit_words = np.arange(start + L_CONVERGE - L_FIT_WORDS, start + L_CONVERGE)
+        states = fit_states(out, deskewed, fit_words)
+
+        # Words from the reset to the end of the hold words
+        stop = r + edges + L_AFTER
+        checked = [k for k in range(r, stop) if not skip[k]]
+        mismatches = 0
+        first_bad = None
+        for k in checked:
+            for lane in range(4):
+                bad = np.flatnonzero(out[lane][k + LATENCY] != expect[lane][k])
+                if len(bad) and first_bad is None:
+                    j = bad[0]
+                    where = "in reset" if in_reset[k] else "first clock after release" \
+                        if in_reset[k - 1] else "%d words after release" % (k - r - edges)
+                    first_bad = ("word %d (%s) lane %d sample %d: %d, expected %d"
+                                 % (k, where, lane, j, out[lane][k + LATENCY][j], expect[lane][k][j]))
+                mismatches += len(bad)
+        if not accepted[r + edges]:
+            errors.append("%s: the word in the first clock after release was not accepted" % name)
+        for pol in range(2):
+            m = states[pol]
+            print("%-28s  %s   %6.2f  %+.4f  %.4f  %+6.2f  %+6.2f  %s"
+                  % (name, "XY"[pol], m["gain"], m["rho"], m["beta"], m["dc_i"], m["dc_q"],
+                     "%5d    %d" % (len(checked), mismatches) if pol == 0 else ""))
+            away = {"gain": abs(m["gain"] / 16 - 1), "rho": abs(m["rho"]), "beta": abs(m["beta"] - 1),
+                    "dc": min(abs(m["dc_i"]), abs(m["dc_q"]))}
+            for loop, distance in away.items():
+                if distance < L_AWAY[loop]:
+                    errors.append("%s pol %s: %s loop only %.3f from its reset state before the reset"
+                                  % (name, "XY"[pol], loop, distance))
+        if mismatches:
+            errors.append("%s: %d samples differ from the reset state, first %s" % (name, mismatches, first_bad))
+
+
+def gen_loop_reset(out_dir):
+    lines, _ = phase_loop_reset(np.random.default_rng(SEED + 3))
+    with open(out_dir + "/adc_in.txt", "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def check_loop_reset_run(out_dir):
+    _, info = phase_loop_reset(np.random.default_rng(SEED + 3))
+    ins = read_phases(out_dir + "/adc_in.txt")
+    outs = read_outputs(out_dir + "/adc_out.txt")
+    errors = []
+    if len(ins) != 1 or len(outs) != 1:
+        errors.append("expected one phase in and out, got %d and %d" % (len(ins), len(outs)))
+        report(errors)
+    check_loop_reset(ins[0], outs[0], info, errors)
+    report(errors)
 
 
 def gen_reset(out_dir):
@@ -456,9 +684,11 @@ def report(errors):
 
 if __name__ == "__main__":
     MODES = {"gen": gen, "check": check, "gen-reset": gen_reset, "check-reset": check_reset_run,
-             "gen-deskew": gen_deskew, "check-deskew": check_deskew}
+             "gen-deskew": gen_deskew, "check-deskew": check_deskew,
+             "gen-loop-reset": gen_loop_reset, "check-loop-reset": check_loop_reset_run}
     if len(sys.argv) not in (3, 4) or sys.argv[1] not in MODES:
-        print("usage: adc_test.py gen|check|gen-reset|check-reset|gen-deskew|check-deskew DIR [SAMPLES]")
+        print("usage: adc_test.py gen|check|gen-reset|check-reset|gen-deskew|check-deskew|"
+              "gen-loop-reset|check-loop-reset DIR [SAMPLES]")
         sys.exit(2)
     if len(sys.argv) == 4:
         SAMPLES = int(sys.argv[3])

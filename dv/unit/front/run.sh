@@ -129,6 +129,25 @@ run_adc_reset() {
   check "$here/adc_test.py" check-reset "$dir"
 }
 
+# Resets in traffic at a narrower word, where a deskew reaches past the reset
+run_adc_reset_narrow() {
+  local samples=$1
+  local dir="$build/adc_reset$samples"
+  build_tb "adc_reset$samples" tb_adc_if bmj_adc_if_chk.sv -GSAMPLES="$samples" || return 1
+  python3 "$here/adc_test.py" gen-reset "$dir" "$samples"
+  sim "$dir/sim.log" "$dir/obj/tb_adc_if" +dir="$dir" || return 1
+  check "$here/adc_test.py" check-reset "$dir" "$samples"
+}
+
+# Resets of converged loops, alone, in traffic and with the clock stopped
+run_adc_loop_reset() {
+  local dir="$build/adc_loop_reset"
+  build_tb adc_loop_reset tb_adc_if bmj_adc_if_chk.sv || return 1
+  python3 "$here/adc_test.py" gen-loop-reset "$dir"
+  sim "$dir/sim.log" "$dir/obj/tb_adc_if" +dir="$dir" || return 1
+  check "$here/adc_test.py" check-loop-reset "$dir"
+}
+
 # Phase A again at a narrower word, with deskews that reach back past the
 # word before
 run_adc_narrow() {
@@ -144,13 +163,14 @@ run_adc_narrow() {
 # Parts
 # ----------------------------------------------------------------------------
 # FRONT_PARTS selects parts by name, all but ted_level and adc_seeds by default
-parts=${FRONT_PARTS:-farrow adc adc_reset adc16 ted}
+parts=${FRONT_PARTS:-farrow adc adc_reset adc_reset16 adc_loop_reset adc16 ted}
 adc_seeds=${ADC_SEEDS:-1 2 3 4 5 6 7 8 9 10}
 for part in $parts; do
   case $part in
-    farrow | adc | adc_reset | adc16 | ted | ted_level | adc_seeds) ;;
+    farrow | adc | adc_reset | adc_reset16 | adc_loop_reset | adc16 | ted | ted_level | adc_seeds) ;;
     *)
-      echo "FAIL: unknown part $part (farrow, adc, adc_reset, adc16, ted, ted_level, adc_seeds)"
+      echo "FAIL: unknown part $part (farrow, adc, adc_reset, adc_reset16, adc_loop_reset, adc16, ted," \
+        "ted_level, adc_seeds)"
       exit 1
       ;;
   esac
@@ -166,6 +186,8 @@ for part in $parts; do
     farrow) run_farrow || { echo "FAIL: farrow"; status=1; } ;;
     adc) run_adc || { echo "FAIL: adc_if"; status=1; } ;;
     adc_reset) run_adc_reset || { echo "FAIL: adc_if reset"; status=1; } ;;
+    adc_reset16) run_adc_reset_narrow 16 || { echo "FAIL: adc_if reset SAMPLES=16"; status=1; } ;;
+    adc_loop_reset) run_adc_loop_reset || { echo "FAIL: adc_if loop reset"; status=1; } ;;
     adc16) run_adc_narrow 16 || { echo "FAIL: adc_if SAMPLES=16"; status=1; } ;;
     adc_seeds) run_adc_seeds || { echo "FAIL: adc_if seeds"; status=1; } ;;
     ted)

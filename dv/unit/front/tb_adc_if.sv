@@ -33,12 +33,20 @@ module tb_adc_if
       .out_side(out_side)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  // Clock, held low while stopped
+  logic clk_run;
+
+  initial begin
+    clk     = 1'b0;
+    clk_run = 1'b1;
+  end
+
+  always #5 if (clk_run || clk) clk = ~clk;
 
   // --------------------------------------------------------------------------
   // File-driven stimulus: R resets, C sets the configuration, D is a word,
-  // H holds the reset over the next words while they keep arriving
+  // H holds the reset over the next words while they keep arriving, S stops
+  // the clock and asserts the reset while it is stopped
   // --------------------------------------------------------------------------
   initial begin
     string                                             dir;
@@ -48,6 +56,7 @@ module tb_adc_if
     int                                                code;
     int                                                words;
     int                                                hold_words;
+    int                                                pause;
     logic  [       SIDE_W-1:0]                         side_bits;
     logic  [NUM_ADC_LANES-1:0][SAMPLES-1:0][ADC_W-1:0] word;
     logic  [             27:0]                         deskew_bits;
@@ -86,6 +95,19 @@ module tb_adc_if
       end else if (kind == "H") begin
         code = $fscanf(in_file, "%d", hold_words);
         if (code != 1) $fatal(1, "bad reset hold line");
+      end else if (kind == "S") begin
+        // The clock stops low before the edge that takes the last word and
+        // restarts with the reset asserted, so that word is taken in reset
+        // and an H line after this one holds the reset over more words
+        // A pause that is a multiple of the half period would restart the
+        // clock in the same time step as its process wakes, a race
+        code = $fscanf(in_file, "%d", pause);
+        if (code != 1 || pause < 2 || pause % 5 == 0) $fatal(1, "bad clock stop line");
+        clk_run = 1'b0;
+        #(pause / 2);
+        rst_n = 1'b0;
+        #(pause - pause / 2);
+        clk_run = 1'b1;
       end else if (kind == "C") begin
         code = $fscanf(
             in_file,
