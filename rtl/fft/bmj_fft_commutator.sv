@@ -69,15 +69,16 @@ module bmj_fft_commutator
   // ----------------------------------------------------------------------------
   // Butterflies against the line head
   // ----------------------------------------------------------------------------
-  bmj_pkg::cpx_t [DELAY-1:0][LANES-1:0] line_data_q;
-  fft_tag_t      [DELAY-1:0]            line_tag_q;
-  logic          [DELAY-1:0]            line_ovf_q;
-  bmj_pkg::cpx_t [LANES-1:0]            line_out_data_s0;
-  bmj_pkg::cpx_t [LANES-1:0]            line_push_data_s0;
-  logic          [LANES-1:0]            line_lane_sat_s0;
-  fft_tag_t                             line_out_tag_s0;
-  fft_tag_t                             line_push_tag_s0;
-  logic                                 line_word_sat_s0;
+  bmj_pkg::cpx_t [DELAY-1:0][             LANES-1:0] line_data_q;
+  logic          [DELAY-1:0]                         line_first_q;
+  logic          [DELAY-1:0][bmj_pkg::LOG2N_MAX-1:0] line_shift_q;
+  logic          [DELAY-1:0]                         line_ovf_q;
+  bmj_pkg::cpx_t [LANES-1:0]                         line_out_data_s0;
+  bmj_pkg::cpx_t [LANES-1:0]                         line_push_data_s0;
+  logic          [LANES-1:0]                         line_lane_sat_s0;
+  fft_tag_t                                          line_out_tag_s0;
+  fft_tag_t                                          line_push_tag_s0;
+  logic                                              line_word_sat_s0;
 
   always_comb begin
     bfly_t result;
@@ -101,9 +102,10 @@ module bmj_fft_commutator
   assign line_word_sat_s0 = stage_pair_s0 & (|line_lane_sat_s0);
 
   always_comb begin
-    line_out_tag_s0     = line_tag_q[DELAY-1];
-    line_out_tag_s0.ovf = line_ovf_q[DELAY-1];
-    line_push_tag_s0    = in_tag;
+    line_out_tag_s0.first = line_first_q[DELAY-1];
+    line_out_tag_s0.ovf   = line_ovf_q[DELAY-1];
+    line_out_tag_s0.shift = line_shift_q[DELAY-1];
+    line_push_tag_s0      = in_tag;
     if (stage_pair_s0) begin
       line_out_tag_s0.ovf  = line_ovf_q[DELAY-1] | in_tag.ovf | line_word_sat_s0;
       line_push_tag_s0.ovf = line_ovf_q[DELAY-1] | in_tag.ovf | line_word_sat_s0;
@@ -121,25 +123,36 @@ module bmj_fft_commutator
     end
   end
 
-  fft_tag_t line_out_tag_q;
+  // Only the first marks are reset
+  logic line_out_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_out_tag_q <= '0;
-      line_tag_q     <= '0;
+      line_out_first_q <= 1'b0;
+      line_first_q     <= '0;
     end else begin
-      line_out_tag_q <= line_out_tag_s0;
-      line_tag_q[0]  <= line_push_tag_s0;
+      line_out_first_q <= line_out_tag_s0.first;
+      line_first_q[0]  <= line_push_tag_s0.first;
       for (int slot = 1; slot < DELAY; slot++) begin
-        line_tag_q[slot] <= line_tag_q[slot-1];
+        line_first_q[slot] <= line_first_q[slot-1];
       end
     end
   end
 
+  // The schedule has no reset. It moves with the words, and every word that
+  // enters after a reset carries the reset schedule or one sampled with a
+  // first mark, so only a word that entered in reset can hold a stale one.
+  always_ff @(posedge clk) begin
+    line_shift_q[0] <= line_push_tag_s0.shift;
+    for (int slot = 1; slot < DELAY; slot++) begin
+      line_shift_q[slot] <= line_shift_q[slot-1];
+    end
+  end
+
   // Saturation marks have no reset, because they head the OR across the
-  // lanes, and they are kept apart from the reset tag. Only words that entered
-  // before a reset ended can carry a stale mark, and no block flag takes those
-  // in.
+  // lanes, and they are kept apart from the reset marks. Only words that
+  // entered before a reset ended can carry a stale mark, and no block flag
+  // takes those in.
   (* keep *) logic line_out_ovf_q;
 
   always_ff @(posedge clk) begin
@@ -150,13 +163,9 @@ module bmj_fft_commutator
     end
   end
 
-  always_comb begin
-    out_tag     = line_out_tag_q;
-    out_tag.ovf = line_out_ovf_q;
-  end
-
-  // The copy loads from the reset line head, so it is clear from the first
-  // clock of a reset. It is kept, or synthesis joins it with the tag.
+  // The first mark of the copy loads from the reset line head, so it is clear
+  // from the first clock of a reset. It is kept, or synthesis joins it with
+  // the reset mark. The next stage takes its schedule from the copy.
   (* keep *) fft_select_t line_select_q;
 
   always_ff @(posedge clk) begin
@@ -165,5 +174,11 @@ module bmj_fft_commutator
   end
 
   assign out_select = line_select_q;
+
+  always_comb begin
+    out_tag.first = line_out_first_q;
+    out_tag.ovf   = line_out_ovf_q;
+    out_tag.shift = line_select_q.shift;
+  end
 
 endmodule

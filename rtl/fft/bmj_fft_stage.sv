@@ -67,18 +67,19 @@ module bmj_fft_stage
     out_data <= stage_out_data_s0;
   end
 
-  fft_tag_t stage_tag_q;
+  // Only the first mark is reset
+  logic stage_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_tag_q <= '0;
+      stage_first_q <= 1'b0;
     end else begin
-      stage_tag_q <= stage_out_tag_s0;
+      stage_first_q <= stage_out_tag_s0.first;
     end
   end
 
   // The saturation mark has no reset, because it heads the OR across the next
-  // lanes, and it is kept apart from the reset tag. Only words that entered
+  // lanes, and it is kept apart from the reset mark. Only words that entered
   // before a reset ended can carry a stale mark, and no block flag takes those
   // in.
   (* keep *) logic stage_ovf_q;
@@ -87,20 +88,22 @@ module bmj_fft_stage
     stage_ovf_q <= stage_out_tag_s0.ovf;
   end
 
-  always_comb begin
-    out_tag     = stage_tag_q;
-    out_tag.ovf = stage_ovf_q;
-  end
-
-  // The copy loads from the reset tag, so it is clear from the first clock
-  // of a reset. It is kept, or synthesis joins it with the tag.
+  // The first mark of the copy loads from the reset tag, so it is clear from
+  // the first clock of a reset. It is kept, or synthesis joins it with the
+  // reset mark. The next stage takes its schedule from the copy.
   (* keep *) fft_select_t stage_select_q;
 
   always_ff @(posedge clk) begin
-    stage_select_q.first <= in_tag.first;
-    stage_select_q.shift <= in_tag.shift;
+    stage_select_q.first <= stage_out_tag_s0.first;
+    stage_select_q.shift <= stage_out_tag_s0.shift;
   end
 
   assign out_select = stage_select_q;
+
+  always_comb begin
+    out_tag.first = stage_first_q;
+    out_tag.ovf   = stage_ovf_q;
+    out_tag.shift = stage_select_q.shift;
+  end
 
 endmodule

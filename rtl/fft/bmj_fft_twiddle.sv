@@ -72,9 +72,10 @@ module bmj_fft_twiddle
   // ----------------------------------------------------------------------------
   // Products
   // ----------------------------------------------------------------------------
-  twiddle_t  [LANES-1:0] mult_factor_s0;
-  products_t [LANES-1:0] mult_sum_prod_s1;
-  fft_tag_t              mult_sum_tag_s1;
+  twiddle_t  [             LANES-1:0] mult_factor_s0;
+  products_t [             LANES-1:0] mult_sum_prod_s1;
+  logic                               mult_sum_first_s1;
+  logic      [bmj_pkg::LOG2N_MAX-1:0] mult_sum_shift_s1;
 
   // Constant table per lane, one entry per block phase
   always_comb begin
@@ -97,18 +98,23 @@ module bmj_fft_twiddle
     end
   end
 
+  // Only the first marks are reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mult_sum_tag_s1 <= '0;
+      mult_sum_first_s1 <= 1'b0;
     end else begin
-      mult_sum_tag_s1 <= in_tag;
+      mult_sum_first_s1 <= in_tag.first;
     end
   end
 
+  always_ff @(posedge clk) begin
+    mult_sum_shift_s1 <= in_tag.shift;
+  end
+
   // Saturation marks have no reset, because they head the OR across the
-  // lanes, and they are kept apart from the reset tag. Only words that entered
-  // before a reset ended can carry a stale mark, and no block flag takes those
-  // in.
+  // lanes, and they are kept apart from the reset marks. Only words that
+  // entered before a reset ended can carry a stale mark, and no block flag
+  // takes those in.
   (* keep *) logic mult_sum_ovf_s1;
 
   always_ff @(posedge clk) begin
@@ -138,13 +144,13 @@ module bmj_fft_twiddle
     out_data <= sum_out_data_s1;
   end
 
-  fft_tag_t sum_tag_q;
+  logic sum_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_tag_q <= '0;
+      sum_first_q <= 1'b0;
     end else begin
-      sum_tag_q <= mult_sum_tag_s1;
+      sum_first_q <= mult_sum_first_s1;
     end
   end
 
@@ -154,20 +160,22 @@ module bmj_fft_twiddle
     sum_ovf_q <= mult_sum_ovf_s1 | (|sum_lane_sat_s1);
   end
 
-  always_comb begin
-    out_tag     = sum_tag_q;
-    out_tag.ovf = sum_ovf_q;
-  end
-
-  // The copy loads from the reset tag, so it is clear from the first clock
-  // of a reset. It is kept, or synthesis joins it with the tag.
+  // The first mark of the copy loads from the reset mark, so it is clear from
+  // the first clock of a reset. It is kept, or synthesis joins it with the
+  // reset mark. The next stage takes its schedule from the copy.
   (* keep *) fft_select_t sum_select_q;
 
   always_ff @(posedge clk) begin
-    sum_select_q.first <= mult_sum_tag_s1.first;
-    sum_select_q.shift <= mult_sum_tag_s1.shift;
+    sum_select_q.first <= mult_sum_first_s1;
+    sum_select_q.shift <= mult_sum_shift_s1;
   end
 
   assign out_select = sum_select_q;
+
+  always_comb begin
+    out_tag.first = sum_first_q;
+    out_tag.ovf   = sum_ovf_q;
+    out_tag.shift = sum_select_q.shift;
+  end
 
 endmodule
