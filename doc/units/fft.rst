@@ -187,6 +187,34 @@ given in the following table.
 256      32       21
 =======  =======  ================
 
+3.7 Reset
+~~~~~~~~~
+
+``rst_n`` clears the control state of the transform and nothing else. The reset registers are
+listed in the following table.
+
+======================================  =========================================================
+Register                                Use
+======================================  =========================================================
+Valid and first mark line               ``out_valid`` and ``out_first``
+First mark of every stage's tag         Block phase of the next stage and of the saturation flag
+Phase count of each commutator          Pair and rotate selects
+Phase count of each twiddle multiply    Twiddle table phase, where a group is wider than a word
+Held scaling schedule                   Schedule of the words without a first mark
+Block saturation flag                   ``out_ovf``
+======================================  =========================================================
+
+The data words, the scaling schedule that travels with each word and each word's saturation mark
+have no reset. The lanes read the first mark, the schedule and the phase counts through copies
+without reset that load from the reset registers, so no reset register drives logic across the
+lanes.
+
+A word that entered before the reset ended leaves with ``out_valid`` and ``out_first`` low, and
+its data are undefined. A first mark during the reset starts no block. Every block whose first
+mark enters after the reset leaves with the values and saturation flag of section 3.4, at the
+latency of section 3.6. The data of idle words are not specified, and an idle word that a
+commutator pairs with a word from before the reset leaves undefined data.
+
 4 Overlap-save discard
 ----------------------
 
@@ -348,8 +376,10 @@ because its 20 transforms include six of about 1.7 million cells each.
 
 The framer, both transforms and the discard are synthesized and timed at their large-build sizes at
 333.33 MHz on ASAP7 (``make synth``). The forward and inverse transforms at 1024 points and 256
-lanes meet setup at the slow corner with 586.3 ps and 421.6 ps of slack, the framer with 2008.2 ps
-and the discard with 2295.0 ps, and all four meet hold at the fast corner. ``make pnr`` lays out the
-framer and the discard at 1024 points and the transforms at 256 points and 16 lanes. The figures and
-the layout results are in the tool set document (Bermejo-CDE tool set, sections Synthesis and timing
-and Layout).
+lanes meet setup at the slow corner with 455.2 ps and 498.3 ps of slack, the framer with 1594.6 ps
+and the discard with 1548.5 ps, and all four meet hold at the fast corner. The netlist of each
+transform holds 82 reset registers. Simulated from unknown state, both transform netlists leave each
+of 12 resets with ``out_valid`` and ``out_first`` equal to the delayed inputs and ``out_ovf`` known
+(``make gls-units``). ``make pnr`` lays out the framer and the discard at 1024 points and the
+transforms at 256 points and 16 lanes. The figures and the layout results are in the tool set
+document (Bermejo-CDE tool set, sections Synthesis and timing and Layout).
