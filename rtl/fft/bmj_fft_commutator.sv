@@ -141,7 +141,8 @@ module bmj_fft_commutator
 
   // The schedule has no reset. It moves with the words, and every word that
   // enters after a reset carries the reset schedule or one sampled with a
-  // first mark, so only a word that entered in reset can hold a stale one.
+  // first mark, so only a word that entered before the reset ended can hold
+  // a stale one.
   always_ff @(posedge clk) begin
     line_shift_q[0] <= line_push_tag_s0.shift;
     for (int slot = 1; slot < DELAY; slot++) begin
