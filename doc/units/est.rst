@@ -262,6 +262,34 @@ the band apart, above and below the inverse    blocks that must and that may sat
 full scale                                     run, the intended outcome decided by the model
 =============================================  ====================================================
 
+A second run of the same testbench (``+mode=resets``) starts from random initial state and tests
+every reset alone, in mid-capture and in mid-sweep, with a start in the first clock after the
+reset ends. The global reset is given as the top level gives it, with every channel in reset from
+its assertion until three clocks after its release. The aborted sweeps run the loud tone, so
+saturated blocks are in flight at the reset. The following table lists the cases in their order.
+
+=============================================  ====================================================
+Case                                           Check
+=============================================  ====================================================
+Start in the first clock out of ``rst_n``      The start is taken with the channel resets low, and
+                                               the sweep of the midway case on channel 0 is the
+                                               reference of every later sweep of channel 0
+``rst_n`` with channel 1 in mid-capture        No ``busy``, ``done`` or ``start_error`` and no
+                                               grant under reset, a start under reset ignored
+                                               without an error, every result cleared
+``rst_n`` in the snapshot pass of channel 0,   As above, both channels started in one clock,
+with channel 1 waiting                         channel 0 granted first, both results equal to
+                                               those from before the reset
+``rst_n`` in the fine pass of channel 0        As above, result equal to the reference
+Reset of the granted channel 0 in its coarse   Start taken during the drain, grant passed on within
+pass, then of channel 0 while it waits         ``DRAIN_CLOCKS + 2``, no result for the aborted
+                                               sweep, channel 1 and channel 0 results equal to
+                                               those from before
+Channel reset in mid-capture                   Start taken, result equal to that from before
+=============================================  ====================================================
+
+Every result of this run is also held to the model and to the sweep order as in the first table.
+
 ``make trials`` runs 200 seeded trials in each build, split over parallel simulators
 (``TRIAL_SIMS``, 4 by default). Each build draws its trial set from a seed of its own (2001 small,
 5001 large), and every trial draws its snapshot from a generator seeded by that seed and the trial
@@ -340,7 +368,10 @@ Run                                         Result
                                             the model's bounds (forward 126 of 126 and inverse
                                             12,489 within 0 to 12,600 for the loud tone, inverse
                                             11,124 within 9,848 to 12,033 for the loud pair,
-                                            zero elsewhere)
+                                            zero elsewhere). The reset run passed with 8
+                                            results of 8, each equal to the sweep of its
+                                            snapshot from power-up and within 40 ps/nm of the
+                                            model, trial costs within 0.14 % of the model
 ``make test-est-large``                     Passed: 5 results of 5 within +-100 ps/nm, largest
                                             error 50 ps/nm, every result within 40 ps/nm of the
                                             model, trial costs within 0.13 % of the model,

@@ -246,29 +246,66 @@ def check_coefficients(checker, setup, path):
     checker.expect(mismatch == 0, "coefficients differ from the fixed-point formula")
 
 
-def split_sweeps(path, disp_max):
-    """Trial sequences per channel in the order they ended, cut where a coarse pass starts."""
+def read_events(directory):
+    """Grants and resets of granted channels, as (cost lines before it, kind, channel)."""
+    path = os.path.join(directory, "events.txt")
+    events = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for order, line in enumerate(handle):
+                kind, channel, lines = line.split()
+                events.append((int(lines), order, kind, int(channel)))
+    return [(lines, kind, channel) for lines, _, kind, channel in sorted(events)]
+
+
+def split_sweeps(path, disp_max, events=()):
+    """Trial sequences per channel in the order they ended, cut where a coarse pass starts.
+
+    Where the testbench lists its grants and aborts, a grant also ends the
+    channel's last sweep, and an abort drops the sweep under way and every
+    trial of its channel up to the next grant.
+    """
     sweeps = []
     current = {}
     last_line = {}
+    pending = list(events)
+    dropped = set()
+
+    def close(channel):
+        if channel in current:
+            sweeps.append((last_line[channel], channel, current.pop(channel)))
+
     with open(path) as handle:
         for number, line in enumerate(handle):
+            while pending and pending[0][0] <= number:
+                _, kind, channel = pending.pop(0)
+                if kind == "grant":
+                    close(channel)
+                    dropped.discard(channel)
+                else:
+                    current.pop(channel, None)
+                    dropped.add(channel)
             channel, disp, fine, cost = map(int, line.split())
+            if channel in dropped:
+                continue
             if not fine and disp == -disp_max:
-                if channel in current:
-                    sweeps.append((last_line[channel], channel, current[channel]))
+                close(channel)
                 current[channel] = []
             current.setdefault(channel, []).append((disp, fine, cost))
             last_line[channel] = number
-    for channel, trials in current.items():
-        sweeps.append((last_line[channel], channel, trials))
+    for _, kind, channel in pending:
+        if kind == "abort":
+            current.pop(channel, None)
+    for channel in list(current):
+        close(channel)
     return [(channel, trials) for _, channel, trials in sorted(sweeps)]
 
 
 def check_sweeps(checker, setup, rows, path, compare_model):
     disp_max = setup["disp_max"]
     coarse_expected = list(range(-disp_max, disp_max + 1, model.COARSE_STEP))
-    complete = [s for s in split_sweeps(path, disp_max) if any(f for _, f, _ in s[1])]
+    events = read_events(os.path.dirname(path))
+    complete = [s for s in split_sweeps(path, disp_max, events) if any(f for _, f, _ in s[1])]
     checker.expect(len(complete) == len(rows),
                    "%d complete sweeps dumped, %d results" % (len(complete), len(rows)))
     worst = 0.0
@@ -317,7 +354,8 @@ def check_saturation(checker, setup, rows, directory):
     """
     points = setup["points"]
     disp_max = setup["disp_max"]
-    complete = [s for s in split_sweeps(os.path.join(directory, "cost.txt"), disp_max)
+    complete = [s for s in split_sweeps(os.path.join(directory, "cost.txt"), disp_max,
+                                        read_events(directory))
                 if any(f for _, f, _ in s[1])]
     if len(complete) != len(rows):
         checker.expect(False, "saturation: %d sweeps dumped, %d results" % (len(complete), len(rows)))

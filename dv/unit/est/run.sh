@@ -172,4 +172,24 @@ if ! python3 "$here/est_test.py" check --dir "$dir" --expect 11 --with-model --c
   echo "unit est: FAIL (check)"
   exit 1
 fi
+
+# Global and channel resets in mid-capture and mid-sweep, each followed by a
+# start in the first clock out of reset, from random initial state. Every
+# sweep after a reset must repeat the result of its snapshot from power-up.
+resets="$dir/resets"
+rm -rf "$resets"
+mkdir -p "$resets"
+cp "$dir"/case_*.hex "$dir/cases.json" "$resets"
+"$dir/obj/tb_est" +dir="$resets" +mode=resets +cases=8 +verilator+seed+5 +verilator+rand+reset+2 \
+  > "$resets/sim.log" 2>&1 || true
+grep "^tb_est" "$resets/sim.log"
+if ! grep -q "^tb_est: PASS" "$resets/sim.log"; then
+  tail -20 "$resets/sim.log"
+  echo "unit est: FAIL (resets, simulation)"
+  exit 1
+fi
+if ! python3 "$here/est_test.py" check --dir "$resets" --expect 8 --with-model --coefficients; then
+  echo "unit est: FAIL (resets, check)"
+  exit 1
+fi
 echo "unit est: PASS"

@@ -94,6 +94,8 @@ module tb_est;
   int result_file;
   int coef_file;
   int cost_file;
+  int event_file;
+  int cost_lines = 0;
   logic [NUM_CHANNELS-1:0] grant;
   logic [NUM_CHANNELS-1:0][2:0] capture_state;
 
@@ -119,15 +121,22 @@ module tb_est;
     errors++;
   endfunction
 
+  // Grants and sweeps cut by a reset are listed for the cost check
+  function automatic void note_abort(int channel);
+    if (channel >= 0) $fwrite(event_file, "abort %0d %0d\n", channel, cost_lines);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Tap drivers, one per channel
   // --------------------------------------------------------------------------
   // A driver waits for its controller to enter CAPTURE and then plays the
   // case's 64 words. With a glitch it plays 20 words, one invalid word and
-  // then the whole case, so the capture must restart.
+  // then the whole case, so the capture must restart. A lower word limit
+  // stops the case early, for a reset in mid-capture.
   logic [NUM_CHANNELS-1:0] drive_go = '0;
   logic [NUM_CHANNELS-1:0] drive_glitch = '0;
   int drive_case[NUM_CHANNELS];
+  int drive_limit[NUM_CHANNELS];
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_driver
     assign capture_state[c] = u_dut.g_capture[c].u_capture.state_q;
@@ -155,7 +164,7 @@ module tb_est;
             put_word(drive_case[c], 20, 1'b0);
             @(negedge clk);
           end
-          for (int w = 0; w < WORDS; w++) begin
+          for (int w = 0; w < drive_limit[c]; w++) begin
             put_word(drive_case[c], w, 1'b1);
             @(negedge clk);
           end
@@ -175,9 +184,12 @@ module tb_est;
   always @(posedge clk) begin
     grant_before <= grant;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (grant[c] && !grant_before[c]) grant_cycle[c] = cycle;
-      if (start_error[c]) error_count[c]++;
-      if (done[c]) begin
+      if (rst_n && grant[c] && !grant_before[c]) begin
+        grant_cycle[c] = cycle;
+        $fwrite(event_file, "grant %0d %0d\n", c, cost_lines);
+      end
+      if (rst_n && start_error[c]) error_count[c]++;
+      if (rst_n && done[c]) begin
         longint measured;
         measured = cycle - grant_cycle[c];
         done_count[c]++;
@@ -206,7 +218,7 @@ module tb_est;
   bit dump_coef = 1'b1;
 
   always @(posedge clk) begin
-    if (u_dut.u_engine.coef_valid && !u_dut.u_engine.coef_centroid) begin
+    if (rst_n && u_dut.u_engine.coef_valid && !u_dut.u_engine.coef_centroid) begin
       bmj_est_pkg::row_tag_t tag;
       cpx_t [ENGINE_LANES-1:0] coef_word;
       logic signed [15:0] coef_re;
@@ -226,11 +238,12 @@ module tb_est;
       end
       coef_row++;
     end
-    if (u_dut.u_engine.trial_valid) begin
+    if (rst_n && u_dut.u_engine.trial_valid) begin
       logic signed [DISP_W-1:0] trial_disp;
       trial_disp = u_dut.u_engine.trial_disp;
       $fwrite(cost_file, "%0d %0d %0d %0d\n", u_dut.u_engine.in_channel, int'(trial_disp),
               u_dut.u_engine.pass_fine, u_dut.u_engine.trial_cost);
+      cost_lines++;
     end
   end
 
@@ -242,6 +255,7 @@ module tb_est;
     channel_case[channel] = case_index;
     drive_case[channel] = case_index;
     drive_glitch[channel] = glitch;
+    drive_limit[channel] = WORDS;
     drive_go[channel] = 1'b1;
     start[channel] = 1'b1;
     @(negedge clk);
@@ -308,6 +322,7 @@ module tb_est;
       channel_case[c] = c;
       drive_case[c] = c;
       drive_glitch[c] = 1'b0;
+      drive_limit[c] = WORDS;
       drive_go[c] = 1'b1;
     end
     @(negedge clk);
@@ -344,6 +359,7 @@ module tb_est;
     repeat (40000) @(negedge clk);
     if (granted() != other) fail("grant lost done_before the reset");
     @(negedge clk);
+    note_abort(other);
     ch_in_reset[other] = 1'b1;
     reset_cycle = cycle;
     repeat (3) @(negedge clk);
@@ -364,6 +380,269 @@ module tb_est;
   endtask
 
   // --------------------------------------------------------------------------
+  // Resets in mid-capture and mid-sweep
+  // --------------------------------------------------------------------------
+  localparam int REFERENCE_CASE = 3;
+  localparam int OTHER_CASE = 4;
+  localparam int LOUD_CASE = 5;
+  localparam int PART_WORDS = 30;
+  localparam int RESET_CLOCKS = 3;
+  localparam int CHANNEL_RELEASE = 3;  // clocks from rst_n rising to the channels
+  localparam int SNAPSHOT_PASS_AT = 500;  // clocks from grant
+  localparam int COARSE_PASS_AT = 30000;
+  localparam int FINE_PASS_AT = 70000;
+
+  typedef struct packed {
+    logic signed [31:0] disp;
+    logic [31:0]        cost;
+    logic signed [31:0] freq;
+    logic [31:0]        cycles;
+    logic [15:0]        fft_ovf;
+    logic [15:0]        ifft_ovf;
+  } result_t;
+
+  function automatic result_t result_of(int channel);
+    result_t result;
+    result.disp = result_disp_of[channel];
+    result.cost = result_cost[channel];
+    result.freq = result_freq_of[channel];
+    result.cycles = result_cycles[channel];
+    result.fft_ovf = result_fft_ovf[channel];
+    result.ifft_ovf = result_ifft_ovf[channel];
+    return result;
+  endfunction
+
+  function automatic string result_text(result_t result);
+    return $sformatf(
+        "disp %0d cost %0d freq %0d cycles %0d saturated blocks %0d %0d",
+        result.disp,
+        result.cost,
+        result.freq,
+        result.cycles,
+        result.fft_ovf,
+        result.ifft_ovf
+    );
+  endfunction
+
+  // A sweep after a reset must give exactly the result of the same snapshot
+  // swept from power-up
+  function automatic void expect_result(int channel, result_t expected, string label);
+    string seen_text;
+    string expected_text;
+    seen_text = result_text(result_of(channel));
+    expected_text = result_text(expected);
+    if (result_of(channel) != expected) begin
+      fail($sformatf("%s: channel %0d %s, expected %s", label, channel, seen_text, expected_text));
+    end
+  endfunction
+
+  function automatic void expect_cleared(string label);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (result_disp[c] != '0 || result_cost[c] != '0 || result_freq[c] != '0 ||
+          result_cycles[c] != '0 || result_fft_ovf[c] != '0 || result_ifft_ovf[c] != '0) begin
+        string seen_text;
+        seen_text = result_text(result_of(c));
+        fail($sformatf("%s: channel %0d result not cleared (%s)", label, c, seen_text));
+      end
+    end
+  endfunction
+
+  // Start in this clock, with the case played once the capture runs
+  task automatic start_now(int channel, int case_index, int words);
+    channel_case[channel] = case_index;
+    drive_case[channel] = case_index;
+    drive_glitch[channel] = 1'b0;
+    drive_limit[channel] = words;
+    drive_go[channel] = 1'b1;
+    start[channel] = 1'b1;
+    @(negedge clk);
+    start[channel] = 1'b0;
+  endtask
+
+  // The start of the clock before must be taken, with no error
+  task automatic expect_accepted(int channel, string label);
+    int errors_before;
+    errors_before = error_count[channel];
+    @(negedge clk);
+    if (!busy[channel]) fail($sformatf("%s: start on channel %0d not taken", label, channel));
+    if (error_count[channel] != errors_before) begin
+      fail($sformatf("%s: start_error on channel %0d", label, channel));
+    end
+  endtask
+
+  task automatic wait_grant(int channel, output longint at);
+    longint waited = 0;
+    while (granted() != channel) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WATCHDOG_CLOCKS) begin
+        fail($sformatf("watchdog: channel %0d never granted", channel));
+        $display("tb_est: FAIL (%0d errors)", errors);
+        $finish;
+      end
+    end
+    at = cycle;
+  endtask
+
+  // Global reset as the top level gives it: every channel is in reset with
+  // the block and leaves it CHANNEL_RELEASE clocks later. A start in reset
+  // is ignored without an error. Returns in the first clock out of reset.
+  task automatic global_reset(string label);
+    int done_before  [NUM_CHANNELS];
+    int errors_before[NUM_CHANNELS];
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      done_before[c]   = done_count[c];
+      errors_before[c] = error_count[c];
+    end
+    note_abort(granted());
+    rst_n = 1'b0;
+    ch_in_reset = '1;
+    for (int i = 0; i < RESET_CLOCKS; i++) begin
+      start = (i == 1) ? '1 : '0;
+      @(negedge clk);
+      if (busy != '0) fail($sformatf("%s: busy %b under rst_n", label, busy));
+      if (done != '0) fail($sformatf("%s: done %b under rst_n", label, done));
+      if (start_error != '0) fail($sformatf("%s: start_error under rst_n", label));
+      if (granted() >= 0) fail($sformatf("%s: grant under rst_n", label));
+      expect_cleared($sformatf("%s, under rst_n", label));
+    end
+    start = '0;
+    rst_n = 1'b1;
+    for (int i = 0; i < CHANNEL_RELEASE; i++) begin
+      start = (i == 1) ? '1 : '0;
+      @(negedge clk);
+      if (busy != '0) fail($sformatf("%s: busy %b in channel reset", label, busy));
+      if (done != '0) fail($sformatf("%s: done %b in channel reset", label, done));
+      if (start_error != '0) fail($sformatf("%s: start_error in channel reset", label));
+    end
+    start = '0;
+    ch_in_reset = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (done_count[c] != done_before[c]) fail($sformatf("%s: result on channel %0d", label, c));
+      if (error_count[c] != errors_before[c]) begin
+        fail($sformatf("%s: start_error on channel %0d", label, c));
+      end
+    end
+    expect_cleared($sformatf("%s, after rst_n", label));
+  endtask
+
+  // Channel reset; returns in the first clock out of it
+  task automatic channel_reset(int channel, string label);
+    int done_before;
+    done_before = done_count[channel];
+    if (granted() == channel) note_abort(channel);
+    ch_in_reset[channel] = 1'b1;
+    repeat (RESET_CLOCKS) @(negedge clk);
+    if (busy[channel]) fail($sformatf("%s: busy in channel reset", label));
+    if (u_dut.request[channel]) fail($sformatf("%s: request kept in channel reset", label));
+    if (done_count[channel] != done_before) fail($sformatf("%s: result in channel reset", label));
+    ch_in_reset[channel] = 1'b0;
+  endtask
+
+  task automatic run_resets();
+    result_t reference;
+    result_t other;
+    longint grant_at;
+    longint reset_at;
+    int done_other;
+
+    // Start in the first clock out of rst_n, channel resets low throughout,
+    // on the snapshot that every later sweep of channel 0 repeats
+    start_now(0, REFERENCE_CASE, WORDS);
+    expect_accepted(0, "start after power-up");
+    wait_done(0, 1);
+    reference = result_of(0);
+    $display("tb_est: reference from power-up %s", result_text(reference));
+
+    // rst_n in mid-capture, then a start in the first clock out of reset
+    start_now(1, OTHER_CASE, PART_WORDS);
+    while (drive_go[1]) @(negedge clk);
+    if (!busy[1] || u_dut.request[1]) fail("capture of channel 1 not under way");
+    global_reset("rst_n in mid-capture");
+    start_now(1, OTHER_CASE, WORDS);
+    expect_accepted(1, "start after rst_n in mid-capture");
+    wait_done(1, 1);
+    other = result_of(1);
+    $display("tb_est: channel 1 after rst_n in mid-capture %s", result_text(other));
+
+    // rst_n in the snapshot pass of channel 0, with channel 1 waiting. Both
+    // start again in the first clock out of reset and request together, so
+    // channel 0, first in order after rst_n, is granted first.
+    capture_on(0, LOUD_CASE, 1'b0);
+    wait_grant(0, grant_at);
+    capture_on(1, OTHER_CASE, 1'b0);
+    while (!u_dut.request[1]) @(negedge clk);
+    while (cycle < grant_at + SNAPSHOT_PASS_AT) @(negedge clk);
+    global_reset("rst_n in the snapshot pass");
+    channel_case[1] = OTHER_CASE;
+    drive_case[1] = OTHER_CASE;
+    drive_glitch[1] = 1'b0;
+    drive_limit[1] = WORDS;
+    drive_go[1] = 1'b1;
+    start[1] = 1'b1;
+    start_now(0, REFERENCE_CASE, WORDS);
+    start[1] = 1'b0;
+    expect_accepted(0, "start after rst_n in the snapshot pass");
+    if (!busy[1]) fail("start after rst_n in the snapshot pass: channel 1 not taken");
+    while (granted() < 0) @(negedge clk);
+    if (granted() != 0) fail($sformatf("first grant after rst_n to channel %0d", granted()));
+    wait_done(0, 2);
+    if (done_count[1] != 1) fail("channel 1 ended before channel 0 after rst_n");
+    expect_result(0, reference, "sweep after rst_n in the snapshot pass");
+    wait_done(1, 2);
+    expect_result(1, other, "waiting channel after rst_n in the snapshot pass");
+
+    // rst_n in the fine pass of channel 0, then channel 0 alone
+    capture_on(0, LOUD_CASE, 1'b0);
+    wait_grant(0, grant_at);
+    while (cycle < grant_at + FINE_PASS_AT) @(negedge clk);
+    global_reset("rst_n in the fine pass");
+    start_now(0, REFERENCE_CASE, WORDS);
+    expect_accepted(0, "start after rst_n in the fine pass");
+    wait_done(0, 3);
+    expect_result(0, reference, "sweep after rst_n in the fine pass");
+
+    // Granted channel 0 reset in its coarse pass and started in the first
+    // clock out of it, during the drain. Then, while channel 1 sweeps, the
+    // waiting channel 0 is reset and started in the first clock out again.
+    capture_on(0, LOUD_CASE, 1'b0);
+    wait_grant(0, grant_at);
+    capture_on(1, OTHER_CASE, 1'b0);
+    while (!u_dut.request[1]) @(negedge clk);
+    while (cycle < grant_at + COARSE_PASS_AT) @(negedge clk);
+    reset_at = cycle;
+    channel_reset(0, "granted channel reset");
+    start_now(0, REFERENCE_CASE, WORDS);
+    expect_accepted(0, "start after the reset of the granted channel");
+    wait_grant(1, grant_at);
+    if (grant_at - reset_at > ABORT_BOUND + 1) begin
+      fail($sformatf("grant passed on %0d clocks after the reset", grant_at - reset_at));
+    end
+    while (!u_dut.request[0]) @(negedge clk);
+    repeat (2000) @(negedge clk);
+    if (!u_dut.request[0] || granted() != 1) fail("channel 0 not waiting");
+    channel_reset(0, "waiting channel reset");
+    start_now(0, REFERENCE_CASE, WORDS);
+    expect_accepted(0, "start after the reset of the waiting channel");
+    wait_done(1, 3);
+    expect_result(1, other, "sweep after the abort of channel 0");
+    wait_done(0, 4);
+    expect_result(0, reference, "sweep after the resets of channel 0");
+
+    // Channel 1 reset in mid-capture and started in the first clock out
+    start_now(1, OTHER_CASE, PART_WORDS);
+    while (drive_go[1]) @(negedge clk);
+    channel_reset(1, "channel reset in mid-capture");
+    start_now(1, OTHER_CASE, WORDS);
+    expect_accepted(1, "start after the channel reset in mid-capture");
+    wait_done(1, 4);
+    expect_result(1, other, "sweep after the channel reset in mid-capture");
+
+    done_other = done_count[0] + done_count[1];
+    if (done_other != 8) fail($sformatf("%0d results, expected 8", done_other));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
   initial begin
@@ -380,26 +659,30 @@ module tb_est;
     result_file = $fopen($sformatf("%s/results.txt", dir), "w");
     coef_file   = $fopen($sformatf("%s/coef.txt", dir), "w");
     cost_file   = $fopen($sformatf("%s/cost.txt", dir), "w");
+    event_file  = $fopen($sformatf("%s/events.txt", dir), "w");
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       done_count[c]  = 0;
       error_count[c] = 0;
       grant_cycle[c] = 0;
+      drive_limit[c] = WORDS;
     end
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    repeat (5) @(negedge clk);
 
-    if (mode == "trials") begin
-      run_trials();
+    if (mode == "resets") begin
+      run_resets();
     end else begin
-      run_unit(accuracy_cases);
+      repeat (5) @(negedge clk);
+      if (mode == "trials") run_trials();
+      else run_unit(accuracy_cases);
     end
 
     repeat (10) @(negedge clk);
     $fclose(result_file);
     $fclose(coef_file);
     $fclose(cost_file);
+    $fclose(event_file);
     if (errors == 0) $display("tb_est: PASS");
     else $display("tb_est: FAIL (%0d errors)", errors);
     $finish;
