@@ -41,9 +41,11 @@ that no clear pin heads an adder or a product, and each copy loads what its stat
 mark is set by ``rst_n`` and cleared at the first rising edge of ``clk`` after the release. While
 it is set, the copies and the rounded DC level, gain, ``rho`` and ``beta`` that the datapath uses
 load their reset values, so they hold them from that edge on even if the clock did not run during
-the reset. The deskew zeros each output sample whose input word was not valid, by the valid mark
-of that word. These marks are copies of the input valid mark without reset, each taken as its
-word leaves the input register.
+the reset. The deskew zeros each output sample whose input word was not valid, by a mark of that
+word without reset. The mark is set for a word accepted at a rising edge of ``clk`` out of reset,
+also where a reset asserts before the word leaves the input register. The one exception is a word
+accepted at the only rising edge between two resets, which enters the deskew as zeros. At 128
+samples a word no output reads such a word.
 
 ``bmj_adc_if`` and ``bmj_farrow`` take a parameter ``SAMPLES``, the samples per word (default
 ``LANES``, 128). The shipped builds keep the default, and a smaller value serves layout at reduced

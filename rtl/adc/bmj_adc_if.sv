@@ -35,6 +35,9 @@ module bmj_adc_if
   logic                                             valid_s0;
   logic                                             valid_prev_s0;
   logic                                             clean_s0;
+  logic                                             reset_mark_q;
+  logic                                             accept_s0;
+  logic                                             deskew_valid_s0;
 
   always_ff @(posedge clk) begin
     adc_samples_s0 <= in_adc;
@@ -53,6 +56,25 @@ module bmj_adc_if
   // A deskewed word also holds samples of the word before it
   assign clean_s0 = valid_s0 && valid_prev_s0;
 
+  // Set by the reset and cleared at the first clock edge after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_mark_q <= 1'b1;
+    end else begin
+      reset_mark_q <= 1'b0;
+    end
+  end
+
+  // A reset that asserts just after a word was taken clears valid_s0 before
+  // the deskew marks load it, so a copy without reset keeps that word's mark
+  // for the later words that a long skew reads. A word taken at the only edge
+  // between two resets is the one it misses.
+  always_ff @(posedge clk) begin
+    accept_s0 <= in_side.valid && !reset_mark_q;
+  end
+
+  assign deskew_valid_s0 = valid_s0 || accept_s0;
+
   // --------------------------------------------------------------------------
   // Per-lane deskew and DC removal
   // --------------------------------------------------------------------------
@@ -69,7 +91,7 @@ module bmj_adc_if
     ) u_deskew (
         .clk        (clk),
         .cfg_deskew (cfg.deskew[lane]),
-        .in_valid   (valid_s0),
+        .in_valid   (deskew_valid_s0),
         .in_samples (adc_samples_s0[lane]),
         .out_samples(deskew_dc_samples_s2[lane])
     );
