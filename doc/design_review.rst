@@ -104,8 +104,8 @@ C4     Three CORDIC vectoring units implemented one algorithm in       Low      
        three styles.                                                              the frequency estimator and the estimator.
 C5     The slip counter led the soft-symbol port by three clocks, so   Medium    A word's slips are counted at the edge that samples   ``unit-carrier`` slips per output line; ``top-phase_step``, ``top-phase_noise`` windows
        a scenario window counted the wrong words.                                 it at the ports.
-C6     Mutant M16 survived, and the mutant runner counted any failing  Medium    Each test has a passing clean run of the same tree    ``mutants``; M16 proved equivalent at 4 samples
-       test as a kill.                                                            first, and a kill needs it and a failed testbench     per clock
+C6     Mutant M16 survived, and the mutant runner counted any failing  Medium    Each test has a passing clean run of the same tree    ``mutants``; M16 killed by the gain-hold assertion
+       test as a kill.                                                            first, and a kill needs it and a failed testbench     of ``unit-front``
                                                                                   check. M16
                                                                                   changes only words marked invalid, and a sequential
                                                                                   proof shows it equal on valid words.

@@ -73,10 +73,6 @@ none                                   Mutant M42 is proved equivalent by eqy at
                                        The reader is told to allow that select, and the upper three shift bits are then undefined
                                        in both copies. The proof takes about 4 processor minutes of the mutant step, and its
                                        control, which moves the extra pass onto lane 1, is refuted within about a minute.
-none                                   Mutant M16 is proved equivalent at 4 samples per clock, not at 128. Its miter asserts
-                                       reset in the first clock only, and later resets rest on the argument that a reset returns
-                                       both copies to the state that the proof starts from. The proof takes 5 to 7 CPU minutes of
-                                       the mutant step in CI runs, and took 2.6 in its last run alone.
 none                                   The MIMO and the phase search do not fit whole in the host's 23 GB. They are timed in
                                        parts registered at their boundaries (filter slice, filter with slices as boxes, the rest
                                        of the MIMO, one window phase, the rest of the phase search), and paths between parts and
@@ -211,7 +207,9 @@ none                                   Below 128 samples per clock, the ADC inte
                                        word before it were accepted, but a deskew past one word reaches further back, so their
                                        statistics can include zeros of an earlier rejected word. This was found by reading the
                                        code and is not tested. At 16 samples per clock only the deskew phase with the loops off
-                                       is tested (``make unit-front``, part ``adc16``). The shipped builds are not affected.
+                                       is tested (``make unit-front``, part ``adc16``). Also below 128 samples, a word accepted
+                                       at the only rising edge between two resets enters the deskew as zeros, and a later word
+                                       whose skew reaches it reads zeros there. The shipped builds are not affected.
 none                                   The top-level check of a shadow write after COMMIT runs only in the large build
                                        (``random_large``, ``make tb-test-large``, outside CI), because a small-build block is one
                                        clock. In CI only the register unit test covers it.

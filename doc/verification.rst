@@ -1387,20 +1387,11 @@ at four FFT sizes whose clocks per block match every FFT instance. This relies o
 datapaths, which are the same netlist and take no input from the mutated register, starting from
 the same power-up state.
 
-M16 changes the reset value of the ADC output gain. The gain register holds it for one clock
-after reset, and the datapath multiplies it only into words that leave marked invalid, whose
-content the interface specification leaves free. Its miter holds the ADC interface at 4 samples
-per clock, the least that keeps one statistic term in each correction loop, and a netlist query
-first shows that the DC-corrected samples lie outside the fan-out of the gain register, so they
-are driven from one free input shared by both copies. The reset is asserted in the first clock.
-The first 17 clocks are then unrolled from reset and swept for equivalent nodes by ABC until
-every assertion is constant: the sideband and every valid word equal at every clock, the loop
-states equal, and at clock 16 every register of the mutated copy equal to its twin, from a list
-that the script takes from the netlist. Equivalence induction of the two interfaces with the
-reset held high then proves that signals equal in one clock stay equal in the next. A later
-reset returns both copies to a state that the unrolled run starts from. Besides its control run,
-which must fail in the unrolled run, a second control shortens the sideband delay of the mutated
-copy by one clock and must leave the induction unproved.
+M16 changes the value that the ADC output gain loads while the reset mark is set. The gain then
+steps to its reset value at the first edge after the release, while the gain loop is off, and the
+gain-hold assertion of the interface checker fails, so ``unit-front`` kills it. No valid word
+carries the mutated value. The row keeps its sequential miter (``equiv/seq.py``), which the
+mutant step runs only for a survivor.
 
 M36 lets the last loop of the backpropagation filter run one pass past its end. That pass writes
 an element beyond the filter output, and such a write is ignored, so no output changes.
