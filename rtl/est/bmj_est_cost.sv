@@ -66,11 +66,13 @@ module bmj_est_cost
   // --------------------------------------------------------------------------
   localparam int TAG_STAGES = 6;
 
-  // Each stage reads only the tag fields it needs
+  // Each stage reads only the tag fields it needs, and the valid of each
+  // stage is in valid_q
   /* verilator lint_off UNUSEDSIGNAL */
   row_tag_t [TAG_STAGES:1] tag_q;
   row_tag_t                tag_s7;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     [TAG_STAGES:1] valid_q;
   logic     [TAG_STAGES:1] mid_q;
   logic                    mid_s7;
   logic                    in_mid;
@@ -78,22 +80,27 @@ module bmj_est_cost
   assign in_mid = (int'(in_tag.clock) >= MID_FIRST) &&
       (int'(in_tag.clock) < MID_FIRST + MID_CLOCKS);
 
+  // Only the valid of a tag is reset. Every other field is read under it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q <= '0;
-      mid_q <= '0;
+      valid_q <= '0;
     end else begin
-      tag_q <= {tag_q[TAG_STAGES-1:1], in_tag};
-      mid_q <= {mid_q[TAG_STAGES-1:1], in_mid};
+      valid_q <= {valid_q[TAG_STAGES-1:1], in_tag.valid};
     end
   end
 
-  // Stage 7 feeds the wide adders of the trial sums and has no reset, so that
-  // no clear arc starts them. It reloads from stage 6, which is cleared, and
-  // so holds zero from the first edge in reset.
   always_ff @(posedge clk) begin
-    tag_s7 <= tag_q[TAG_STAGES];
-    mid_s7 <= mid_q[TAG_STAGES];
+    tag_q <= {tag_q[TAG_STAGES-1:1], in_tag};
+    mid_q <= {mid_q[TAG_STAGES-1:1], in_mid};
+  end
+
+  // Stage 7 feeds the wide adders of the trial sums and has no reset, so that
+  // no clear arc starts them. Its valid reloads from the cleared valid of
+  // stage 6, and so is low from the first edge in reset.
+  always_ff @(posedge clk) begin
+    tag_s7       <= tag_q[TAG_STAGES];
+    tag_s7.valid <= valid_q[TAG_STAGES];
+    mid_s7       <= mid_q[TAG_STAGES];
   end
 
   // --------------------------------------------------------------------------
@@ -129,9 +136,9 @@ module bmj_est_cost
 
   // The RAM enables are registered without reset from the stage before, so
   // that no clear arc reaches the RAM pins. They are low from the first edge
-  // in reset, as the cleared tags are.
+  // in reset, as the cleared valid marks are.
   always_ff @(posedge clk) begin
-    hold_write_s3 <= tag_q[2].valid && !tag_q[2].pol && mid_q[2];
+    hold_write_s3 <= valid_q[2] && !tag_q[2].pol && mid_q[2];
     hold_read_s1  <= in_tag.valid && in_tag.pol && in_mid;
   end
 
@@ -345,18 +352,21 @@ module bmj_est_cost
     if (!rst_n) begin
       trial_valid_q <= 1'b0;
       pass_done_q   <= 1'b0;
-      coarse_seen_q <= 1'b0;
-      fine_seen_q   <= 1'b0;
     end else begin
       trial_valid_q <= step_q[STEPS-1];
       pass_done_q   <= trial_valid_q && total_pass_last_q;
-      if (in_clear) begin
-        coarse_seen_q <= 1'b0;
-        fine_seen_q   <= 1'b0;
-      end else if (trial_valid_q) begin
-        coarse_seen_q <= coarse_seen_q || !total_fine_q;
-        fine_seen_q   <= fine_seen_q || total_fine_q;
-      end
+    end
+  end
+
+  // The seen flags have no reset, because the clear at the start of a sweep
+  // comes before its first trial
+  always_ff @(posedge clk) begin
+    if (in_clear) begin
+      coarse_seen_q <= 1'b0;
+      fine_seen_q   <= 1'b0;
+    end else if (trial_valid_q) begin
+      coarse_seen_q <= coarse_seen_q || !total_fine_q;
+      fine_seen_q   <= fine_seen_q || total_fine_q;
     end
   end
 

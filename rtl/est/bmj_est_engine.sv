@@ -88,8 +88,6 @@ module bmj_est_engine
   logic        [BLOCK_W-1:0] block_next;
   logic signed [ DISP_W-1:0] disp_q;
   logic signed [ DISP_W-1:0] disp_next;
-  logic signed [ DISP_W-1:0] coef_disp_q;
-  logic        [CLOCK_W-1:0] coef_clock_q;
   logic signed [ DISP_W-1:0] fine_end_q;
   logic        [ FREQ_W-1:0] khat_q;
   logic        [       31:0] cycles_q;
@@ -229,53 +227,32 @@ module bmj_est_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= IDLE;
-      row_q      <= '0;
-      clock_q    <= '0;
-      pol_q      <= 1'b0;
-      block_q    <= '0;
-      disp_q     <= '0;
-      fine_end_q <= '0;
-      khat_q     <= '0;
-      cycles_q   <= '0;
-      done_q     <= 1'b0;
+      state_q <= IDLE;
+      done_q  <= 1'b0;
     end else begin
       state_q <= state_next;
-      row_q   <= row_next;
-      clock_q <= clock_next;
-      pol_q   <= pol_next;
-      block_q <= block_next;
-      disp_q  <= disp_next;
-      done_q  <= 1'b0;
-      if (!in_abort) begin
-        cycles_q <= (state_q == IDLE && in_start) ? 32'd1 : cycles_q + 1'b1;
-        case (state_q)
-          CENTROID: begin
-            if (centroid_valid) begin
-              khat_q <= centroid_khat;
-            end
-          end
-          COARSE_WAIT: begin
-            if (pass_done && !pass_fine) begin
-              fine_end_q <= (fine_high > (DISP_W + 1)'(DISP_HIGH)) ? DISP_HIGH : DISP_W'(fine_high);
-            end
-          end
-          FINE_WAIT: begin
-            done_q <= pass_done && pass_fine;
-          end
-          default: begin
-          end
-        endcase
-      end
+      done_q  <= !in_abort && (state_q == FINE_WAIT) && pass_done && pass_fine;
     end
   end
 
-  // The coefficient unit reads copies of disp_q and clock_q without reset, so
-  // that no clear arc starts its multiplier and bin tables. They load what
-  // disp_q and clock_q load, and so equal them from the first edge in reset.
+  // The row walk, the trial dispersion and the sweep words have no reset.
+  // The start loads the row walk and the clock count, and each other word is
+  // loaded before the state that reads it.
   always_ff @(posedge clk) begin
-    coef_disp_q  <= disp_next;
-    coef_clock_q <= clock_next;
+    row_q   <= row_next;
+    clock_q <= clock_next;
+    pol_q   <= pol_next;
+    block_q <= block_next;
+    disp_q  <= disp_next;
+    if (!in_abort) begin
+      cycles_q <= (state_q == IDLE && in_start) ? 32'd1 : cycles_q + 1'b1;
+      if ((state_q == CENTROID) && centroid_valid) begin
+        khat_q <= centroid_khat;
+      end
+      if ((state_q == COARSE_WAIT) && pass_done && !pass_fine) begin
+        fine_end_q <= (fine_high > (DISP_W + 1)'(DISP_HIGH)) ? DISP_HIGH : DISP_W'(fine_high);
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -339,7 +316,13 @@ module bmj_est_engine
   logic                             snapshot_pol_s2;
   capture_word_t                    capture_word_s2;
   cpx_t          [ENGINE_LANES-1:0] fft_in_s3;
+  logic          [  READ_LATENCY:1] snapshot_issue_q;
+  row_tag_t                         read_tag_s3;
+
+  // The valid of the last stage comes from snapshot_issue_q
+  /* verilator lint_off UNUSEDSIGNAL */
   row_tag_t      [  READ_LATENCY:1] read_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   narrow_t       [ENGINE_LANES-1:0] slice_samples_s2;
 
@@ -354,10 +337,9 @@ module bmj_est_engine
   logic                      read_enable_q;
   logic [CAPTURE_ADDR_W-1:0] read_address_q;
 
-  // The capture RAMs are read from copies without reset of the state and the
-  // row walk, so that no clear arc crosses to their pins. They load what
-  // state_q, block_q and clock_q load, and so match them from the first edge
-  // in reset.
+  // The capture RAM enable is a copy without reset of the snapshot state, so
+  // that no clear arc crosses to the RAM pins. It loads what state_q loads,
+  // and so matches it from the first edge in reset.
   always_ff @(posedge clk) begin
     read_enable_q <= (state_next == SNAPSHOT);
     read_address_q <= CAPTURE_ADDR_W'(int'(block_next) * HOP + int'(clock_next[CLOCK_W-1:SLICE_W]));
@@ -378,12 +360,22 @@ module bmj_est_engine
     end
   end
 
+  // Only the valid of a row tag is reset. Every other field is read under it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_tag_q <= '0;
+      snapshot_issue_q <= '0;
     end else begin
-      read_tag_q <= {read_tag_q[READ_LATENCY-1:1], snapshot_issue ? issue_tag : row_tag_t'(0)};
+      snapshot_issue_q <= {snapshot_issue_q[READ_LATENCY-1:1], snapshot_issue};
     end
+  end
+
+  always_ff @(posedge clk) begin
+    read_tag_q <= {read_tag_q[READ_LATENCY-1:1], issue_tag};
+  end
+
+  always_comb begin
+    read_tag_s3       = read_tag_q[READ_LATENCY];
+    read_tag_s3.valid = snapshot_issue_q[READ_LATENCY];
   end
 
   // --------------------------------------------------------------------------
@@ -407,8 +399,8 @@ module bmj_est_engine
   ) u_fft (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (read_tag_q[READ_LATENCY].valid),
-      .in_first (read_tag_q[READ_LATENCY].valid && (read_tag_q[READ_LATENCY].clock == '0)),
+      .in_valid (read_tag_s3.valid),
+      .in_first (read_tag_s3.valid && (read_tag_s3.clock == '0)),
       .in_shift (FFT_SHIFT),
       .in_data  (fft_in_s3),
       .out_valid(fft_out_valid),
@@ -422,7 +414,7 @@ module bmj_est_engine
       .STAGES(FFT_LATENCY)
   ) u_fft_tag (
       .clk     (clk),
-      .in_data (read_tag_q[READ_LATENCY]),
+      .in_data (read_tag_s3),
       .out_data(fft_tag)
   );
 
@@ -445,15 +437,19 @@ module bmj_est_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spectrum_write_row_q <= '0;
       spectrum_read_line_q <= '0;
     end else begin
-      if (in_start) begin
-        spectrum_write_row_q <= '0;
-      end else if (spectrum_write_s1) begin
-        spectrum_write_row_q <= spectrum_write_row_q + 1'b1;
-      end
       spectrum_read_line_q <= {spectrum_read_line_q[COEF_LATENCY-4:0], trial_issue};
+    end
+  end
+
+  // The write row has no reset, because the start clears it before the first
+  // live word
+  always_ff @(posedge clk) begin
+    if (in_start) begin
+      spectrum_write_row_q <= '0;
+    end else if (spectrum_write_s1) begin
+      spectrum_write_row_q <= spectrum_write_row_q + 1'b1;
     end
   end
 
@@ -509,8 +505,8 @@ module bmj_est_engine
       .rst_n       (rst_n),
       .in_valid    (fft_live || trial_issue),
       .in_centroid (fft_live),
-      .in_clock    (fft_tag.valid ? fft_tag.clock : coef_clock_q),
-      .in_disp     (coef_disp_q),
+      .in_clock    (fft_tag.valid ? fft_tag.clock : clock_q),
+      .in_disp     (disp_q),
       .in_khat     (khat_q),
       .out_valid   (coef_valid),
       .out_centroid(coef_centroid),
@@ -539,7 +535,12 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   localparam int PRODUCT_W = 2 * SAMPLE_W;
 
+  logic [TRIAL_LATENCY:1] trial_issue_q;
+  row_tag_t trial_tag_s8;
+  // The valid of the last stage comes from trial_issue_q
+  /* verilator lint_off UNUSEDSIGNAL */
   row_tag_t [TRIAL_LATENCY:1] trial_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_rr_s7;
   logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_ii_s7;
   logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_ri_s7;
@@ -548,10 +549,19 @@ module bmj_est_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trial_tag_q <= '0;
+      trial_issue_q <= '0;
     end else begin
-      trial_tag_q <= {trial_tag_q[TRIAL_LATENCY-1:1], trial_issue ? issue_tag : row_tag_t'(0)};
+      trial_issue_q <= {trial_issue_q[TRIAL_LATENCY-1:1], trial_issue};
     end
+  end
+
+  always_ff @(posedge clk) begin
+    trial_tag_q <= {trial_tag_q[TRIAL_LATENCY-1:1], issue_tag};
+  end
+
+  always_comb begin
+    trial_tag_s8       = trial_tag_q[TRIAL_LATENCY];
+    trial_tag_s8.valid = trial_issue_q[TRIAL_LATENCY];
   end
 
   localparam logic signed [PRODUCT_W:0] PRODUCT_HIGH = (PRODUCT_W + 1)'((1 << (SAMPLE_W - 1)) - 1);
@@ -607,8 +617,8 @@ module bmj_est_engine
   ) u_ifft (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (trial_tag_q[TRIAL_LATENCY].valid),
-      .in_first (trial_tag_q[TRIAL_LATENCY].valid && (trial_tag_q[TRIAL_LATENCY].clock == '0)),
+      .in_valid (trial_tag_s8.valid),
+      .in_first (trial_tag_s8.valid && (trial_tag_s8.clock == '0)),
       .in_shift (IFFT_SHIFT),
       .in_data  (ifft_in_s8),
       .out_valid(ifft_out_valid),
@@ -622,7 +632,7 @@ module bmj_est_engine
       .STAGES(IFFT_LATENCY)
   ) u_ifft_tag (
       .clk     (clk),
-      .in_data (trial_tag_q[TRIAL_LATENCY]),
+      .in_data (trial_tag_s8),
       .out_data(ifft_tag)
   );
 
@@ -644,18 +654,13 @@ module bmj_est_engine
   assign fft_ovf_live  = fft_out_ovf && fft_live;
   assign ifft_ovf_live = ifft_out_ovf && cost_tag.valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fft_ovf_count_q <= '0;
-    end else if (in_start || fft_ovf_live) begin
+  // The counts have no reset, because the start clears them and only a live
+  // pass counts
+  always_ff @(posedge clk) begin
+    if (in_start || fft_ovf_live) begin
       fft_ovf_count_q <= in_start ? '0 : fft_ovf_count_q + 1'b1;
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ifft_ovf_count_q <= '0;
-    end else if (in_start || ifft_ovf_live) begin
+    if (in_start || ifft_ovf_live) begin
       ifft_ovf_count_q <= in_start ? '0 : ifft_ovf_count_q + 1'b1;
     end
   end
