@@ -316,10 +316,11 @@ module bmj_est_engine
   logic                             snapshot_pol_s2;
   capture_word_t                    capture_word_s2;
   cpx_t          [ENGINE_LANES-1:0] fft_in_s3;
-  logic          [  READ_LATENCY:1] snapshot_issue_q;
+  logic          [READ_LATENCY-1:1] snapshot_issue_q;
+  logic                             snapshot_issue_s3;
   row_tag_t                         read_tag_s3;
 
-  // The valid of the last stage comes from snapshot_issue_q
+  // The valid of the last stage comes from snapshot_issue_s3
   /* verilator lint_off UNUSEDSIGNAL */
   row_tag_t      [  READ_LATENCY:1] read_tag_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -365,17 +366,21 @@ module bmj_est_engine
     if (!rst_n) begin
       snapshot_issue_q <= '0;
     end else begin
-      snapshot_issue_q <= {snapshot_issue_q[READ_LATENCY-1:1], snapshot_issue};
+      snapshot_issue_q <= {snapshot_issue_q[READ_LATENCY-2:1], snapshot_issue};
     end
   end
 
+  // The last valid has no reset, because it heads the lane selects of the
+  // transform's first stage. It reloads from the cleared stage before, and so
+  // is low from the first edge in reset.
   always_ff @(posedge clk) begin
-    read_tag_q <= {read_tag_q[READ_LATENCY-1:1], issue_tag};
+    snapshot_issue_s3 <= snapshot_issue_q[READ_LATENCY-1];
+    read_tag_q        <= {read_tag_q[READ_LATENCY-1:1], issue_tag};
   end
 
   always_comb begin
     read_tag_s3       = read_tag_q[READ_LATENCY];
-    read_tag_s3.valid = snapshot_issue_q[READ_LATENCY];
+    read_tag_s3.valid = snapshot_issue_s3;
   end
 
   // --------------------------------------------------------------------------
@@ -535,9 +540,10 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   localparam int PRODUCT_W = 2 * SAMPLE_W;
 
-  logic [TRIAL_LATENCY:1] trial_issue_q;
+  logic [TRIAL_LATENCY-1:1] trial_issue_q;
+  logic trial_issue_s8;
   row_tag_t trial_tag_s8;
-  // The valid of the last stage comes from trial_issue_q
+  // The valid of the last stage comes from trial_issue_s8
   /* verilator lint_off UNUSEDSIGNAL */
   row_tag_t [TRIAL_LATENCY:1] trial_tag_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -551,17 +557,19 @@ module bmj_est_engine
     if (!rst_n) begin
       trial_issue_q <= '0;
     end else begin
-      trial_issue_q <= {trial_issue_q[TRIAL_LATENCY-1:1], trial_issue};
+      trial_issue_q <= {trial_issue_q[TRIAL_LATENCY-2:1], trial_issue};
     end
   end
 
+  // The last valid has no reset, as on the snapshot line
   always_ff @(posedge clk) begin
-    trial_tag_q <= {trial_tag_q[TRIAL_LATENCY-1:1], issue_tag};
+    trial_issue_s8 <= trial_issue_q[TRIAL_LATENCY-1];
+    trial_tag_q    <= {trial_tag_q[TRIAL_LATENCY-1:1], issue_tag};
   end
 
   always_comb begin
     trial_tag_s8       = trial_tag_q[TRIAL_LATENCY];
-    trial_tag_s8.valid = trial_issue_q[TRIAL_LATENCY];
+    trial_tag_s8.valid = trial_issue_s8;
   end
 
   localparam logic signed [PRODUCT_W:0] PRODUCT_HIGH = (PRODUCT_W + 1)'((1 << (SAMPLE_W - 1)) - 1);
