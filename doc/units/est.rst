@@ -214,6 +214,44 @@ Large        242,880               243,107               333,000
 The small-build figure is measured by ``make test`` and the large-build figure by
 ``make test-est-large``, and ``make trials`` measures both again on every trial.
 
+Reset
+=====
+
+``rst_n`` is asynchronous and active low. It clears the control state of the estimator and the
+valid marks of its pipelines, and no data. The following table lists the registers that carry
+the reset.
+
+==============================  ==================================================================
+Block                           Registers with a reset
+==============================  ==================================================================
+Results                         Each channel's ``done`` pulse and the mark that its first result
+                                was loaded
+Capture controller              State and start error pulse
+Scheduler                       State, grant, round-robin pointer and sweep start pulse
+Engine                          Sweep state and done pulse, the valid marks of the snapshot read
+                                line and of the trial line up to the stage before the transform,
+                                and the read marks of the spectrum RAM
+Coefficients                    Valid marks
+Centroid                        Valid marks, the CORDIC start and the CORDIC's valid marks
+Cost                            Valid marks of the tag line and of the variance steps, the trial
+                                valid and the pass done marks
+Forward and inverse transform   Scaling schedule, stage and delay-line tags, block phase counts,
+                                output valid and first marks, and the saturation count and flags
+RAM wrappers over macros        Read mark and bank select of the output
+==============================  ==================================================================
+
+Every other register is loaded before it is read. The start of a sweep loads the engine's row
+walk, clock count, spectrum write row and saturation counts, and clears the cost's minimum
+search. The offset estimate and the first trial dispersion are loaded when the offset estimate is
+ready, and the last fine trial when the coarse minimum is known. A capture controller loads its
+write address in its idle state, and the scheduler loads the channel index with the grant and the
+drain count with the abort. The fields of a row tag other than its valid, and the first, last and
+centroid marks, are read only under their valid mark. Registers without a reset that head wide
+logic, such as the last valid of the snapshot and trial lines, the capture RAM enable and the
+cost's last tag stage, reload from a cleared register at every clock, so they are low from the
+first edge in reset. A channel's result words are read through its loaded mark, so its result
+ports read zero until its first result.
+
 Accuracy
 ========
 
@@ -381,7 +419,11 @@ section Netlist simulation). ``ENGINE_LANES`` is run at 32 and at 16 only. The i
 count is checked against bounds, not exactly, because the design's offset estimate may differ
 from the model's by a few units.
 
-The whole unit is synthesized and timed at full size (``make synth``). It meets setup at the slow
-corner with 354.2 ps of slack, with the shared CORDIC and the cost subtractions inside that row.
-Before layout it misses hold at the fast corner by 1.4 ps at the capture memories' write-data
-pins, and meets it by 0.1 ps after the hold repair that layout runs (Bermejo-CDE known issues).
+The whole unit is synthesized and timed at full size (``make synth``). Its netlist meets setup at
+the slow corner with 283.2 ps of slack, and with 1,430.1 ps on the paths that start through the
+reset pins, with the shared CORDIC and the cost subtractions inside that row. Before layout it
+misses hold at the fast corner by 1.4 ps at the capture memories' write-data pins, and meets it
+by 0.1 ps after the hold repair that layout runs. The row has 804 reset pins, 703 of them in the
+two transforms. The synthesis estimate of the layout misses the clock by 0.6 ps on the path from
+``rst_n`` to the reset pins, which gains slack as the number of reset pins falls (Bermejo-CDE
+known issues).
