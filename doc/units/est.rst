@@ -420,7 +420,7 @@ count is checked against bounds, not exactly, because the design's offset estima
 from the model's by a few units.
 
 The whole unit is synthesized and timed at full size (``make synth``). Its netlist meets setup at
-the slow corner with 283.2 ps of slack, and with 1,430.1 ps on the paths that start through the
+the slow corner with 328.3 ps of slack, and with 1,427.8 ps on the paths that start through the
 reset pins, with the shared CORDIC and the cost subtractions inside that row. Before layout it
 misses hold at the fast corner by 1.4 ps at the capture memories' write-data pins, and meets it
 by 0.1 ps after the hold repair that layout runs. The row has 804 reset pins, 703 of them in the
