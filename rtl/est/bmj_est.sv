@@ -139,33 +139,50 @@ module bmj_est #(
   // --------------------------------------------------------------------------
   // A channel that entered reset in the clock of its result gets none.
   logic [NUM_CHANNELS-1:0] done_q;
+  logic [NUM_CHANNELS-1:0] result_loaded_q;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_result
-    logic result_write;
+    logic                          result_write;
+    logic signed [     DISP_W-1:0] disp_q;
+    logic        [           31:0] cost_q;
+    logic signed [     FREQ_W-1:0] freq_q;
+    logic        [           31:0] cycles_q;
+    logic        [OVF_COUNT_W-1:0] fft_ovf_q;
+    logic        [OVF_COUNT_W-1:0] ifft_ovf_q;
 
     assign result_write = sweep_done && (result_channel == CHANNEL_W'(c)) && !ch_in_reset[c];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         done_q[c]          <= 1'b0;
-        result_disp[c]     <= '0;
-        result_cost[c]     <= '0;
-        result_freq[c]     <= '0;
-        result_cycles[c]   <= '0;
-        result_fft_ovf[c]  <= '0;
-        result_ifft_ovf[c] <= '0;
+        result_loaded_q[c] <= 1'b0;
       end else begin
         done_q[c] <= result_write;
         if (result_write) begin
-          result_disp[c]     <= engine_disp;
-          result_cost[c]     <= engine_cost;
-          result_freq[c]     <= engine_freq;
-          result_cycles[c]   <= engine_cycles;
-          result_fft_ovf[c]  <= engine_fft_ovf;
-          result_ifft_ovf[c] <= engine_ifft_ovf;
+          result_loaded_q[c] <= 1'b1;
         end
       end
     end
+
+    // The result words have no reset. Their ports read zero until the first
+    // result is loaded, as the registers' reset values say.
+    always_ff @(posedge clk) begin
+      if (result_write) begin
+        disp_q     <= engine_disp;
+        cost_q     <= engine_cost;
+        freq_q     <= engine_freq;
+        cycles_q   <= engine_cycles;
+        fft_ovf_q  <= engine_fft_ovf;
+        ifft_ovf_q <= engine_ifft_ovf;
+      end
+    end
+
+    assign result_disp[c]     = result_loaded_q[c] ? disp_q : '0;
+    assign result_cost[c]     = result_loaded_q[c] ? cost_q : '0;
+    assign result_freq[c]     = result_loaded_q[c] ? freq_q : '0;
+    assign result_cycles[c]   = result_loaded_q[c] ? cycles_q : '0;
+    assign result_fft_ovf[c]  = result_loaded_q[c] ? fft_ovf_q : '0;
+    assign result_ifft_ovf[c] = result_loaded_q[c] ? ifft_ovf_q : '0;
   end
 
   assign done = done_q;
