@@ -63,13 +63,11 @@ module bmj_est_capture
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= IDLE;
-      write_address_q <= '0;
-      start_error_q   <= 1'b0;
+      state_q       <= IDLE;
+      start_error_q <= 1'b0;
     end else if (in_reset) begin
-      state_q         <= IDLE;
-      write_address_q <= '0;
-      start_error_q   <= 1'b0;
+      state_q       <= IDLE;
+      start_error_q <= 1'b0;
     end else begin
       start_error_q <= in_start && (state_q != IDLE);
 
@@ -78,7 +76,6 @@ module bmj_est_capture
           if (in_start) begin
             state_q <= in_grant ? WAIT_FREE : CAPTURE;
           end
-          write_address_q <= '0;
         end
         WAIT_FREE: begin
           if (!in_grant) begin
@@ -86,14 +83,8 @@ module bmj_est_capture
           end
         end
         CAPTURE: begin
-          // An invalid word restarts the snapshot
           if (capture_last) begin
             state_q <= REQUEST;
-          end
-          if (capture_write) begin
-            write_address_q <= write_address_q + 1'b1;
-          end else begin
-            write_address_q <= '0;
           end
         end
         REQUEST: begin
@@ -107,6 +98,21 @@ module bmj_est_capture
           end
         end
       endcase
+    end
+  end
+
+  // The write address has no reset. It is read only in CAPTURE, which every
+  // path enters through IDLE, where it loads zero.
+  always_ff @(posedge clk) begin
+    if (in_reset || (state_q == IDLE)) begin
+      write_address_q <= '0;
+    end else if (state_q == CAPTURE) begin
+      // An invalid word restarts the snapshot
+      if (capture_write) begin
+        write_address_q <= write_address_q + 1'b1;
+      end else begin
+        write_address_q <= '0;
+      end
     end
   end
 
