@@ -115,7 +115,7 @@ module bmj_est_centroid
   // --------------------------------------------------------------------------
   localparam int MARK_STAGES = COEF_LATENCY + 3;
 
-  logic [MARK_STAGES-1:1] valid_line_q;
+  logic [  MARK_STAGES:1] valid_line_q;
   logic [MARK_STAGES-1:1] first_line_q;
   logic [  MARK_STAGES:1] last_line_q;
   logic                   valid_s9;
@@ -125,20 +125,23 @@ module bmj_est_centroid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_line_q   <= '0;
-      first_line_q   <= '0;
-      last_line_q    <= '0;
       cordic_start_q <= 1'b0;
     end else begin
-      valid_line_q   <= {valid_line_q[MARK_STAGES-2:1], in_valid};
-      first_line_q   <= {first_line_q[MARK_STAGES-2:1], in_valid && in_first};
-      last_line_q    <= {last_line_q[MARK_STAGES-1:1], in_valid && in_last};
-      cordic_start_q <= last_line_q[MARK_STAGES];
+      valid_line_q   <= {valid_line_q[MARK_STAGES-1:1], in_valid};
+      cordic_start_q <= valid_line_q[MARK_STAGES] && last_line_q[MARK_STAGES];
     end
   end
 
+  // The first and last marks are read only with the valid mark, so they have
+  // no reset
+  always_ff @(posedge clk) begin
+    first_line_q <= {first_line_q[MARK_STAGES-2:1], in_first};
+    last_line_q  <= {last_line_q[MARK_STAGES-1:1], in_last};
+  end
+
   // The marks that steer the accumulators have no reset, so that no clear arc
-  // starts the wide adders. They reload from cleared stages at every edge,
-  // and so are low from the first edge in reset.
+  // starts the wide adders. The valid mark reloads from cleared stages at
+  // every edge, and so is low from the first edge in reset.
   always_ff @(posedge clk) begin
     valid_s9 <= valid_line_q[MARK_STAGES-1];
     first_s9 <= first_line_q[MARK_STAGES-1];
