@@ -204,32 +204,31 @@ module bmj_est_coef
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1    <= 1'b0;
-      valid_s2    <= 1'b0;
-      valid_s3    <= 1'b0;
-      valid_s4    <= 1'b0;
-      valid_s5    <= 1'b0;
-      valid_s6    <= 1'b0;
-      centroid_s1 <= 1'b0;
-      centroid_s2 <= 1'b0;
-      centroid_s3 <= 1'b0;
-      centroid_s4 <= 1'b0;
-      centroid_s5 <= 1'b0;
-      centroid_s6 <= 1'b0;
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
     end else begin
-      valid_s1    <= in_valid;
-      valid_s2    <= valid_s1;
-      valid_s3    <= valid_s2;
-      valid_s4    <= valid_s3;
-      valid_s5    <= valid_s4;
-      valid_s6    <= valid_s5;
-      centroid_s1 <= in_centroid;
-      centroid_s2 <= centroid_s1;
-      centroid_s3 <= centroid_s2;
-      centroid_s4 <= centroid_s3;
-      centroid_s5 <= centroid_s4;
-      centroid_s6 <= centroid_s5;
+      valid_s1 <= in_valid;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
     end
+  end
+
+  // The centroid mark selects only data that the valid mark qualifies, so it
+  // has no reset
+  always_ff @(posedge clk) begin
+    centroid_s1 <= in_centroid;
+    centroid_s2 <= centroid_s1;
+    centroid_s3 <= centroid_s2;
+    centroid_s4 <= centroid_s3;
+    centroid_s5 <= centroid_s4;
+    centroid_s6 <= centroid_s5;
   end
 
   assign out_valid    = valid_s6;
