@@ -68,12 +68,10 @@ module bmj_est_sched #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= IDLE;
-      grant_q       <= '0;
-      channel_q     <= '0;
-      pointer_q     <= '0;
-      drain_count_q <= '0;
-      start_q       <= 1'b0;
+      state_q   <= IDLE;
+      grant_q   <= '0;
+      pointer_q <= '0;
+      start_q   <= 1'b0;
     end else begin
       start_q <= 1'b0;
 
@@ -83,15 +81,13 @@ module bmj_est_sched #(
             state_q <= SWEEP;
             grant_q <= '0;
             grant_q[pick_channel] <= 1'b1;
-            channel_q <= pick_channel;
             pointer_q <= (int'(pick_channel) == NUM_CHANNELS - 1) ? '0 : pick_channel + 1'b1;
             start_q <= 1'b1;
           end
         end
         SWEEP: begin
           if (granted_in_reset) begin
-            state_q       <= DRAIN;
-            drain_count_q <= DRAIN_W'(DRAIN_CLOCKS - 1);
+            state_q <= DRAIN;
           end else if (in_sweep_done) begin
             state_q <= IDLE;
             grant_q <= '0;
@@ -101,11 +97,23 @@ module bmj_est_sched #(
           if (drain_count_q == '0) begin
             state_q <= IDLE;
             grant_q <= '0;
-          end else begin
-            drain_count_q <= drain_count_q - 1'b1;
           end
         end
       endcase
+    end
+  end
+
+  // The channel index and the drain count have no reset. The index is read
+  // only with a grant and the count only in DRAIN, and both load on entry.
+  always_ff @(posedge clk) begin
+    if ((state_q == IDLE) && pick_valid) begin
+      channel_q <= pick_channel;
+    end
+
+    if ((state_q == SWEEP) && granted_in_reset) begin
+      drain_count_q <= DRAIN_W'(DRAIN_CLOCKS - 1);
+    end else if ((state_q == DRAIN) && (drain_count_q != '0)) begin
+      drain_count_q <= drain_count_q - 1'b1;
     end
   end
 
