@@ -78,7 +78,6 @@ module bmj_est_coef
   // --------------------------------------------------------------------------
   // Stage 2: beta, squared offsets
   // --------------------------------------------------------------------------
-  logic signed [        BETA_W-1:0]                    beta_s2;
   logic        [  ENGINE_LANES-1:0][  OFFSET_SQ_W-1:0] offset_sq_s2;
   logic        [  ENGINE_LANES-1:0][TABLE_PHASE_W-1:0] bin_phase_s2;
   logic                                                valid_s2;
@@ -91,9 +90,14 @@ module bmj_est_coef
 
   assign beta_rounded_s1 = (beta_product_s1 + BETA_PRODUCT_W'(1 << (BETA_DROP - 1))) >>> BETA_DROP;
 
+  // Each lane has its own copy of beta, so that no register drives the
+  // products of more than one lane. The copies are kept, or synthesis merges
+  // them back into one register.
+  (* keep *) logic signed [BETA_W-1:0] beta_s2[ENGINE_LANES];
+
   always_ff @(posedge clk) begin
-    beta_s2 <= beta_rounded_s1[BETA_W-1:0];
     for (int l = 0; l < ENGINE_LANES; l++) begin
+      beta_s2[l]      <= beta_rounded_s1[BETA_W-1:0];
       offset_sq_s2[l] <= OFFSET_SQ_W'($signed(offset_s1[l]) * $signed(offset_s1[l]));
       bin_phase_s2[l] <= bin_phase_s1[l];
     end
@@ -110,8 +114,8 @@ module bmj_est_coef
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < ENGINE_LANES; l++) begin
-      part_low_s3[l] <= PART_LOW_W'(beta_s2 * $signed({1'b0, offset_sq_s2[l][LOW_W-1:0]}));
-      part_high_s3[l] <= PART_HIGH_W'(beta_s2 * $signed(
+      part_low_s3[l] <= PART_LOW_W'(beta_s2[l] * $signed({1'b0, offset_sq_s2[l][LOW_W-1:0]}));
+      part_high_s3[l] <= PART_HIGH_W'(beta_s2[l] * $signed(
           {1'b0, offset_sq_s2[l][OFFSET_SQ_W-1:LOW_W]}
       ));
       bin_phase_s3[l] <= bin_phase_s2[l];
