@@ -52,6 +52,7 @@ module bmj_est_capture
   // Control
   // --------------------------------------------------------------------------
   state_e                      state_q;
+  state_e                      state_next;
   logic   [CAPTURE_ADDR_W-1:0] write_address_q;
   logic                        write_s1;
   logic                        start_error_q;
@@ -61,44 +62,70 @@ module bmj_est_capture
   assign capture_write = write_s1;
   assign capture_last  = capture_write && (write_address_q == CAPTURE_ADDR_W'(CAPTURE_WORDS - 1));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q       <= IDLE;
-      start_error_q <= 1'b0;
-    end else if (in_reset) begin
-      state_q       <= IDLE;
-      start_error_q <= 1'b0;
+  always_comb begin
+    state_next = state_q;
+    if (in_reset) begin
+      state_next = IDLE;
     end else begin
-      start_error_q <= in_start && (state_q != IDLE);
-
       case (state_q)
         IDLE: begin
           if (in_start) begin
-            state_q <= in_grant ? WAIT_FREE : CAPTURE;
+            state_next = in_grant ? WAIT_FREE : CAPTURE;
           end
         end
         WAIT_FREE: begin
           if (!in_grant) begin
-            state_q <= CAPTURE;
+            state_next = CAPTURE;
           end
         end
         CAPTURE: begin
           if (capture_last) begin
-            state_q <= REQUEST;
+            state_next = REQUEST;
           end
         end
         REQUEST: begin
           if (in_grant) begin
-            state_q <= SWEEP;
+            state_next = SWEEP;
           end
         end
         default: begin
           if (!in_grant) begin
-            state_q <= IDLE;
+            state_next = IDLE;
           end
         end
       endcase
     end
+  end
+
+  // The request and busy outputs have registers of their own, so that the
+  // state's clear arc does not reach the scheduler or the ports. Each loads
+  // its decode of the next state and so always equals that of the state.
+  logic request_q;
+  logic busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= IDLE;
+      request_q     <= 1'b0;
+      busy_q        <= 1'b0;
+      start_error_q <= 1'b0;
+    end else begin
+      state_q       <= state_next;
+      request_q     <= (state_next == REQUEST);
+      busy_q        <= (state_next != IDLE);
+      start_error_q <= !in_reset && in_start && (state_q != IDLE);
+    end
+  end
+
+  // The tap register's enable reads a copy of the state without reset, so
+  // that no clear arc starts the enable of the whole tap word. The copy loads
+  // what the state loads, so the two agree from the first edge after the
+  // release. Before that edge the copy can differ, but the tap word it loads
+  // then is never written, because the write strobe reads the state itself.
+  (* keep *) state_e state_copy_q;
+
+  always_ff @(posedge clk) begin
+    state_copy_q <= state_next;
   end
 
   // The write address has no reset. It is read only in CAPTURE, which every
@@ -124,8 +151,8 @@ module bmj_est_capture
     write_s1 <= !in_reset && (state_q == CAPTURE) && in_tap_valid && !capture_last;
   end
 
-  assign out_request     = (state_q == REQUEST);
-  assign out_busy        = (state_q != IDLE);
+  assign out_request     = request_q;
+  assign out_busy        = busy_q;
   assign out_start_error = start_error_q;
   assign out_write       = capture_write;
 
@@ -135,7 +162,7 @@ module bmj_est_capture
   capture_word_t tap_word_s1;
 
   always_ff @(posedge clk) begin
-    if (state_q == CAPTURE) begin
+    if (state_copy_q == CAPTURE) begin
       for (int s = 0; s < LANES; s++) begin
         tap_word_s1[0][s].re <= narrow(in_tap_x[s].re);
         tap_word_s1[0][s].im <= narrow(in_tap_x[s].im);
