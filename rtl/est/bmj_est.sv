@@ -35,6 +35,7 @@ module bmj_est #(
   // transform and cost.
   localparam int FFT_LATENCY = bmj_fft_pkg::fft_latency(FFT_POINTS, ENGINE_LANES, 1'b0);
   localparam int DRAIN_CLOCKS = FFT_LATENCY + 40;
+  localparam int INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
   if ((NUM_CHANNELS < 1) || (NUM_CHANNELS > (1 << CHANNEL_W))) begin : g_bad_channels
     $error("bmj_est: NUM_CHANNELS must be 1 to 4");
@@ -50,6 +51,12 @@ module bmj_est #(
   logic                               read_enable;
   logic          [CAPTURE_ADDR_W-1:0] read_address;
 
+  // The capture RAM reads select the granted channel by the channel index,
+  // which has no reset, so that no clear arc of the grant reaches the RAM
+  // pins. The engine reads only while it holds a grant, and the index names
+  // that grant.
+  logic          [       INDEX_W-1:0] grant_channel;
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_capture
     bmj_est_capture u_capture (
         .clk            (clk),
@@ -60,7 +67,7 @@ module bmj_est #(
         .in_tap_y       (tap_y[c]),
         .in_tap_valid   (tap_valid[c]),
         .in_grant       (grant[c]),
-        .in_read_enable (read_enable && grant[c]),
+        .in_read_enable (read_enable && (grant_channel == INDEX_W'(c))),
         .in_read_address(read_address),
         .out_read_data  (capture_read_data[c]),
         .out_request    (request[c]),
@@ -73,13 +80,10 @@ module bmj_est #(
   // --------------------------------------------------------------------------
   // Scheduler
   // --------------------------------------------------------------------------
-  localparam int INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
-
-  logic [INDEX_W-1:0] grant_channel;
-  logic               sweep_start;
-  logic               sweep_abort;
-  logic               sweep_done;
-  logic               draining;
+  logic sweep_start;
+  logic sweep_abort;
+  logic sweep_done;
+  logic draining;
 
   bmj_est_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),

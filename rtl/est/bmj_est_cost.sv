@@ -19,6 +19,7 @@ module bmj_est_cost
     output logic signed [      DISP_W-1:0] out_trial_disp,
     output logic        [      COST_W-1:0] out_trial_cost,
     output logic                           out_pass_done,
+    output logic                           out_pass_done_copy,
     output logic                           out_pass_fine,
     output logic signed [      DISP_W-1:0] out_min_disp,
     output logic        [      COST_W-1:0] out_min_cost
@@ -358,6 +359,15 @@ module bmj_est_cost
     end
   end
 
+  // Copy of the pass done mark without reset, for the engine's wide enables.
+  // The trial valid is low in reset, so the two agree from the first edge in
+  // reset or after it. The copy is kept, or synthesis merges it.
+  (* keep *) logic pass_done_copy_q;
+
+  always_ff @(posedge clk) begin
+    pass_done_copy_q <= trial_valid_q && total_pass_last_q;
+  end
+
   // The seen flags have no reset, because the clear at the start of a sweep
   // comes before its first trial
   always_ff @(posedge clk) begin
@@ -386,6 +396,7 @@ module bmj_est_cost
   assign out_trial_disp  = total_disp_q;
   assign out_trial_cost  = trial_cost_q;
   assign out_pass_done   = pass_done_q;
+  assign out_pass_done_copy = pass_done_copy_q;
   assign out_pass_fine   = total_fine_q;
   assign out_min_disp    = total_fine_q ? fine_disp_q : coarse_disp_q;
   assign out_min_cost    = total_fine_q ? fine_cost_q : coarse_cost_q;

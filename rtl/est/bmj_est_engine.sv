@@ -100,6 +100,7 @@ module bmj_est_engine
   logic                      centroid_valid;
   logic        [ FREQ_W-1:0] centroid_khat;
   logic                      pass_done;
+  logic                      pass_done_copy;
   logic                      pass_fine;
   logic signed [ DISP_W-1:0] min_disp;
   // The cost bits below the reported scale only take part in the comparisons
@@ -107,10 +108,16 @@ module bmj_est_engine
   logic        [ COST_W-1:0] min_cost;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The wide logic of the sweep reads a copy of the state without reset, so
+  // that no clear arc starts it. Only the next state, the done pulse and the
+  // valid marks read the state itself. The copy is kept, or synthesis merges
+  // it into the state.
+  (* keep *)state_e                    state_copy_q;
+
   assign trial_issue = (state_q == COARSE) || (state_q == FINE);
-  assign issuing     = (state_q == SNAPSHOT) || trial_issue;
-  assign row_last    = (row_q == ROW_W'(ROWS - 1));
-  assign pass_last   = (state_q == FINE) ? (disp_q >= fine_end_q) : (disp_q >= DISP_HIGH);
+  assign issuing = (state_copy_q == SNAPSHOT) || (state_copy_q == COARSE) || (state_copy_q == FINE);
+  assign row_last = (row_q == ROW_W'(ROWS - 1));
+  assign pass_last = (state_copy_q == FINE) ? (disp_q >= fine_end_q) : (disp_q >= DISP_HIGH);
 
   // Fine window around the coarse minimum, clipped to the range
   logic signed [DISP_W:0] fine_low;
@@ -119,76 +126,79 @@ module bmj_est_engine
   assign fine_low  = (DISP_W + 1)'(min_disp) - (DISP_W + 1)'(FINE_SPAN);
   assign fine_high = (DISP_W + 1)'(min_disp) + (DISP_W + 1)'(FINE_SPAN);
 
-  // Trial dispersion: coarse from -DISP_MAX, fine from the clipped window
+  // Trial dispersion: coarse from -DISP_MAX, fine from the clipped window.
+  // An abort needs no hold here, because every word of the sweep is loaded
+  // again before the next sweep reads it.
   always_comb begin
     disp_next = disp_q;
-    if (!in_abort) begin
-      case (state_q)
-        CENTROID: begin
-          if (centroid_valid) begin
-            disp_next = DISP_LOW;
-          end
+    case (state_copy_q)
+      CENTROID: begin
+        if (centroid_valid) begin
+          disp_next = DISP_LOW;
         end
-        COARSE: begin
-          if (row_last && !pass_last) begin
-            disp_next = disp_q + DISP_W'(COARSE_STEP);
-          end
+      end
+      COARSE: begin
+        if (row_last && !pass_last) begin
+          disp_next = disp_q + DISP_W'(COARSE_STEP);
         end
-        COARSE_WAIT: begin
-          if (pass_done && !pass_fine) begin
-            disp_next = (fine_low < (DISP_W + 1)'(DISP_LOW)) ? DISP_LOW : DISP_W'(fine_low);
-          end
+      end
+      COARSE_WAIT: begin
+        if (pass_done_copy && !pass_fine) begin
+          disp_next = (fine_low < (DISP_W + 1)'(DISP_LOW)) ? DISP_LOW : DISP_W'(fine_low);
         end
-        FINE: begin
-          if (row_last && !pass_last) begin
-            disp_next = disp_q + DISP_W'(FINE_STEP);
-          end
+      end
+      FINE: begin
+        if (row_last && !pass_last) begin
+          disp_next = disp_q + DISP_W'(FINE_STEP);
         end
-        default: begin
-        end
-      endcase
-    end
+      end
+      default: begin
+      end
+    endcase
   end
 
-  // Sweep state and row walk of the next clock
+  // Row walk of the next clock: clock within block, polarization, block
   always_comb begin
-    state_next = state_q;
     row_next   = row_q;
     clock_next = clock_q;
     pol_next   = pol_q;
     block_next = block_q;
+    if ((state_copy_q == IDLE) && in_start) begin
+      row_next   = '0;
+      clock_next = '0;
+      pol_next   = 1'b0;
+      block_next = '0;
+    end else if (issuing) begin
+      if (row_last) begin
+        row_next   = '0;
+        clock_next = '0;
+        pol_next   = 1'b0;
+        block_next = '0;
+      end else begin
+        row_next = row_q + 1'b1;
+        if (clock_q == CLOCK_W'(CLOCKS - 1)) begin
+          clock_next = '0;
+          pol_next   = !pol_q;
+          if (pol_q) begin
+            block_next = block_q + 1'b1;
+          end
+        end else begin
+          clock_next = clock_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Sweep state of the next clock
+  always_comb begin
+    state_next = state_q;
     if (in_abort) begin
       state_next = IDLE;
     end else begin
-      // Row walk: clock within block, polarization, block
-      if (issuing) begin
-        if (row_last) begin
-          row_next   = '0;
-          clock_next = '0;
-          pol_next   = 1'b0;
-          block_next = '0;
-        end else begin
-          row_next = row_q + 1'b1;
-          if (clock_q == CLOCK_W'(CLOCKS - 1)) begin
-            clock_next = '0;
-            pol_next   = !pol_q;
-            if (pol_q) begin
-              block_next = block_q + 1'b1;
-            end
-          end else begin
-            clock_next = clock_q + 1'b1;
-          end
-        end
-      end
-
       case (state_q)
         IDLE: begin
           if (in_start) begin
             state_next = SNAPSHOT;
-            row_next   = '0;
-            clock_next = '0;
-            pol_next   = 1'b0;
-            block_next = '0;
           end
         end
         SNAPSHOT: begin
@@ -235,23 +245,27 @@ module bmj_est_engine
     end
   end
 
+  // The copy loads what the state loads. The start and the abort are low in
+  // reset, so the two agree from the first edge in reset or after it.
+  always_ff @(posedge clk) begin
+    state_copy_q <= state_next;
+  end
+
   // The row walk, the trial dispersion and the sweep words have no reset.
   // The start loads the row walk and the clock count, and each other word is
   // loaded before the state that reads it.
   always_ff @(posedge clk) begin
-    row_q   <= row_next;
-    clock_q <= clock_next;
-    pol_q   <= pol_next;
-    block_q <= block_next;
-    disp_q  <= disp_next;
-    if (!in_abort) begin
-      cycles_q <= (state_q == IDLE && in_start) ? 32'd1 : cycles_q + 1'b1;
-      if ((state_q == CENTROID) && centroid_valid) begin
-        khat_q <= centroid_khat;
-      end
-      if ((state_q == COARSE_WAIT) && pass_done && !pass_fine) begin
-        fine_end_q <= (fine_high > (DISP_W + 1)'(DISP_HIGH)) ? DISP_HIGH : DISP_W'(fine_high);
-      end
+    row_q    <= row_next;
+    clock_q  <= clock_next;
+    pol_q    <= pol_next;
+    block_q  <= block_next;
+    disp_q   <= disp_next;
+    cycles_q <= ((state_copy_q == IDLE) && in_start) ? 32'd1 : cycles_q + 1'b1;
+    if ((state_copy_q == CENTROID) && centroid_valid) begin
+      khat_q <= centroid_khat;
+    end
+    if ((state_copy_q == COARSE_WAIT) && pass_done_copy && !pass_fine) begin
+      fine_end_q <= (fine_high > (DISP_W + 1)'(DISP_HIGH)) ? DISP_HIGH : DISP_W'(fine_high);
     end
   end
 
@@ -268,7 +282,7 @@ module bmj_est_engine
   logic        [OVF_COUNT_W-1:0] ifft_ovf_count_q;
 
   always_ff @(posedge clk) begin
-    if ((state_q == FINE_WAIT) && pass_done && pass_fine && !in_abort) begin
+    if ((state_copy_q == FINE_WAIT) && pass_done_copy && pass_fine) begin
       result_channel_q  <= in_channel;
       result_disp_q     <= min_disp;
       result_cost_q     <= (|min_cost[COST_W-1:COST_SHIFT+32]) ? '1 : min_cost[COST_SHIFT+:32];
@@ -301,7 +315,7 @@ module bmj_est_engine
     issue_tag.clock       = clock_q;
     issue_tag.trial_first = (row_q == '0);
     issue_tag.trial_last  = row_last;
-    issue_tag.fine        = (state_q == FINE);
+    issue_tag.fine        = (state_copy_q == FINE);
     issue_tag.pass_last   = pass_last;
     issue_tag.disp        = disp_q;
   end
@@ -423,9 +437,10 @@ module bmj_est_engine
       .out_data(fft_tag)
   );
 
-  // Words of an aborted sweep drain without a writer
+  // Words of an aborted sweep drain without a writer. The transform's output
+  // valid is low in reset, so the copy of the state serves here.
   assign fft_live = fft_out_valid && fft_tag.valid && (fft_tag.channel == in_channel) &&
-      ((state_q == SNAPSHOT) || (state_q == CENTROID));
+      ((state_copy_q == SNAPSHOT) || (state_copy_q == CENTROID));
 
   // --------------------------------------------------------------------------
   // Spectrum RAM
@@ -659,8 +674,12 @@ module bmj_est_engine
   logic fft_ovf_live;
   logic ifft_ovf_live;
 
-  assign fft_ovf_live  = fft_out_ovf && fft_live;
-  assign ifft_ovf_live = ifft_out_ovf && cost_tag.valid;
+  // The saturation flags are low in reset, so the inverse count can read the
+  // copy of the state, and the state's clear arc does not reach the count
+  assign fft_ovf_live = fft_out_ovf && fft_live;
+  assign ifft_ovf_live = ifft_out_ovf && ifft_tag.valid && (ifft_tag.channel == in_channel) &&
+      ((state_copy_q == COARSE) || (state_copy_q == COARSE_WAIT) || (state_copy_q == FINE) ||
+       (state_copy_q == FINE_WAIT));
 
   // The counts have no reset, because the start clears them and only a live
   // pass counts
@@ -686,18 +705,19 @@ module bmj_est_engine
       .POINTS      (FFT_POINTS),
       .ENGINE_LANES(ENGINE_LANES)
   ) u_cost (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .in_clear       (in_start),
-      .in_tag         (cost_tag),
-      .in_data        (ifft_out_data),
-      .out_trial_valid(trial_valid),
-      .out_trial_disp (trial_disp),
-      .out_trial_cost (trial_cost),
-      .out_pass_done  (pass_done),
-      .out_pass_fine  (pass_fine),
-      .out_min_disp   (min_disp),
-      .out_min_cost   (min_cost)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_clear          (in_start),
+      .in_tag            (cost_tag),
+      .in_data           (ifft_out_data),
+      .out_trial_valid   (trial_valid),
+      .out_trial_disp    (trial_disp),
+      .out_trial_cost    (trial_cost),
+      .out_pass_done     (pass_done),
+      .out_pass_done_copy(pass_done_copy),
+      .out_pass_fine     (pass_fine),
+      .out_min_disp      (min_disp),
+      .out_min_cost      (min_cost)
   );
 
 endmodule
