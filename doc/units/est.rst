@@ -226,7 +226,7 @@ Block                           Registers with a reset
 ==============================  ==================================================================
 Results                         Each channel's ``done`` pulse and the mark that its first result
                                 was loaded
-Capture controller              State and start error pulse
+Capture controller              State, request and busy marks and start error pulse
 Scheduler                       State, grant, round-robin pointer and sweep start pulse
 Engine                          Sweep state and done pulse, the valid marks of the snapshot read
                                 line and of the trial line up to the stage before the transform,
@@ -251,6 +251,19 @@ logic, such as the last valid of the snapshot and trial lines, the capture RAM e
 cost's last tag stage, reload from a cleared register at every clock, so they are low from the
 first edge in reset. A channel's result words are read through its loaded mark, so its result
 ports read zero until its first result.
+
+A reset register heads no wide or long logic, because the synthesis estimate times the paths
+that start at the clear pins and cannot meet such a path. Wide logic reads a copy without reset
+that loads the same next value as its reset twin. The engine's row walk, trial words, tag fields,
+live marks and result enable read a copy of the sweep state, and its fine start, fine end and
+result enable read a copy of the cost's pass done mark. The tap word of a capture controller is
+enabled by a copy of its state. Each copy equals its twin from the first clock edge after the
+release, or from the first edge in reset if the clock runs, because the inputs that move the twin
+away from its reset value are low in reset. A capture controller's request and busy outputs come
+from reset registers of their own, which load the decodes of the next state. The capture RAM
+reads select the granted channel by the scheduler's channel index, which names the grant
+whenever the engine reads. An abort does not hold the engine's row walk, trial words, counts or
+result words, because the next start loads each of them again before it is read.
 
 Accuracy
 ========
@@ -420,10 +433,11 @@ count is checked against bounds, not exactly, because the design's offset estima
 from the model's by a few units.
 
 The whole unit is synthesized and timed at full size (``make synth``). Its netlist meets setup at
-the slow corner with 328.3 ps of slack, and with 1,427.8 ps on the paths that start through the
-reset pins, with the shared CORDIC and the cost subtractions inside that row. Before layout it
-misses hold at the fast corner by 1.4 ps at the capture memories' write-data pins, and meets it
-by 0.1 ps after the hold repair that layout runs. The row has 804 reset pins, 703 of them in the
-two transforms. The synthesis estimate of the layout misses the clock by 0.6 ps on the path from
-``rst_n`` to the reset pins, which gains slack as the number of reset pins falls (Bermejo-CDE
-known issues).
+the slow corner with 209.8 ps of slack, and with 1,566.4 ps on the paths that start through the
+reset pins. Before layout it misses hold at the fast corner by 1.4 ps at the capture memories'
+write-data pins, and meets it by 0.1 ps after the hold repair that layout runs. The row has 332
+reset pins. The synthesis estimate of the layout gives the path from ``rst_n`` 140.1 ps of slack,
+its worst reset pin being in the inverse transform. The estimate misses the clock by 34 ps on two
+data paths whose logic is unchanged since they passed, the cost's square sum (``save_carry_s6`` to
+``word_p_sq_s7``) and the centroid accumulator (``tree_re_s9`` to ``sum_re_q``), so the row fails
+(Bermejo-CDE known issues).
