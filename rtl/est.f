@@ -17,6 +17,7 @@ rtl/est/bmj_est_capture.sv
 rtl/est/bmj_est_sched.sv
 rtl/est/bmj_est_coef.sv
 rtl/common/bmj_cordic_vec.sv
+rtl/est/bmj_est_select_add.sv
 rtl/est/bmj_est_centroid.sv
 rtl/est/bmj_est_cost.sv
 rtl/est/bmj_est_engine.sv

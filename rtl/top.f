@@ -78,6 +78,7 @@ rtl/common/bmj_delay_ram.sv
 rtl/est/bmj_est_capture.sv
 rtl/est/bmj_est_sched.sv
 rtl/est/bmj_est_coef.sv
+rtl/est/bmj_est_select_add.sv
 rtl/est/bmj_est_centroid.sv
 rtl/est/bmj_est_cost.sv
 rtl/est/bmj_est_engine.sv

@@ -26,7 +26,6 @@ module bmj_est_centroid
   localparam int HALF_GROUPS = GROUPS / 2;
   localparam int TREE1_W = PRODUCT_W + 2;
   localparam int TREE2_W = TREE1_W + $clog2(HALF_GROUPS);
-  localparam int TREE3_W = TREE2_W + 1;
   localparam int ALIGN = COEF_LATENCY - 2;
   localparam int CORDIC_STEPS = 18;
 
@@ -150,21 +149,56 @@ module bmj_est_centroid
   // --------------------------------------------------------------------------
   // Accumulation over the snapshot
   // --------------------------------------------------------------------------
-  logic signed [TREE3_W-1:0] word_re_s9;
-  logic signed [TREE3_W-1:0] word_im_s9;
+  // The two half sums and the running sum are compressed to two words, which
+  // a carry-select adder resolves. The first word of a snapshot starts from
+  // zero.
+  logic [CENTROID_W-1:0] base_re_s9;
+  logic [CENTROID_W-1:0] base_im_s9;
+  logic [CENTROID_W-1:0] half0_re_s9;
+  logic [CENTROID_W-1:0] half0_im_s9;
+  logic [CENTROID_W-1:0] half1_re_s9;
+  logic [CENTROID_W-1:0] half1_im_s9;
+  logic [CENTROID_W-1:0] save_sum_re_s9;
+  logic [CENTROID_W-1:0] save_sum_im_s9;
+  logic [CENTROID_W-1:0] save_carry_re_s9;
+  logic [CENTROID_W-1:0] save_carry_im_s9;
+  logic [CENTROID_W-1:0] sum_re_next;
+  logic [CENTROID_W-1:0] sum_im_next;
 
-  assign word_re_s9 = TREE3_W'($signed(tree_re_s9[0])) + TREE3_W'($signed(tree_re_s9[1]));
-  assign word_im_s9 = TREE3_W'($signed(tree_im_s9[0])) + TREE3_W'($signed(tree_im_s9[1]));
+  assign base_re_s9 = first_s9 ? '0 : sum_re_q;
+  assign base_im_s9 = first_s9 ? '0 : sum_im_q;
+  assign half0_re_s9 = CENTROID_W'($signed(tree_re_s9[0]));
+  assign half0_im_s9 = CENTROID_W'($signed(tree_im_s9[0]));
+  assign half1_re_s9 = CENTROID_W'($signed(tree_re_s9[1]));
+  assign half1_im_s9 = CENTROID_W'($signed(tree_im_s9[1]));
+
+  assign save_sum_re_s9 = base_re_s9 ^ half0_re_s9 ^ half1_re_s9;
+  assign save_sum_im_s9 = base_im_s9 ^ half0_im_s9 ^ half1_im_s9;
+  assign save_carry_re_s9 = (base_re_s9 & half0_re_s9 | base_re_s9 & half1_re_s9 |
+                             half0_re_s9 & half1_re_s9) << 1;
+  assign save_carry_im_s9 = (base_im_s9 & half0_im_s9 | base_im_s9 & half1_im_s9 |
+                             half0_im_s9 & half1_im_s9) << 1;
+
+  bmj_est_select_add #(
+      .WIDTH(CENTROID_W)
+  ) u_sum_re_add (
+      .in_a   (save_sum_re_s9),
+      .in_b   (save_carry_re_s9),
+      .out_sum(sum_re_next)
+  );
+
+  bmj_est_select_add #(
+      .WIDTH(CENTROID_W)
+  ) u_sum_im_add (
+      .in_a   (save_sum_im_s9),
+      .in_b   (save_carry_im_s9),
+      .out_sum(sum_im_next)
+  );
 
   always_ff @(posedge clk) begin
     if (valid_s9) begin
-      if (first_s9) begin
-        sum_re_q <= CENTROID_W'(word_re_s9);
-        sum_im_q <= CENTROID_W'(word_im_s9);
-      end else begin
-        sum_re_q <= sum_re_q + CENTROID_W'(word_re_s9);
-        sum_im_q <= sum_im_q + CENTROID_W'(word_im_s9);
-      end
+      sum_re_q <= sum_re_next;
+      sum_im_q <= sum_im_next;
     end
   end
 

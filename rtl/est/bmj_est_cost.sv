@@ -219,6 +219,19 @@ module bmj_est_cost
     end
   end
 
+  // The square sums resolve their carry words in a carry-select adder
+  logic [1:0][WORD_P_SQ_W-1:0] word_p_sq_s6;
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_square_add
+    bmj_est_select_add #(
+        .WIDTH(WORD_P_SQ_W)
+    ) u_square_add (
+        .in_a   (save_sum_s6[parity]),
+        .in_b   (save_carry_s6[parity]),
+        .out_sum(word_p_sq_s6[parity])
+    );
+  end
+
   always_ff @(posedge clk) begin
     for (int l = 0; l < ENGINE_LANES; l++) begin
       p_s4[l]    <= P_W'(hold_word_s3[l]) + P_W'(power_s3[l]);
@@ -232,7 +245,7 @@ module bmj_est_cost
     for (int parity = 0; parity < 2; parity++) begin
       word_p_s7[parity] <= WORD_P_W'(tree_p_s6[parity][0]) + WORD_P_W'(tree_p_s6[parity][1])
           + WORD_P_W'(tree_p_s6[parity][2]) + WORD_P_W'(tree_p_s6[parity][3]);
-      word_p_sq_s7[parity] <= save_sum_s6[parity] + save_carry_s6[parity];
+      word_p_sq_s7[parity] <= word_p_sq_s6[parity];
     end
   end
 
