@@ -88,8 +88,6 @@ module bmj_est_engine
   logic        [BLOCK_W-1:0] block_next;
   logic signed [ DISP_W-1:0] disp_q;
   logic signed [ DISP_W-1:0] disp_next;
-  logic signed [ DISP_W-1:0] coef_disp_q;
-  logic        [CLOCK_W-1:0] coef_clock_q;
   logic signed [ DISP_W-1:0] fine_end_q;
   logic        [ FREQ_W-1:0] khat_q;
   logic        [       31:0] cycles_q;
@@ -102,6 +100,7 @@ module bmj_est_engine
   logic                      centroid_valid;
   logic        [ FREQ_W-1:0] centroid_khat;
   logic                      pass_done;
+  logic                      pass_done_copy;
   logic                      pass_fine;
   logic signed [ DISP_W-1:0] min_disp;
   // The cost bits below the reported scale only take part in the comparisons
@@ -109,10 +108,16 @@ module bmj_est_engine
   logic        [ COST_W-1:0] min_cost;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The wide logic of the sweep reads a copy of the state without reset, so
+  // that no clear arc starts it. Only the next state, the done pulse and the
+  // valid marks read the state itself. The copy is kept, or synthesis merges
+  // it into the state.
+  (* keep *)state_e                    state_copy_q;
+
   assign trial_issue = (state_q == COARSE) || (state_q == FINE);
-  assign issuing     = (state_q == SNAPSHOT) || trial_issue;
-  assign row_last    = (row_q == ROW_W'(ROWS - 1));
-  assign pass_last   = (state_q == FINE) ? (disp_q >= fine_end_q) : (disp_q >= DISP_HIGH);
+  assign issuing = (state_copy_q == SNAPSHOT) || (state_copy_q == COARSE) || (state_copy_q == FINE);
+  assign row_last = (row_q == ROW_W'(ROWS - 1));
+  assign pass_last = (state_copy_q == FINE) ? (disp_q >= fine_end_q) : (disp_q >= DISP_HIGH);
 
   // Fine window around the coarse minimum, clipped to the range
   logic signed [DISP_W:0] fine_low;
@@ -121,76 +126,79 @@ module bmj_est_engine
   assign fine_low  = (DISP_W + 1)'(min_disp) - (DISP_W + 1)'(FINE_SPAN);
   assign fine_high = (DISP_W + 1)'(min_disp) + (DISP_W + 1)'(FINE_SPAN);
 
-  // Trial dispersion: coarse from -DISP_MAX, fine from the clipped window
+  // Trial dispersion: coarse from -DISP_MAX, fine from the clipped window.
+  // An abort needs no hold here, because every word of the sweep is loaded
+  // again before the next sweep reads it.
   always_comb begin
     disp_next = disp_q;
-    if (!in_abort) begin
-      case (state_q)
-        CENTROID: begin
-          if (centroid_valid) begin
-            disp_next = DISP_LOW;
-          end
+    case (state_copy_q)
+      CENTROID: begin
+        if (centroid_valid) begin
+          disp_next = DISP_LOW;
         end
-        COARSE: begin
-          if (row_last && !pass_last) begin
-            disp_next = disp_q + DISP_W'(COARSE_STEP);
-          end
+      end
+      COARSE: begin
+        if (row_last && !pass_last) begin
+          disp_next = disp_q + DISP_W'(COARSE_STEP);
         end
-        COARSE_WAIT: begin
-          if (pass_done && !pass_fine) begin
-            disp_next = (fine_low < (DISP_W + 1)'(DISP_LOW)) ? DISP_LOW : DISP_W'(fine_low);
-          end
+      end
+      COARSE_WAIT: begin
+        if (pass_done_copy && !pass_fine) begin
+          disp_next = (fine_low < (DISP_W + 1)'(DISP_LOW)) ? DISP_LOW : DISP_W'(fine_low);
         end
-        FINE: begin
-          if (row_last && !pass_last) begin
-            disp_next = disp_q + DISP_W'(FINE_STEP);
-          end
+      end
+      FINE: begin
+        if (row_last && !pass_last) begin
+          disp_next = disp_q + DISP_W'(FINE_STEP);
         end
-        default: begin
-        end
-      endcase
-    end
+      end
+      default: begin
+      end
+    endcase
   end
 
-  // Sweep state and row walk of the next clock
+  // Row walk of the next clock: clock within block, polarization, block
   always_comb begin
-    state_next = state_q;
     row_next   = row_q;
     clock_next = clock_q;
     pol_next   = pol_q;
     block_next = block_q;
+    if ((state_copy_q == IDLE) && in_start) begin
+      row_next   = '0;
+      clock_next = '0;
+      pol_next   = 1'b0;
+      block_next = '0;
+    end else if (issuing) begin
+      if (row_last) begin
+        row_next   = '0;
+        clock_next = '0;
+        pol_next   = 1'b0;
+        block_next = '0;
+      end else begin
+        row_next = row_q + 1'b1;
+        if (clock_q == CLOCK_W'(CLOCKS - 1)) begin
+          clock_next = '0;
+          pol_next   = !pol_q;
+          if (pol_q) begin
+            block_next = block_q + 1'b1;
+          end
+        end else begin
+          clock_next = clock_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Sweep state of the next clock
+  always_comb begin
+    state_next = state_q;
     if (in_abort) begin
       state_next = IDLE;
     end else begin
-      // Row walk: clock within block, polarization, block
-      if (issuing) begin
-        if (row_last) begin
-          row_next   = '0;
-          clock_next = '0;
-          pol_next   = 1'b0;
-          block_next = '0;
-        end else begin
-          row_next = row_q + 1'b1;
-          if (clock_q == CLOCK_W'(CLOCKS - 1)) begin
-            clock_next = '0;
-            pol_next   = !pol_q;
-            if (pol_q) begin
-              block_next = block_q + 1'b1;
-            end
-          end else begin
-            clock_next = clock_q + 1'b1;
-          end
-        end
-      end
-
       case (state_q)
         IDLE: begin
           if (in_start) begin
             state_next = SNAPSHOT;
-            row_next   = '0;
-            clock_next = '0;
-            pol_next   = 1'b0;
-            block_next = '0;
           end
         end
         SNAPSHOT: begin
@@ -229,53 +237,36 @@ module bmj_est_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= IDLE;
-      row_q      <= '0;
-      clock_q    <= '0;
-      pol_q      <= 1'b0;
-      block_q    <= '0;
-      disp_q     <= '0;
-      fine_end_q <= '0;
-      khat_q     <= '0;
-      cycles_q   <= '0;
-      done_q     <= 1'b0;
+      state_q <= IDLE;
+      done_q  <= 1'b0;
     end else begin
       state_q <= state_next;
-      row_q   <= row_next;
-      clock_q <= clock_next;
-      pol_q   <= pol_next;
-      block_q <= block_next;
-      disp_q  <= disp_next;
-      done_q  <= 1'b0;
-      if (!in_abort) begin
-        cycles_q <= (state_q == IDLE && in_start) ? 32'd1 : cycles_q + 1'b1;
-        case (state_q)
-          CENTROID: begin
-            if (centroid_valid) begin
-              khat_q <= centroid_khat;
-            end
-          end
-          COARSE_WAIT: begin
-            if (pass_done && !pass_fine) begin
-              fine_end_q <= (fine_high > (DISP_W + 1)'(DISP_HIGH)) ? DISP_HIGH : DISP_W'(fine_high);
-            end
-          end
-          FINE_WAIT: begin
-            done_q <= pass_done && pass_fine;
-          end
-          default: begin
-          end
-        endcase
-      end
+      done_q  <= !in_abort && (state_q == FINE_WAIT) && pass_done && pass_fine;
     end
   end
 
-  // The coefficient unit reads copies of disp_q and clock_q without reset, so
-  // that no clear arc starts its multiplier and bin tables. They load what
-  // disp_q and clock_q load, and so equal them from the first edge in reset.
+  // The copy loads what the state loads. The start and the abort are low in
+  // reset, so the two agree from the first edge in reset or after it.
   always_ff @(posedge clk) begin
-    coef_disp_q  <= disp_next;
-    coef_clock_q <= clock_next;
+    state_copy_q <= state_next;
+  end
+
+  // The row walk, the trial dispersion and the sweep words have no reset.
+  // The start loads the row walk and the clock count, and each other word is
+  // loaded before the state that reads it.
+  always_ff @(posedge clk) begin
+    row_q    <= row_next;
+    clock_q  <= clock_next;
+    pol_q    <= pol_next;
+    block_q  <= block_next;
+    disp_q   <= disp_next;
+    cycles_q <= ((state_copy_q == IDLE) && in_start) ? 32'd1 : cycles_q + 1'b1;
+    if ((state_copy_q == CENTROID) && centroid_valid) begin
+      khat_q <= centroid_khat;
+    end
+    if ((state_copy_q == COARSE_WAIT) && pass_done_copy && !pass_fine) begin
+      fine_end_q <= (fine_high > (DISP_W + 1)'(DISP_HIGH)) ? DISP_HIGH : DISP_W'(fine_high);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -291,7 +282,7 @@ module bmj_est_engine
   logic        [OVF_COUNT_W-1:0] ifft_ovf_count_q;
 
   always_ff @(posedge clk) begin
-    if ((state_q == FINE_WAIT) && pass_done && pass_fine && !in_abort) begin
+    if ((state_copy_q == FINE_WAIT) && pass_done_copy && pass_fine) begin
       result_channel_q  <= in_channel;
       result_disp_q     <= min_disp;
       result_cost_q     <= (|min_cost[COST_W-1:COST_SHIFT+32]) ? '1 : min_cost[COST_SHIFT+:32];
@@ -324,7 +315,7 @@ module bmj_est_engine
     issue_tag.clock       = clock_q;
     issue_tag.trial_first = (row_q == '0);
     issue_tag.trial_last  = row_last;
-    issue_tag.fine        = (state_q == FINE);
+    issue_tag.fine        = (state_copy_q == FINE);
     issue_tag.pass_last   = pass_last;
     issue_tag.disp        = disp_q;
   end
@@ -339,7 +330,14 @@ module bmj_est_engine
   logic                             snapshot_pol_s2;
   capture_word_t                    capture_word_s2;
   cpx_t          [ENGINE_LANES-1:0] fft_in_s3;
+  logic          [READ_LATENCY-1:1] snapshot_issue_q;
+  logic                             snapshot_issue_s3;
+  row_tag_t                         read_tag_s3;
+
+  // The valid of the last stage comes from snapshot_issue_s3
+  /* verilator lint_off UNUSEDSIGNAL */
   row_tag_t      [  READ_LATENCY:1] read_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   narrow_t       [ENGINE_LANES-1:0] slice_samples_s2;
 
@@ -354,10 +352,9 @@ module bmj_est_engine
   logic                      read_enable_q;
   logic [CAPTURE_ADDR_W-1:0] read_address_q;
 
-  // The capture RAMs are read from copies without reset of the state and the
-  // row walk, so that no clear arc crosses to their pins. They load what
-  // state_q, block_q and clock_q load, and so match them from the first edge
-  // in reset.
+  // The capture RAM enable is a copy without reset of the snapshot state, so
+  // that no clear arc crosses to the RAM pins. It loads what state_q loads,
+  // and so matches it from the first edge in reset.
   always_ff @(posedge clk) begin
     read_enable_q <= (state_next == SNAPSHOT);
     read_address_q <= CAPTURE_ADDR_W'(int'(block_next) * HOP + int'(clock_next[CLOCK_W-1:SLICE_W]));
@@ -378,12 +375,26 @@ module bmj_est_engine
     end
   end
 
+  // Only the valid of a row tag is reset. Every other field is read under it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_tag_q <= '0;
+      snapshot_issue_q <= '0;
     end else begin
-      read_tag_q <= {read_tag_q[READ_LATENCY-1:1], snapshot_issue ? issue_tag : row_tag_t'(0)};
+      snapshot_issue_q <= {snapshot_issue_q[READ_LATENCY-2:1], snapshot_issue};
     end
+  end
+
+  // The last valid has no reset, because it heads the lane selects of the
+  // transform's first stage. It reloads from the cleared stage before, and so
+  // is low from the first edge in reset.
+  always_ff @(posedge clk) begin
+    snapshot_issue_s3 <= snapshot_issue_q[READ_LATENCY-1];
+    read_tag_q        <= {read_tag_q[READ_LATENCY-1:1], issue_tag};
+  end
+
+  always_comb begin
+    read_tag_s3       = read_tag_q[READ_LATENCY];
+    read_tag_s3.valid = snapshot_issue_s3;
   end
 
   // --------------------------------------------------------------------------
@@ -407,8 +418,8 @@ module bmj_est_engine
   ) u_fft (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (read_tag_q[READ_LATENCY].valid),
-      .in_first (read_tag_q[READ_LATENCY].valid && (read_tag_q[READ_LATENCY].clock == '0)),
+      .in_valid (read_tag_s3.valid),
+      .in_first (read_tag_s3.valid && (read_tag_s3.clock == '0)),
       .in_shift (FFT_SHIFT),
       .in_data  (fft_in_s3),
       .out_valid(fft_out_valid),
@@ -422,13 +433,14 @@ module bmj_est_engine
       .STAGES(FFT_LATENCY)
   ) u_fft_tag (
       .clk     (clk),
-      .in_data (read_tag_q[READ_LATENCY]),
+      .in_data (read_tag_s3),
       .out_data(fft_tag)
   );
 
-  // Words of an aborted sweep drain without a writer
+  // Words of an aborted sweep drain without a writer. The transform's output
+  // valid is low in reset, so the copy of the state serves here.
   assign fft_live = fft_out_valid && fft_tag.valid && (fft_tag.channel == in_channel) &&
-      ((state_q == SNAPSHOT) || (state_q == CENTROID));
+      ((state_copy_q == SNAPSHOT) || (state_copy_q == CENTROID));
 
   // --------------------------------------------------------------------------
   // Spectrum RAM
@@ -445,15 +457,19 @@ module bmj_est_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spectrum_write_row_q <= '0;
       spectrum_read_line_q <= '0;
     end else begin
-      if (in_start) begin
-        spectrum_write_row_q <= '0;
-      end else if (spectrum_write_s1) begin
-        spectrum_write_row_q <= spectrum_write_row_q + 1'b1;
-      end
       spectrum_read_line_q <= {spectrum_read_line_q[COEF_LATENCY-4:0], trial_issue};
+    end
+  end
+
+  // The write row has no reset, because the start clears it before the first
+  // live word
+  always_ff @(posedge clk) begin
+    if (in_start) begin
+      spectrum_write_row_q <= '0;
+    end else if (spectrum_write_s1) begin
+      spectrum_write_row_q <= spectrum_write_row_q + 1'b1;
     end
   end
 
@@ -509,8 +525,8 @@ module bmj_est_engine
       .rst_n       (rst_n),
       .in_valid    (fft_live || trial_issue),
       .in_centroid (fft_live),
-      .in_clock    (fft_tag.valid ? fft_tag.clock : coef_clock_q),
-      .in_disp     (coef_disp_q),
+      .in_clock    (fft_tag.valid ? fft_tag.clock : clock_q),
+      .in_disp     (disp_q),
       .in_khat     (khat_q),
       .out_valid   (coef_valid),
       .out_centroid(coef_centroid),
@@ -539,7 +555,13 @@ module bmj_est_engine
   // --------------------------------------------------------------------------
   localparam int PRODUCT_W = 2 * SAMPLE_W;
 
+  logic [TRIAL_LATENCY-1:1] trial_issue_q;
+  logic trial_issue_s8;
+  row_tag_t trial_tag_s8;
+  // The valid of the last stage comes from trial_issue_s8
+  /* verilator lint_off UNUSEDSIGNAL */
   row_tag_t [TRIAL_LATENCY:1] trial_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_rr_s7;
   logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_ii_s7;
   logic [ENGINE_LANES-1:0][PRODUCT_W-1:0] product_ri_s7;
@@ -548,10 +570,21 @@ module bmj_est_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trial_tag_q <= '0;
+      trial_issue_q <= '0;
     end else begin
-      trial_tag_q <= {trial_tag_q[TRIAL_LATENCY-1:1], trial_issue ? issue_tag : row_tag_t'(0)};
+      trial_issue_q <= {trial_issue_q[TRIAL_LATENCY-2:1], trial_issue};
     end
+  end
+
+  // The last valid has no reset, as on the snapshot line
+  always_ff @(posedge clk) begin
+    trial_issue_s8 <= trial_issue_q[TRIAL_LATENCY-1];
+    trial_tag_q    <= {trial_tag_q[TRIAL_LATENCY-1:1], issue_tag};
+  end
+
+  always_comb begin
+    trial_tag_s8       = trial_tag_q[TRIAL_LATENCY];
+    trial_tag_s8.valid = trial_issue_s8;
   end
 
   localparam logic signed [PRODUCT_W:0] PRODUCT_HIGH = (PRODUCT_W + 1)'((1 << (SAMPLE_W - 1)) - 1);
@@ -607,8 +640,8 @@ module bmj_est_engine
   ) u_ifft (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (trial_tag_q[TRIAL_LATENCY].valid),
-      .in_first (trial_tag_q[TRIAL_LATENCY].valid && (trial_tag_q[TRIAL_LATENCY].clock == '0)),
+      .in_valid (trial_tag_s8.valid),
+      .in_first (trial_tag_s8.valid && (trial_tag_s8.clock == '0)),
       .in_shift (IFFT_SHIFT),
       .in_data  (ifft_in_s8),
       .out_valid(ifft_out_valid),
@@ -622,7 +655,7 @@ module bmj_est_engine
       .STAGES(IFFT_LATENCY)
   ) u_ifft_tag (
       .clk     (clk),
-      .in_data (trial_tag_q[TRIAL_LATENCY]),
+      .in_data (trial_tag_s8),
       .out_data(ifft_tag)
   );
 
@@ -641,21 +674,20 @@ module bmj_est_engine
   logic fft_ovf_live;
   logic ifft_ovf_live;
 
-  assign fft_ovf_live  = fft_out_ovf && fft_live;
-  assign ifft_ovf_live = ifft_out_ovf && cost_tag.valid;
+  // The saturation flags are low in reset, so the inverse count can read the
+  // copy of the state, and the state's clear arc does not reach the count
+  assign fft_ovf_live = fft_out_ovf && fft_live;
+  assign ifft_ovf_live = ifft_out_ovf && ifft_tag.valid && (ifft_tag.channel == in_channel) &&
+      ((state_copy_q == COARSE) || (state_copy_q == COARSE_WAIT) || (state_copy_q == FINE) ||
+       (state_copy_q == FINE_WAIT));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fft_ovf_count_q <= '0;
-    end else if (in_start || fft_ovf_live) begin
+  // The counts have no reset, because the start clears them and only a live
+  // pass counts
+  always_ff @(posedge clk) begin
+    if (in_start || fft_ovf_live) begin
       fft_ovf_count_q <= in_start ? '0 : fft_ovf_count_q + 1'b1;
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ifft_ovf_count_q <= '0;
-    end else if (in_start || ifft_ovf_live) begin
+    if (in_start || ifft_ovf_live) begin
       ifft_ovf_count_q <= in_start ? '0 : ifft_ovf_count_q + 1'b1;
     end
   end
@@ -673,18 +705,19 @@ module bmj_est_engine
       .POINTS      (FFT_POINTS),
       .ENGINE_LANES(ENGINE_LANES)
   ) u_cost (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .in_clear       (in_start),
-      .in_tag         (cost_tag),
-      .in_data        (ifft_out_data),
-      .out_trial_valid(trial_valid),
-      .out_trial_disp (trial_disp),
-      .out_trial_cost (trial_cost),
-      .out_pass_done  (pass_done),
-      .out_pass_fine  (pass_fine),
-      .out_min_disp   (min_disp),
-      .out_min_cost   (min_cost)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_clear          (in_start),
+      .in_tag            (cost_tag),
+      .in_data           (ifft_out_data),
+      .out_trial_valid   (trial_valid),
+      .out_trial_disp    (trial_disp),
+      .out_trial_cost    (trial_cost),
+      .out_pass_done     (pass_done),
+      .out_pass_done_copy(pass_done_copy),
+      .out_pass_fine     (pass_fine),
+      .out_min_disp      (min_disp),
+      .out_min_cost      (min_cost)
   );
 
 endmodule
