@@ -222,32 +222,20 @@ none                                   The estimator's grant bound and order wit
                                        estimator alone at 256 points (``unit-est-grant``). They are not checked at the top level
                                        or with the large build's sweep and drain, because ``sweep_all_large`` takes about six
                                        hours and has not run.
-none                                   ``make synth`` fails on ``est``, whose synthesis estimate misses the clock by 11
-                                       ps on a path from the reset port to a reset pin that the estimate gives a needed
-                                       time 43 ps after the port's start. That needed time did not move with the
-                                       period, the input delay of the reset, the logic behind the registers or the path
-                                       exception to the reset pins, only with the number of reset pins, so it is taken
-                                       to be the estimate's model of the reset tree. Changes to the estimator's
-                                       registers and to its transforms, two attempts, left it at -11.403 ps. The row's
-                                       netlist timings leave 269.5 ps of setup, 846.2 ps through the set and clear pins
-                                       and 0.1 ps of hold after repair, and its layout parts (``est_capture``,
-                                       ``est_rest_glue``) pass. The same kind of estimated path is the worst of most
-                                       rows, within 5 ps in several.
-none                                   Twenty-three of the 32 passing rows of ``make synth`` meet the synthesis
+none                                   Twenty-four of the 33 rows of ``make synth`` meet the synthesis
                                        estimate of the layout by less than 90 ps, the spread seen between estimate and
                                        layout, so each is a close call (Bermejo-CDE tool set, section Results of
                                        Synthesis and timing), ``cd_coef`` the closest at 1 ps. Their netlist timings
                                        leave at least 23.9 ps of setup slack (``pilot_scan``), and every laid-out row
-                                       meets the clock after layout. The estimates of ``est_rest_glue`` and ``foe_s8``
-                                       (-4 ps) and ``cd_mult_b8`` (-1 ps) in ``make pnr`` miss and do not decide those
-                                       rows.
+                                       meets the clock after layout. The estimates of ``foe_s8`` (-4 ps) and
+                                       ``cd_mult_b8`` (-1 ps) in ``make pnr`` miss and do not decide those rows.
 none                                   Layout pads hold to 10 ps past zero so that the fast corner keeps a margin after
                                        the last detailed-route repair, but the MIMO glue (``mimo_s4_g1_glue``) meets
-                                       hold by 8.5 ps at the fast corner and the rest of the pilot unit
-                                       (``pilot_rest_glue``) by 9.5 ps at the slow corner. The MIMO glue also meets
-                                       setup by only 5.6 ps at the slow corner, on a path through a clear pin. No slack
-                                       is negative, so the rows pass. In the pilot glue 78,270 of the 134,014 routed
-                                       cells are repair buffers.
+                                       hold by 8.5 ps and the estimator glue (``est_rest_glue``) by 9.1 ps at the
+                                       fast corner, and the rest of the pilot unit (``pilot_rest_glue``) by 9.5 ps at
+                                       the slow corner. The MIMO glue also meets setup by only 5.6 ps at the slow
+                                       corner, on a path through a clear pin. No slack is negative, so the rows pass.
+                                       In the pilot glue 78,270 of the 134,014 routed cells are repair buffers.
 none                                   The closing runs of release 1.2 did not include ``make test-est-large``,
                                        ``make test-est-lanes``, ``make test-est-level``, ``make test-front-level``,
                                        ``make test-front-seeds``, ``make test-mimo-reduced``, ``make tb-cover-sweep`` or the

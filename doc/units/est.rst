@@ -464,11 +464,10 @@ count is checked against bounds, not exactly, because the design's offset estima
 from the model's by a few units.
 
 The whole unit is synthesized and timed at full size (``make synth``). Its netlist meets setup at
-the slow corner with 209.8 ps of slack, and with 1,566.4 ps on the paths that start through the
+the slow corner with 315.4 ps of slack, and with 1,566.4 ps on the paths that start through the
 reset pins. Before layout it misses hold at the fast corner by 1.4 ps at the capture memories'
-write-data pins, and meets it by 0.1 ps after the hold repair that layout runs. The row has 332
-reset pins. The synthesis estimate of the layout gives the path from ``rst_n`` 140.1 ps of slack,
-its worst reset pin being in the inverse transform. The estimate misses the clock by 34 ps on two
-data paths whose logic is unchanged since they passed, the cost's square sum (``save_carry_s6`` to
-``word_p_sq_s7``) and the centroid accumulator (``tree_re_s9`` to ``sum_re_q``), so the row fails
-(Bermejo-CDE known issues).
+write-data pins, and meets it by 0.1 ps after the hold repair that layout runs. The synthesis
+estimate of the layout meets the clock with 68 ps to spare, on the cost's trial square sum, and
+leaves 140.1 ps on the path from ``rst_n``. The cost's square sums and the centroid's sums are
+resolved in carry-select adders (``bmj_est_select_add``), because as ripple chains they missed
+the estimate.

@@ -111,14 +111,15 @@ of the small-build top-level tests and scenarios of `make test`, which those run
 unit-test figures of `make test` are of CI on the release tree, and the figures of
 `make coverage`, `make formal`, `make mutants` and `make ci` name the CI run they come from.
 
-Since release 1.2 the paths that a reset starts through set and clear pins are timed, and the
-registers at the head of such paths of full-period length were changed in the register block, the
-ADC interface, the transforms, the backpropagation unit, the phase search, the pilot unit and the
-estimator (commit a1fc588). Each register now feeds that logic through a register without reset,
-or takes the reset at the clock, and no value of a valid word and no latency changed. On that RTL
-the changed units' tests, `make test-top`, the reset check of their netlists (`make gls-units`),
-their mutant rows and proofs, `make synth` and `make pnr` ran, and so did CI. The other targets
-outside CI have not run on it.
+Since release 1.2 the paths that a reset starts through set and clear pins are timed. No register
+with an asynchronous reset heads a long or wide path in the register block, the ADC interface, the
+transforms, the backpropagation unit, the phase search, the pilot unit or the estimator: such
+logic reads a register without reset that loads the same value, and registers that need no reset
+have none. Every register that `rst_n` resets takes it asynchronously. The design RTL
+of these changes is that of commit 7c96d48, and no value of a valid word and no latency changed.
+On that RTL the changed units' tests, `make test-top`, the reset check of the changed units'
+netlists (`make gls-units`), `make synth`, `make pnr` and CI ran. The other targets outside CI have
+not run on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -164,20 +165,17 @@ the top-level glue are synthesized and timed at 333.33 MHz on ASAP7 (`make synth
 fast corner and the synthesis estimate of the layout. Paths that a reset starts through the set and
 clear pins of registers are data paths in all three, and their worst slacks are also given on
 their own. The recovery and removal of the reset pins are reported beside them and left to layout,
-which checks both. On the design RTL of commit a1fc588, 32 of the 33 rows pass. `est` fails its
-estimate by 11 ps on a path from the reset port to a reset pin that the estimate models with a
-fixed budget, while its netlist timings leave 269.5 ps of setup, 846.2 ps through the clear pins
-and 0.1 ps of hold after repair (known issues). Twenty-three passing rows meet the estimate by less
-than the 90 ps spread between estimate and layout, and their netlist timings leave at least 23.9 ps
-of setup slack (known issues). The registers that drive RAM macro pins in the estimator, the MIMO
-and the pilot unit miss hold by up to 2.2 ps before layout, and their rows are timed after the hold
-repair that layout runs (known issues). `make synth` and `make pnr` reuse a unit's passed result
+which checks both. On the design RTL of commit 7c96d48 all 33 rows pass. Twenty-four rows meet the
+estimate by less than the 90 ps spread between estimate and layout, and their netlist timings
+leave at least 23.9 ps of setup slack (known issues). The registers that drive RAM macro pins in
+the estimator, the MIMO and the pilot unit miss hold by up to 2.2 ps before layout, and their rows
+are timed after the hold repair that layout runs (known issues). `make synth` and `make pnr` reuse a unit's passed result
 whose inputs are unchanged and run units side by side.
 
 `make pnr` lays out every unit, some at reduced widths, the MIMO and the estimator in two parts
 each, the pilot unit as its tracking, phase, rotation and controller with the rest as glue, and
 the channel and top glue with their units' pins as ports (sizes and results in
-`tools/README.rst`). All 31 rows of its list ran on the design RTL of commit a1fc588 and passed,
+`tools/README.rst`). All 31 rows of its list ran on the design RTL of commit 7c96d48 and passed,
 with every net routed, no routing or rule fault, positive setup and hold slack at both corners, the
 paths through set and clear pins included in the flow's repair and in sign-off, and the routed
 netlist proved equal to its RTL. The sign-off lists every output that those paths reach, in the
@@ -185,7 +183,7 @@ FEC framer 322 outputs with `out_frame_valid` among them at 1,028.7 ps of setup 
 scan is laid out whole (201,994 cells). The overlap-save framer, the discard, the window RAM and
 the rest of the pilot unit are placed at 25% utilization. The smallest setup slack is 5.6 ps at the
 slow corner, in the MIMO glue on a path through a clear pin, and the smallest hold slack 8.5 ps at
-the fast corner in the same row (known issues).
+the fast corner in the same row, with 9.1 ps in the estimator glue (known issues).
 
 `make gls` simulates the synthesized netlists from unknown state. Its reset check drives random
 inputs and marks through twelve reset pulses and compares the valid and first marks of the
