@@ -1422,30 +1422,23 @@ Every proof is paired with a control run, in which an edit that exposes the diff
 and which must be refuted, so a setup that proves everything cannot pass. An eqy control ends at
 its first partition found not equivalent.
 
-The following table gives the outcome of the last CI run of the first 30 rows, of M34 to M37, which
-ran alone against ``make unit-dbp``'s test (``run_mutants.py --only``), and of M38 to M43, which
-ran alone against the test of ``make unit-pilot`` with the clean result from that check's record on
-the same tree. Neither group has yet run in a CI run. M16 and M42 ran alone again
-(``run_mutants.py --only``) after the proof of M42 was added and the measurement windows of the
-ADC interface test were lengthened, each with a clean run of its test on its own copy, and the
-table gives their outcome from those runs.
+The following table gives the outcome of the CI run of commit 7c96d48, in which every row of the
+table ran. M15 left the table when its line went, because the ADC output registers no longer
+take a reset.
 
 ==================  =====  =======================================================================
 Outcome             Rows   Mutants
 ==================  =====  =======================================================================
-Killed              29     M02 to M10, M12, M15, M18 to M23, M28 to M30, M33 to M35, M37 to M41, M43
-Proved equivalent   9      M01, M11, M16, M36 (sequential miters), M13, M14, M17, M31, M42 (eqy)
+Killed              29     M02 to M10, M12, M16, M18 to M23, M28 to M30, M33 to M35, M37 to M41, M43
+Proved equivalent   8      M01, M11, M36 (sequential miters), M13, M14, M17, M31, M42 (eqy)
 Waived              2      M24, M32 (frequency estimator load enable; miters pass, netlist queries
                            not finished)
 Survived            0
 ==================  =====  =======================================================================
 
-The six pilot rows took 5.6 processor minutes in that run, built with coverage from the compiler
-cache of the unit check, as in CI. Each killed row took 34 to 53 seconds, and each survivor about
-1.5 minutes, because it runs the whole unit test. They add about as much to the mutant step of
-CI. In its run alone M42 took 5.0 processor minutes besides the clean run, 3.8 of them in its proof
-and control, which is what the proof adds to the mutant step. M16 took 3.2, 2.6 of them in its
-proof and controls.
+The mutant step of that run took 27.5 processor minutes in the tests, 1.5 in lint and 23.3 in
+the proofs. M42 took 3.6 of them in its proof and control, and M36 2.5 in its two
+proofs and controls.
 
 Netlist simulation
 ==================

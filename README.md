@@ -150,13 +150,13 @@ not run on it.
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 95.67% of lines, 94.10% of branches, in the CI run of commit a1fc588 | `make coverage` |
+| Line and branch coverage of the RTL, unit tests | 90% | 95.76% of lines, 94.38% of branches, in the CI run of commit 7c96d48 | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 138 of 138 enforced bins (small build), 18 of them pilot bins; the bins of the large build, of sweeps to their result and of the three pilot bins that only scenarios outside CI reach are left out in CI, with their reasons; with the sweeps to their result 143 of 143 | `make coverage`, `make tb-cover-sweep` |
 | Cover bins that only the pilot scenarios outside CI reach | all hit | 3 of 3 (a COMMIT of new pilot settings under a lock in `pilot_commit`, a COMMIT of unchanged settings under a lock in `pilot_word_edges` and a channel reset under a lock in `pilot_reset`), and with them 141 of 141 enforced bins, 21 of them pilot bins, over the 51 small-build tests and scenarios of the closing runs | `make tb-cover-pilot` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 (the wait of a held COMMIT and block phases 1 to 3), over the data of the 14 large-build tests that passed | `make tb-cover-large` |
-| Formal proofs | all proved | 18 of 18 tasks, the pilot bypass bounded at 28 clocks, the pilot data delay unbounded, in the CI run of commit a1fc588 | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 29 killed, 9 proved equivalent (M42 at a pilot sequence of 4 symbols), 2 waived, 0 survived, of 40, in the CI run of commit a1fc588 | `make mutants` |
-| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 29.4 minutes on 8 cores beside three closing runs of the release tree, 43 passed and 0 failed, and 144 CPU minutes, so about 72 minutes on 2, estimated (known issues); on commit a1fc588 in a fresh clone with an empty home, 43 passed and 0 failed in about 30 minutes beside synthesis and layout runs, CPU minutes not recorded | `make ci` |
+| Formal proofs | all proved | 18 of 18 tasks, the pilot bypass bounded at 28 clocks, the pilot data delay unbounded, in the CI run of commit 7c96d48 | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 29 killed, 8 proved equivalent (M42 at a pilot sequence of 4 symbols), 2 waived, 0 survived, of 39, in the CI run of commit 7c96d48 | `make mutants` |
+| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 29.4 minutes on 8 cores beside three closing runs of the release tree, 43 passed and 0 failed, and 144 CPU minutes, so about 72 minutes on 2, estimated (known issues); on commit 7c96d48 in a fresh clone with an empty home, 43 passed and 0 failed in 21.4 minutes and 114 CPU minutes beside netlist simulation and comparison runs | `make ci` |
 
 Every unit of the large build, the MIMO, phase search and pilot unit in parts registered at their
 boundaries, the whole pilot unit, the estimator, the backpropagation unit, the channel glue and
@@ -189,7 +189,8 @@ the fast corner in the same row, with 9.1 ps in the estimator glue (known issues
 inputs and marks through twelve reset pulses and compares the valid and first marks of the
 datapath units with their inputs delayed by the unit latency. It passed on every row with the
 design RTL of release 1.2, `mimo_s4` in a rerun after the kernel's memory limit ended its first
-synthesis. The register, dispersion, RAM, estimator, timing-detector, Farrow and backpropagation
+synthesis, and on the design RTL of commit 7c96d48 on the rows whose units changed since (`adc_if`,
+`est`, `est_capture`, `fft_fwd` and `fft_inv`). The register, dispersion, RAM, estimator, timing-detector, Farrow and backpropagation
 testbenches passed with their units as netlists (`make gls-tb`). The FEC, ADC, frequency-offset
 and pilot testbenches first refused to start for lack of free memory and passed when run again.
 `make gls-routed` passed the reset check on the routed register block, coefficient generator and
