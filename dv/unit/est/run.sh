@@ -31,6 +31,23 @@ build_speed() {
   fi
 }
 
+# One run of the unit testbench in a mode, then the check of its results
+run_mode() {
+  local label=$1 bench=$2 out=$3 expect=$4
+  shift 4
+  "$bench" +dir="$out" "$@" > "$out/sim.log" 2>&1 || true
+  grep "^tb_est" "$out/sim.log"
+  if ! grep -q "^tb_est: PASS" "$out/sim.log"; then
+    tail -20 "$out/sim.log"
+    echo "unit est: FAIL (${label}simulation)"
+    exit 1
+  fi
+  if ! python3 "$here/est_test.py" check --dir "$out" --expect "$expect" --with-model --coefficients; then
+    echo "unit est: FAIL (${label}check)"
+    exit 1
+  fi
+}
+
 # Accuracy cases one after another on one channel, compiled for speed, with
 # the model comparison and the coefficient check
 run_speed() {
@@ -160,18 +177,7 @@ cov_wrap "$dir/obj/tb_est"
 
 # Five accuracy sweeps and three saturation sweeps, then the scheduler
 # sequence: three more results and one aborted sweep
-"$dir/obj/tb_est" +dir="$dir" +mode=unit +cases=8 > "$dir/sim.log" 2>&1 || true
-grep "^tb_est" "$dir/sim.log"
-if ! grep -q "^tb_est: PASS" "$dir/sim.log"; then
-  tail -20 "$dir/sim.log"
-  echo "unit est: FAIL (simulation)"
-  exit 1
-fi
-
-if ! python3 "$here/est_test.py" check --dir "$dir" --expect 11 --with-model --coefficients; then
-  echo "unit est: FAIL (check)"
-  exit 1
-fi
+run_mode "" "$dir/obj/tb_est" "$dir" 11 +mode=unit +cases=8
 
 # Global and channel resets in mid-capture and mid-sweep, each followed by a
 # start in the first clock out of reset, from random initial state. Every
@@ -180,16 +186,5 @@ resets="$dir/resets"
 rm -rf "$resets"
 mkdir -p "$resets"
 cp "$dir"/case_*.hex "$dir/cases.json" "$resets"
-"$dir/obj/tb_est" +dir="$resets" +mode=resets +cases=8 +verilator+seed+5 +verilator+rand+reset+2 \
-  > "$resets/sim.log" 2>&1 || true
-grep "^tb_est" "$resets/sim.log"
-if ! grep -q "^tb_est: PASS" "$resets/sim.log"; then
-  tail -20 "$resets/sim.log"
-  echo "unit est: FAIL (resets, simulation)"
-  exit 1
-fi
-if ! python3 "$here/est_test.py" check --dir "$resets" --expect 8 --with-model --coefficients; then
-  echo "unit est: FAIL (resets, check)"
-  exit 1
-fi
+run_mode "resets, " "$dir/obj/tb_est" "$resets" 8 +mode=resets +cases=8 +verilator+seed+5 +verilator+rand+reset+2
 echo "unit est: PASS"

@@ -427,39 +427,21 @@ def check_loop_reset(phase_in, phase_out, info, errors):
             errors.append("%s: %d samples differ from the reset state, first %s" % (name, mismatches, first_bad))
 
 
-def gen_loop_reset(out_dir):
-    lines, _ = phase_loop_reset(np.random.default_rng(SEED + 3))
+def gen_single(out_dir, phase, seed_offset):
+    lines, _ = phase(np.random.default_rng(SEED + seed_offset))
     with open(out_dir + "/adc_in.txt", "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
 
-def check_loop_reset_run(out_dir):
-    _, info = phase_loop_reset(np.random.default_rng(SEED + 3))
+def check_single_run(out_dir, phase, seed_offset, check_phase):
+    _, info = phase(np.random.default_rng(SEED + seed_offset))
     ins = read_phases(out_dir + "/adc_in.txt")
     outs = read_outputs(out_dir + "/adc_out.txt")
     errors = []
     if len(ins) != 1 or len(outs) != 1:
         errors.append("expected one phase in and out, got %d and %d" % (len(ins), len(outs)))
         report(errors)
-    check_loop_reset(ins[0], outs[0], info, errors)
-    report(errors)
-
-
-def gen_reset(out_dir):
-    lines, _ = phase_reset(np.random.default_rng(SEED + 1))
-    with open(out_dir + "/adc_in.txt", "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-
-def check_reset_run(out_dir):
-    _, info = phase_reset(np.random.default_rng(SEED + 1))
-    ins = read_phases(out_dir + "/adc_in.txt")
-    outs = read_outputs(out_dir + "/adc_out.txt")
-    errors = []
-    if len(ins) != 1 or len(outs) != 1:
-        errors.append("expected one phase in and out, got %d and %d" % (len(ins), len(outs)))
-        report(errors)
-    check_reset(ins[0], outs[0], info, errors)
+    check_phase(ins[0], outs[0], info, errors)
     report(errors)
 
 
@@ -683,9 +665,11 @@ def report(errors):
 
 
 if __name__ == "__main__":
-    MODES = {"gen": gen, "check": check, "gen-reset": gen_reset, "check-reset": check_reset_run,
+    MODES = {"gen": gen, "check": check, "gen-reset": lambda d: gen_single(d, phase_reset, 1),
+             "check-reset": lambda d: check_single_run(d, phase_reset, 1, check_reset),
              "gen-deskew": gen_deskew, "check-deskew": check_deskew,
-             "gen-loop-reset": gen_loop_reset, "check-loop-reset": check_loop_reset_run}
+             "gen-loop-reset": lambda d: gen_single(d, phase_loop_reset, 3),
+             "check-loop-reset": lambda d: check_single_run(d, phase_loop_reset, 3, check_loop_reset)}
     if len(sys.argv) not in (3, 4) or sys.argv[1] not in MODES:
         print("usage: adc_test.py gen|check|gen-reset|check-reset|gen-deskew|check-deskew|"
               "gen-loop-reset|check-loop-reset DIR [SAMPLES]")
