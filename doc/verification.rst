@@ -1422,7 +1422,7 @@ Every proof is paired with a control run, in which an edit that exposes the diff
 and which must be refuted, so a setup that proves everything cannot pass. An eqy control ends at
 its first partition found not equivalent.
 
-The following table gives the outcome of the CI run of commit 7c96d48, in which every row of the
+The following table gives the outcome of the CI run of commit f3d708c, in which every row of the
 table ran. M15 left the table when its line went, because the ADC output registers no longer
 take a reset.
 
@@ -1436,9 +1436,9 @@ Waived              2      M24, M32 (frequency estimator load enable; miters pas
 Survived            0
 ==================  =====  =======================================================================
 
-The mutant step of that run took 27.5 processor minutes in the tests, 1.5 in lint and 23.3 in
-the proofs. M42 took 3.6 of them in its proof and control, and M36 2.5 in its two
-proofs and controls.
+The mutant step of that run took 30.1 processor minutes in the tests, 1.6 in lint and 24.8 in
+the proofs. M42 took 4.3 of them in its proof and control, and M36 3.1 in its two proofs and
+controls.
 
 Netlist simulation
 ==================

@@ -150,13 +150,13 @@ not run on it.
 | Unity round trip at the top level | 47 dB or more | 57.9 dB, and 58.6 dB for \|x\|²+\|y\|² | `make test` |
 | Coefficient phase error | 1.45e-4 turn or less | 1.26e-4 turn small, 1.30e-4 turn large | `make test` |
 | Tones inside the band edge through the filter at ±DISP_MAX, against the ideal response | 47 dB or more | 48.5 dB large, 40.1 dB small (listed) | `make test` |
-| Line and branch coverage of the RTL, unit tests | 90% | 95.76% of lines, 94.38% of branches, in the CI run of commit 7c96d48 | `make coverage` |
+| Line and branch coverage of the RTL, unit tests | 90% | 95.76% of lines, 94.38% of branches, in the CI run of commit f3d708c | `make coverage` |
 | Cover points of the test plan, top-level runs | all hit | 138 of 138 enforced bins (small build), 18 of them pilot bins; the bins of the large build, of sweeps to their result and of the three pilot bins that only scenarios outside CI reach are left out in CI, with their reasons; with the sweeps to their result 143 of 143 | `make coverage`, `make tb-cover-sweep` |
 | Cover bins that only the pilot scenarios outside CI reach | all hit | 3 of 3 (a COMMIT of new pilot settings under a lock in `pilot_commit`, a COMMIT of unchanged settings under a lock in `pilot_word_edges` and a channel reset under a lock in `pilot_reset`), and with them 141 of 141 enforced bins, 21 of them pilot bins, over the 51 small-build tests and scenarios of the closing runs | `make tb-cover-pilot` |
 | Cover bins that only the large build reaches | all hit | 10 of 10 (the wait of a held COMMIT and block phases 1 to 3), over the data of the 14 large-build tests that passed | `make tb-cover-large` |
-| Formal proofs | all proved | 18 of 18 tasks, the pilot bypass bounded at 28 clocks, the pilot data delay unbounded, in the CI run of commit 7c96d48 | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 29 killed, 8 proved equivalent (M42 at a pilot sequence of 4 symbols), 2 waived, 0 survived, of 39, in the CI run of commit 7c96d48 | `make mutants` |
-| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 29.4 minutes on 8 cores beside three closing runs of the release tree, 43 passed and 0 failed, and 144 CPU minutes, so about 72 minutes on 2, estimated (known issues); on commit 7c96d48 in a fresh clone with an empty home, 43 passed and 0 failed in 21.4 minutes and 114 CPU minutes beside netlist simulation and comparison runs | `make ci` |
+| Formal proofs | all proved | 18 of 18 tasks, the pilot bypass bounded at 28 clocks, the pilot data delay unbounded, in the CI run of commit f3d708c | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 29 killed, 8 proved equivalent (M42 at a pilot sequence of 4 symbols), 2 waived, 0 survived, of 39, in the CI run of commit f3d708c | `make mutants` |
+| CI time (`.ci/run` in a fresh clone) | 30 minutes on 8 cores, 60 on 2 | 29.4 minutes on 8 cores beside three closing runs of the release tree, 43 passed and 0 failed, and 144 CPU minutes, so about 72 minutes on 2, estimated (known issues); on commit f3d708c in a fresh clone with an empty home, 43 passed and 0 failed in 19.0 minutes and 119 CPU minutes on an otherwise idle host | `make ci` |
 
 Every unit of the large build, the MIMO, phase search and pilot unit in parts registered at their
 boundaries, the whole pilot unit, the estimator, the backpropagation unit, the channel glue and
